@@ -1,0 +1,137 @@
+Architecture
+============
+
+The core has eleven units on one clock. Units that work at the sample rate
+are time-multiplexed over the 7-cycle sample slot, and units that work at the
+carrier rate share one engine per job. Memories are single-port macros behind
+``dln_ram_sp``. The plan of units, memories and budgets follows the
+prototype description ("DVB-T2 Receiver Prototype: Physical Layer").
+
+.. code-block:: text
+
+   in -> fe -+-> pre --(capture banks)--> fft (preamble) --> sig
+             +-> gi  <--(symbol buffers as delay line, acquisition)
+             +-> sync --fill--> fft (symbol) --readout--> pmap --> chest --> fdi --> AXI4-Stream
+                                            trk <-- pilot taps
+      trk --> fe (frequency, phase and rate words)     csr <--> every unit
+
+Signals between units
+---------------------
+
+Every name below is a wire in ``rtl/dln_top.v``. A pulse is high for one
+cycle. Sample indices are those of ``fe_index``.
+
+Sample stream
+~~~~~~~~~~~~~
+
+``fe_valid`` pulses with ``fe_i``, ``fe_q`` and ``fe_index``. Pulses are at
+least 6 cycles apart. ``fe_index`` increments by one per pulse and wraps at
+2^32. ``fe_ovf`` pulses once per dropped input sample.
+
+fe applies ``trk_freq_word``, ``trk_phase_word`` and ``trk_rate_word`` at once
+while ``sync_tracking`` is low, and only at a ``sync_fe_update`` pulse while it
+is high. sync issues that pulse inside a guard interval.
+
+Preamble and capture banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pre_peak`` pulses at each detected preamble with ``pre_peak_index``, the
+index of the first sample of part C. A preamble that finds the banks busy
+gives ``pre_busy_miss`` instead of a capture.
+
+pre owns the four capture banks (256 x 24 each). After a peak it writes part
+A, derotated by its coarse fractional estimate, in the layout of the
+specification (Internal formats), and raises ``pre_cap_ready`` with
+``pre_cap_index`` (the preamble's ``pre_peak_index``) and ``pre_cap_frac``
+(the estimate, frequency-word units). ``pre_cap_ready`` stays high until
+``sig_cap_release``. While ``pre_cap_ready`` is high the bank ports are driven
+by fft when ``fft_pre_active`` is high and by sig otherwise. Both request
+groups carry one enable per bank and the 8-bit bank address at
+``addr[8*b +: 8]``; fft also writes ``fft_cap_wdata[24*b +: 24]``. ``cap_rdata``
+returns each bank's word ``DLN_CAP_LAT`` cycle after its enable.
+
+sig raises ``sig_fft_req`` when ``pre_cap_ready`` rises and holds it until
+``fft_pre_done``. fft runs the 1K preamble transform in place on the banks
+when its engine is idle, holds ``fft_pre_active`` high for the whole
+transform, and pulses ``fft_pre_done`` with ``fft_pre_exp``. sig then reads
+the bins, decodes, pulses ``sig_done`` with the result, and pulses
+``sig_cap_release``. ``sig_done`` comes within 16,000 cycles of
+``pre_cap_ready``. ``sig_index`` is ``pre_cap_index`` and ``sig_frac_word``
+is ``pre_cap_frac`` of the decoded preamble. ``sig_int_offset`` is the
+integer offset in preamble carriers, positive when the spectrum sits above
+its nominal place.
+
+Guard interval and frame parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gi holds the frame-parameter controller. ``gi_fft_log2``, ``gi_guard_entry``,
+``gi_guard_len`` and ``gi_nsym`` are the adopted parameters, ``gi_known`` has
+one bit each for size (0), guard (1) and count (2), and ``gi_param_change``
+pulses when any of them changes. ``gi_peak`` pulses with ``gi_peak_index``,
+the index of the first useful sample of the symbol that the correlator found.
+``gi_frac_valid`` pulses with ``gi_frac_word``, the residual fractional
+offset from the correlator phase, once per adopted guard.
+
+While ``sync_tracking`` is low, gi uses both symbol buffers as one delay line
+of 2 x ``N_max`` samples through ``gi_dl_*``: at most four accesses per
+sample slot, one per cycle, ``fft_dl_rdata`` valid ``DLN_DL_LAT`` cycles after
+a read enable. ``sync_stop`` pulses when tracking ends. gi then restarts at
+the controller's reset rules.
+
+Symbol timing and fill
+~~~~~~~~~~~~~~~~~~~~~~
+
+sync places every FFT window and fills it through ``sync_fill_valid``,
+``sync_fill_addr`` (0 to N-1, time order) and ``sync_fill_data``. After the
+last sample it pulses ``sync_fill_done`` with ``sync_fill_desc``. The
+descriptor fields are in ``dln_defs.vh`` (DLN_DESC_*). ``sync_tracking`` rises
+when the buffers leave gi, at lock, and falls when tracking ends.
+``sync_adopt`` pulses at every strong, mapped decode that the controller
+accepts. csr then copies the live symbol registers into the idle bank, and sync
+toggles the bank tag of every descriptor after it. ``sync_rate_valid`` pulses
+with ``sync_rate_est``, the residual rate to add to the rate word, before the
+first fill.
+
+Work buffer
+~~~~~~~~~~~
+
+At ``sync_fill_done`` fft swaps the buffers and transforms the new work
+buffer. ``fft_work_valid`` rises when it is transformed and stays high until
+``work_done`` pulses; ``fft_work_desc`` is the descriptor with the exponent
+set. The readout port takes ``fft_rd_en`` with ``fft_rd_addr``, the shifted
+bin (0 is the lowest frequency), in any cycle while ``fft_work_valid`` is high,
+and returns ``fft_rd_data`` ``DLN_RD_LAT`` cycles later. If a fill completes
+while the work buffer is still valid, fft pulses ``fft_work_abort``, drops
+``fft_work_valid``, and pulses ``fft_drop``.
+
+When ``trk_search_active`` is high, pmap reads nothing and passes
+``trk_rd_en`` and ``trk_rd_addr`` to the readout port, and ``trk_cp_en`` with
+``trk_cp_addr`` to its CP list (``pmap_cp_data`` after ``DLN_TBL_LAT``
+cycles). trk then releases the buffer with ``trk_work_done``.
+
+Carrier stream
+~~~~~~~~~~~~~~
+
+``pm_valid`` and ``pm_ready`` hand over one active carrier per beat, from
+``k = 0`` to ``C-1``: ``pm_cell`` (FFT word), ``pm_type`` (DLN_CT_*),
+``pm_ref`` (the reference bit ``w_k ^ pn_l``), ``pm_boost`` (DLN_BOOST_*),
+``pm_carrier`` (``k``), ``pm_first``, ``pm_last`` and ``pm_desc``, constant over
+the symbol. A symbol cut short by ``fft_work_abort`` ends with one beat that
+has ``pm_abort`` and ``pm_last`` high and no carrier. ``pmap_count_err`` pulses
+when a symbol's data-cell count differs from its programmed count.
+
+Cell stream and taps
+~~~~~~~~~~~~~~~~~~~~
+
+chest passes only data cells: ``ch_valid`` and ``ch_ready`` with ``ch_i``,
+``ch_q``, ``ch_csi``, ``ch_first``, ``ch_last``, ``ch_abort`` and ``ch_desc``,
+with the same abort rule. Every pilot's least-squares estimate goes to trk on
+``ch_tap_valid`` with ``ch_tap_carrier``, ``ch_tap_est``, ``ch_tap_first``,
+``ch_tap_last`` and ``ch_tap_desc``.
+
+Output events
+~~~~~~~~~~~~~
+
+fdi pulses ``fdi_drop_sym`` with ``fdi_drop_cells`` per dropped symbol and
+``fdi_count_err`` per count mismatch. Each ``*_cfg_err`` pulses when a unit
+refuses a configuration.
