@@ -1,0 +1,161 @@
+Design review
+=============
+
+Reviewers who had no part in the plan read the requirements and the plan and
+worked concrete cases through it. Every fault below was shown by a failing
+case. The plan carries each fix. The last column names the test or run that
+covers the case, or says plainly that none exists yet.
+
+Findings of the first review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - 32K, GI 1/128. The frame's last symbol is still in the FFT and readout
+       when the next preamble is decoded. Registers adopted at the preamble
+       would make pmap, chest and fdi treat it with the new pilot pattern,
+       cell count and interleaver.
+     - critical
+     - Two shadow banks. Each descriptor carries its bank tag from the first
+       fill after the adopting preamble, and each unit switches when the
+       tagged symbol reaches it.
+     - ``unit_csr`` (adoption into the banks); the top-level case is
+       ``top_bank_switch``
+   * - DR-2
+     - Small build tracking 8K with 60 symbols. The transmitter changes to
+       16K with 30 symbols of the same frame length. Every preamble lands on
+       time and decodes as above the build's maximum, so tracking never ends.
+     - critical
+     - In tracking, a strong decode whose size differs, is unmapped or is
+       above the build's maximum ends tracking. Only a weak decode is ignored.
+     - ``unit_sync``; top level ``top_unmapped_size``
+   * - DR-3
+     - Programmed count 64 and a symbol with 65 or 63 data cells. A plain
+       drop-and-flush outputs misaligned cells or pairs reads of the previous
+       symbol with a short one.
+     - major
+     - Stop writing at the first extra cell or notice the shortfall at the
+       end; finish the previous symbol read-only, discard the bad one, write
+       the next one write-only.
+     - ``unit_fdi``; top level ``top_count_mismatch``
+   * - DR-4
+     - 1K with an integer offset of +20 carriers. A search of plus or minus
+       16 preamble carriers misses half of the offsets of requirement 3(c).
+     - critical
+     - Search up to plus or minus 32 preamble carriers, several offsets per
+       pass, decode within 16,000 cycles of the capture.
+     - ``unit_sig``
+   * - DR-5
+     - True offset +3.3 preamble carriers. Writing each estimate over the
+       frequency word makes the correction toggle every frame.
+     - major
+     - Every acquisition estimate is a residual and is added to the word.
+     - ``unit_trk``
+   * - DR-6
+     - 32K extended, GI 1/128, +45 ppm. Nothing estimates the rate in
+       acquisition, the window drifts during the integer search, and a
+       two-band slope discriminator wraps.
+     - critical
+     - sync estimates the rate from the drift of its corrections and trk
+       preloads it before the first fill; at least four sub-bands; whole-sample
+       window moves from the averaged preamble error.
+     - ``unit_sync`` (rate estimate); the 32K case has no test yet
+   * - DR-7
+     - 32K with a sink ready 40 % of cycles. A drop-on-full output buffer
+       loses most of every symbol while the work buffer sits idle.
+     - major
+     - The elastic buffer's fill level backpressures the symbol path. Cells
+       are dropped only as whole symbols when a readout misses its swap.
+     - ``unit_fdi``; top level ``top_backpressure_drop``
+   * - DR-8
+     - PP2 at 32K with integer offset 20. Scattered pilots repeat every 12
+       carriers, so 20, 8 and -4 look the same to a search on them.
+     - major
+     - The search walks the continual-pilot list, whose entries carry their
+       PRBS bits, within one symbol.
+     - ``unit_trk``
+   * - DR-9
+     - 1K, GI 1/16. The pair of the last data symbol and the next P2 is three
+       times further apart than a normal pair, so the loops read too high.
+     - minor
+     - Loops use only pairs of consecutive data symbols and skip a pair that
+       spans a preamble.
+     - No test yet: the loops are not built
+   * - DR-10
+     - The signature RAM has no macro shape, and the capture buffer is exact
+       only with one sample per word.
+     - minor
+     - Signatures as 256 x 24 bit-interleaved words, capture banks one
+       sample per word, preamble transform at half rate.
+     - ``make synth`` memory count (not run yet)
+
+Findings of the second review
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11
+     - The input is not oversampled and the signal reaches 0.425 of the
+       sample rate. A four-tap cubic interpolator has a gain of 0.34 at the
+       edge carriers at half-sample delay, and a clock offset sweeps the
+       delay inside the window.
+     - major
+     - Each Farrow branch is a longer constant-coefficient filter designed
+       for a passband to 0.425 of the sample rate. The model's resampler is
+       ideal.
+     - ``unit_fe``
+   * - DR-12
+     - Independent even and odd interleaver sequences break the in-place
+       exchange, because each symbol composes another permutation.
+     - major
+     - The in-place exchange is used only for mutually inverse sequences.
+       Independent ones are written linearly and drained in a read-only pass.
+     - ``unit_fdi`` (both modes)
+   * - DR-13
+     - A fade moves the carrier by nearly one carrier in tracking. The fine
+       loop settles one carrier off, every preamble still decodes, and lock
+       stays set while every cell is wrong.
+     - major
+     - Tracking ends when the pilot-based MER stays under a threshold for a
+       number of symbols. Not built yet, because MER is later work.
+     - No test yet
+   * - DR-14
+     - Long backpressure stalls the readout, so chest and trk see no pilots
+       while the carrier drifts, and the first cells after the stall are
+       equalized with stale estimates.
+     - major
+     - A symbol that can no longer finish before its swap is abandoned at
+       fdi's input while its readout continues at full rate, so every symbol's
+       pilots reach chest and trk. Not built yet.
+     - No test yet
+   * - DR-15
+     - A one-sample window move turns the outer carriers by up to 153
+       degrees, and grid positions still hold estimates for the old window.
+     - major
+     - Window moves take effect only in the guard before a frame's first P2
+       symbol, which re-initializes the grid.
+     - ``unit_sync``
+   * - DR-16
+     - After an FFT size change, symbols windowed at the old size after the
+       new preamble are output as P2 cells before the decode shows the
+       change.
+     - major
+     - Windows after a preamble are tagged to be discarded until that
+       preamble's decode is known, and every window after a preamble that
+       ends tracking is discarded.
+     - ``unit_sync``; top level ``top_size_change``
