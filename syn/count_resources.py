@@ -9,6 +9,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 LIMITS = {"large": (3_300_000, 32), "small": (850_000, 32)}
 MULT_MAX_W = 18
+MACRO_FILES = "rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v"
 MACRO = re.compile(r"RM_IHPSG13_1P_(\d+)x(\d+)_c\d(_bm_bist)?$")
 SHAPES = [(4096, 16, 3), (4096, 8, 3), (1024, 16, 2), (1024, 8, 2), (512, 16, 2), (512, 8, 3),
           (256, 16, 2), (256, 8, 3)]
@@ -37,7 +38,7 @@ def count(build, out_dir):
     stub = out_dir / "macro_stubs.v"
     stubs(stub)
     netlist = out_dir / f"{build}.json"
-    script = (f"read_slang -D DLN_SRAM_MACROS -f rtl/dln_{build}.f {stub} --top dln_top; "
+    script = (f"read_slang -D DLN_SRAM_MACROS -f rtl/dln_{build}.f {MACRO_FILES} {stub} --top dln_top; "
               "hierarchy -top dln_top; proc; flatten; opt -fast; wreduce; opt_clean; "
               f"write_json {netlist}")
     log = out_dir / f"{build}.yosys.log"

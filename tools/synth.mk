@@ -19,5 +19,5 @@ large small:
 	mkdir -p $(SYN_DIR)/$@
 	gatesyn --top dln_top --lib $(STD_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 8 \
 	  --sdc syn/dln_top.sdc --same-polarity -D DLN_SRAM_MACROS \
-	  -o $(SYN_DIR)/$@/dln_top.v -f rtl/dln_$@.f > $(SYN_DIR)/$@/synth.log 2>&1
+	  -o $(SYN_DIR)/$@/dln_top.v -f rtl/dln_$@.f rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(SYN_DIR)/$@/synth.log 2>&1
 	grep -i -E "slack|wns|area" $(SYN_DIR)/$@/synth.log | tail -20

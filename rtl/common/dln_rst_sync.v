@@ -5,7 +5,10 @@ module dln_rst_sync (
     output wire rst_n_out
 );
 
+  // The last stage is the release edge of every asynchronous reset behind it.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] rst_pipe_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

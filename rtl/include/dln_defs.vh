@@ -1,5 +1,8 @@
 // Shared widths, build limits, stream and descriptor fields for dln_
 
+// Every unit includes the whole file and reads only its own fields.
+/* verilator lint_off UNUSEDPARAM */
+
 // BUILD
 // The largest FFT is a top-level parameter. The file lists set the default
 // through DLN_FFT_MAX_LOG2 so that one source serves both builds.
@@ -74,3 +77,5 @@ localparam [2:0] DLN_ST_TRACK = 3'd6;
 
 // APB
 localparam integer DLN_PADDR_W = 16;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // Register map of dln_ (byte addresses on the APB bus)
 
+// Every unit includes the whole file and reads only its own fields.
+/* verilator lint_off UNUSEDPARAM */
+
 // CONTROL
 localparam [15:0] DLN_REG_ID = 16'h0000;
 localparam [15:0] DLN_REG_CTRL = 16'h0004;
@@ -111,3 +114,5 @@ localparam [15:0] DLN_TBL_SIG_BASE = 16'h5000;  // word k: [7:0] bit k of S1 sig
 localparam [15:0] DLN_TBL_PMAP_BASE = 16'h5400;  // word w: bit b is preamble bin 32w+b
 localparam integer DLN_TBL_PMAP_WORDS = 32;
 localparam integer DLN_TBL_SIG_WORDS = 256;
+
+/* verilator lint_on UNUSEDPARAM */
