@@ -1,0 +1,276 @@
+// Preamble metric, adaptive threshold and gradient peak search.
+module dln_pre_detect #(
+    parameter integer ACC_W    = 24,
+    parameter integer METRIC_W = 24,
+    parameter integer ANGLE_W  = 16
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    restart,
+    input  wire        [      4:0] cfg_shift,
+    input  wire        [      7:0] cfg_factor,
+    input  wire        [     15:0] cfg_floor,
+    input  wire        [      9:0] cfg_timeout,
+    input  wire                    vector_b,
+    input  wire                    vector_c,
+    input  wire signed [ACC_W-1:0] sum_b_re,
+    input  wire signed [ACC_W-1:0] sum_b_im,
+    input  wire signed [ACC_W-1:0] sum_c_re,
+    input  wire signed [ACC_W-1:0] sum_c_im,
+    input  wire                    result_b,
+    input  wire                    result_c,
+    input  wire                    step,
+    input  wire                    step_go,
+    input  wire        [     31:0] step_index,
+    output reg                     peak,
+    output reg         [     31:0] peak_index,
+    output reg         [     31:0] peak_frac
+);
+
+  // shared include files define more than this unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer METRIC_SHIFT = 4;
+  localparam integer VEC_ITER = 16;
+  localparam integer VEC_PER_STAGE = 3;
+  localparam integer QUEUE_W = METRIC_W + ANGLE_W;
+  localparam integer QUEUE_DEPTH = 8;
+  localparam integer AVG_FRAC = 24;
+  localparam integer AVG_W = METRIC_W + AVG_FRAC;
+  localparam integer THR_IN_W = 18;
+  localparam integer THR_W = THR_IN_W + 8;
+  localparam integer FRAC_SHIFT = 22 - ANGLE_W;  // one 1K carrier is 2^22
+  localparam [31:0] PEAK_TO_START = DLN_PRE_LEN - 1;  // the metric peaks on the last sample of B
+  localparam [31:0] BLOCK_LEN = DLN_PRE_LEN;
+  localparam [THR_IN_W-1:0] AVG_CLAMP = {THR_IN_W{1'b1}};
+
+  localparam ST_IDLE = 1'b0;
+  localparam ST_SEARCH = 1'b1;
+
+  // MAGNITUDE AND PHASE OF BOTH BRANCHES
+  // One vectoring CORDIC takes S_B and S_C two cycles apart. The phase difference is the
+  // angle of S_B * conj(S_C), which turns once per 1K carrier of offset.
+  wire                      det_vec_valid;
+  wire signed [  ACC_W-1:0] det_vec_mag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [  ACC_W-1:0] det_vec_rest;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ANGLE_W-1:0] det_vec_angle;
+
+  dln_cordic #(
+      .WIDTH    (ACC_W),
+      .ANGLE_W  (ANGLE_W),
+      .ITER     (VEC_ITER),
+      .PER_STAGE(VEC_PER_STAGE),
+      .VECTORING(1),
+      .GAIN_COMP(1)
+  ) u_vector (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_b || vector_c),
+      .in_x     (vector_c ? sum_c_re : sum_b_re),
+      .in_y     (vector_c ? sum_c_im : sum_b_im),
+      .in_angle ({ANGLE_W{1'b0}}),
+      .out_valid(det_vec_valid),
+      .out_x    (det_vec_mag),
+      .out_y    (det_vec_rest),
+      .out_angle(det_vec_angle)
+  );
+
+  reg [  ACC_W-1:0] det_mag_b_q;
+  reg [ANGLE_W-1:0] det_angle_b_q;
+
+  always @(posedge clk) begin
+    if (result_b) begin
+      det_mag_b_q   <= det_vec_mag;
+      det_angle_b_q <= det_vec_angle;
+    end
+  end
+
+  // magnitude sum, scaled so that the PRE_THR floor sits in its 16-bit range
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W:0] det_mag_sum = {1'b0, det_mag_b_q} + {1'b0, det_vec_mag};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [METRIC_W-1:0] det_metric_new = {
+    {(METRIC_W - ACC_W - 1 + METRIC_SHIFT) {1'b0}}, det_mag_sum[ACC_W:METRIC_SHIFT]
+  };
+  wire [ANGLE_W-1:0] det_angle_new = det_angle_b_q - det_vec_angle;
+
+  // METRIC QUEUE
+  // The search step runs at a fixed place in a later sample slot, so that its inputs do
+  // not depend on the spacing of the samples.
+  wire det_queue_push = result_c && det_vec_valid && !restart;
+  wire det_queue_pop = step && step_go && !restart;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire det_queue_in_ready;
+  wire det_queue_valid;
+  wire [$clog2(QUEUE_DEPTH):0] det_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [QUEUE_W-1:0] det_queue_data;
+
+  dln_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (restart),
+      .in_valid (det_queue_push),
+      .in_ready (det_queue_in_ready),
+      .in_data  ({det_angle_new, det_metric_new}),
+      .out_valid(det_queue_valid),
+      .out_ready(det_queue_pop),
+      .out_data (det_queue_data),
+      .count    (det_queue_count)
+  );
+
+  wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
+  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-1:METRIC_W];
+
+  // THRESHOLD
+  // average x factor / 16 on the unit's third multiplier, registered between steps
+  reg [AVG_W-1:0] det_avg_q;
+  wire [METRIC_W-1:0] det_avg_int = det_avg_q[AVG_W-1:AVG_FRAC];
+  wire [THR_IN_W-1:0] det_avg_sat = (det_avg_int > {{(METRIC_W - THR_IN_W) {1'b0}}, AVG_CLAMP})
+                                  ? AVG_CLAMP : det_avg_int[THR_IN_W-1:0];
+  reg [THR_W-1:0] det_thr_prod_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_thr_prod_q <= {THR_W{1'b0}};
+    end else begin
+      det_thr_prod_q <= det_avg_sat * cfg_factor;
+    end
+  end
+
+  wire [THR_W-1:0] det_thr_scaled = det_thr_prod_q >> 4;
+  wire [THR_W-1:0] det_thr = (det_thr_scaled > {{(THR_W - 16) {1'b0}}, cfg_floor})
+                           ? det_thr_scaled : {{(THR_W - 16) {1'b0}}, cfg_floor};
+  wire det_above = {{(THR_W - METRIC_W) {1'b0}}, det_m} > det_thr;
+
+  // The average starts once the correlator windows have filled. Its forgetting shift then
+  // grows with the number of steps, so that it begins as a running mean instead of
+  // climbing from zero, and the search is armed when the shift reaches PRE_THR's or 10.
+  localparam integer COUNT_W = 13;
+  localparam [4:0] ARM_LEVEL = 5'd10;  // a running mean over 1024 steps is close enough
+  localparam [COUNT_W-1:0] FILL_STEPS = DLN_PRE_LEN[COUNT_W-1:0];
+  reg     [COUNT_W-1:0] det_count_q;
+  wire                  det_count_done = (det_count_q == {COUNT_W{1'b1}});
+  wire                  det_filled = (det_count_q >= FILL_STEPS);
+  wire    [COUNT_W-1:0] det_warm_next = det_count_q - FILL_STEPS + 1'b1;
+  reg     [        4:0] det_level;
+  integer               bit_pos;
+
+  always @* begin
+    det_level = 5'd0;
+    for (bit_pos = 0; bit_pos < COUNT_W; bit_pos = bit_pos + 1) begin
+      if (det_warm_next[bit_pos]) det_level = bit_pos[4:0];
+    end
+  end
+
+  wire [4:0] det_shift = (det_count_done || (cfg_shift < det_level)) ? cfg_shift : det_level;
+  wire det_armed = det_filled && (det_count_done || (det_level >= cfg_shift)
+                                  || (det_level >= ARM_LEVEL));
+
+  wire signed [AVG_W:0] det_avg_diff = $signed(
+      {1'b0, det_m, {AVG_FRAC{1'b0}}}
+  ) - $signed(
+      {1'b0, det_avg_q}
+  );
+  // the average stays in range, so the step's sign bit is not needed after the shift
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [AVG_W:0] det_avg_step = det_avg_diff >>> det_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // PEAK SEARCH
+  // After the rising edge over the threshold the maximum is followed until the metric
+  // has fallen by an eighth, or stayed below it for half of Lc samples. Later edges are
+  // ignored for one preamble length from the maximum, which covers a plateau.
+  reg det_state_q;
+  reg det_above_q;
+  reg [METRIC_W-1:0] det_max_q;
+  reg [31:0] det_max_index_q;
+  reg [ANGLE_W-1:0] det_max_angle_q;
+  reg det_block_q;
+  reg [31:0] det_block_index_q;
+
+  wire det_edge = det_above && !det_above_q;
+  wire [31:0] det_since_block = step_index - det_block_index_q;
+  wire det_blocked = det_block_q && (det_since_block < BLOCK_LEN);
+  wire [31:0] det_since_max = step_index - det_max_index_q;
+  wire det_fall = det_m < (det_max_q - (det_max_q >> 3));
+  wire det_timeout = det_since_max >= {22'd0, cfg_timeout};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_state_q       <= ST_IDLE;
+      det_above_q       <= 1'b0;
+      det_max_q         <= {METRIC_W{1'b0}};
+      det_max_index_q   <= 32'd0;
+      det_max_angle_q   <= {ANGLE_W{1'b0}};
+      det_block_q       <= 1'b0;
+      det_block_index_q <= 32'd0;
+      det_avg_q         <= {AVG_W{1'b0}};
+      det_count_q       <= {COUNT_W{1'b0}};
+      peak              <= 1'b0;
+      peak_index        <= 32'd0;
+      peak_frac         <= 32'd0;
+    end else if (restart) begin
+      det_state_q       <= ST_IDLE;
+      det_above_q       <= 1'b0;
+      det_max_q         <= {METRIC_W{1'b0}};
+      det_max_index_q   <= 32'd0;
+      det_max_angle_q   <= {ANGLE_W{1'b0}};
+      det_block_q       <= 1'b0;
+      det_block_index_q <= 32'd0;
+      det_avg_q         <= {AVG_W{1'b0}};
+      det_count_q       <= {COUNT_W{1'b0}};
+      peak              <= 1'b0;
+    end else begin
+      peak <= 1'b0;
+      if (det_queue_pop) begin
+        det_above_q <= det_above;
+        if (det_filled) begin
+          det_avg_q <= det_avg_q + det_avg_step[AVG_W-1:0];
+        end
+        if (!det_count_done) begin
+          det_count_q <= det_count_q + 1'b1;
+        end
+        if (det_block_q && !det_blocked) begin
+          det_block_q <= 1'b0;
+        end
+        case (det_state_q)
+          ST_IDLE: begin
+            if (det_edge && det_armed && !det_blocked) begin
+              det_state_q     <= ST_SEARCH;
+              det_max_q       <= det_m;
+              det_max_index_q <= step_index;
+              det_max_angle_q <= det_angle;
+            end
+          end
+          default: begin
+            if (det_m > det_max_q) begin
+              det_max_q       <= det_m;
+              det_max_index_q <= step_index;
+              det_max_angle_q <= det_angle;
+            end else if (det_fall || det_timeout) begin
+              det_state_q <= ST_IDLE;
+              det_block_q <= 1'b1;
+              det_block_index_q <= det_max_index_q;
+              peak <= 1'b1;
+              peak_index <= det_max_index_q - PEAK_TO_START;
+              peak_frac <= {
+                {(32 - ANGLE_W - FRAC_SHIFT) {det_max_angle_q[ANGLE_W-1]}},
+                det_max_angle_q,
+                {FRAC_SHIFT{1'b0}}
+              };
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+endmodule
