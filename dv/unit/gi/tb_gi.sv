@@ -1,0 +1,464 @@
+// dln_gi on OFDM sample streams from the NumPy frame model, with a delay-line model
+module tb_gi;
+
+  localparam integer FFT_MAX_LOG2 = 15;
+  localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
+  localparam integer DL_LAT = 3;
+  localparam integer CASES = 3;
+  localparam integer MAX_SAMPLES = 200000;
+  localparam integer MAX_EVENTS = 16;
+  localparam integer MAX_STARTS = 256;
+  localparam integer CHECK_DELAY = 150;  // samples from an event to its state check
+  localparam integer PEAK_TOLERANCE = 4;  // samples, plus a sixteenth of the guard
+  localparam integer WATCHDOG = 20000000;
+
+  localparam integer KIND_DECODE = 0;
+  localparam integer KIND_TRACK_ON = 1;
+  localparam integer KIND_TRACK_OFF = 2;
+
+  string case_names[CASES] = '{"list4_sixteenth_1k", "list7_19_128_1k", "list2_quarter_2k"};
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic sw_rst = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic [511:0] cfg_acq = '0;
+  logic fe_valid = 1'b0;
+  logic [11:0] fe_i = '0;
+  logic [11:0] fe_q = '0;
+  logic [31:0] fe_index = '0;
+  logic sig_done = 1'b0;
+  logic sig_strong = 1'b0;
+  logic sig_size_ok = 1'b0;
+  logic [3:0] sig_size_log2 = '0;
+  logic [31:0] sig_index = '0;
+  logic sync_tracking = 1'b0;
+  logic sync_stop = 1'b0;
+  wire gi_dl_en;
+  wire gi_dl_we;
+  wire [15:0] gi_dl_addr;
+  wire [23:0] gi_dl_wdata;
+  logic [23:0] fft_dl_rdata;
+  wire gi_peak;
+  wire [31:0] gi_peak_index;
+  wire gi_frac_valid;
+  wire [31:0] gi_frac_word;
+  wire [3:0] gi_fft_log2;
+  wire [2:0] gi_guard_entry;
+  wire [14:0] gi_guard_len;
+  wire [11:0] gi_nsym;
+  wire [2:0] gi_known;
+  wire gi_param_change;
+
+  dln_gi #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sw_rst         (sw_rst),
+      .cfg_acq        (cfg_acq),
+      .fe_valid       (fe_valid),
+      .fe_i           (fe_i),
+      .fe_q           (fe_q),
+      .fe_index       (fe_index),
+      .sig_done       (sig_done),
+      .sig_strong     (sig_strong),
+      .sig_size_ok    (sig_size_ok),
+      .sig_size_log2  (sig_size_log2),
+      .sig_index      (sig_index),
+      .sync_tracking  (sync_tracking),
+      .sync_stop      (sync_stop),
+      .gi_dl_en       (gi_dl_en),
+      .gi_dl_we       (gi_dl_we),
+      .gi_dl_addr     (gi_dl_addr),
+      .gi_dl_wdata    (gi_dl_wdata),
+      .fft_dl_rdata   (fft_dl_rdata),
+      .gi_peak        (gi_peak),
+      .gi_peak_index  (gi_peak_index),
+      .gi_frac_valid  (gi_frac_valid),
+      .gi_frac_word   (gi_frac_word),
+      .gi_fft_log2    (gi_fft_log2),
+      .gi_guard_entry (gi_guard_entry),
+      .gi_guard_len   (gi_guard_len),
+      .gi_nsym        (gi_nsym),
+      .gi_known       (gi_known),
+      .gi_param_change(gi_param_change)
+  );
+
+  // DELAY-LINE MODEL
+  // Read data is valid exactly DL_LAT cycles after the enable and is noise otherwise.
+  // After tracking ends the buffers drain for a while, and accesses then
+  // return zero and write nothing, as the transform engine does.
+  logic [23:0] dl_mem[0:DL_WORDS-1];
+  logic [23:0] dl_pipe[1:DL_LAT];
+  logic [DL_LAT:1] dl_valid_pipe = '0;
+  integer errors = 0;
+  integer drain_left = 0;
+
+  always @(posedge clk) begin
+    if (sync_stop) begin
+      drain_left <= $urandom_range(2000, 40000);
+    end else if (drain_left > 0) begin
+      drain_left <= drain_left - 1;
+    end
+    if (drain_left > 0) begin
+      dl_pipe[1] <= 24'd0;
+      dl_valid_pipe[1] <= 1'b1;
+    end else begin
+      if (gi_dl_en && gi_dl_we) begin
+        dl_mem[gi_dl_addr] <= gi_dl_wdata;
+      end
+      dl_pipe[1] <= (gi_dl_en && !gi_dl_we) ? dl_mem[gi_dl_addr] : 24'($urandom);
+      dl_valid_pipe[1] <= gi_dl_en && !gi_dl_we;
+    end
+    for (int k = 2; k <= DL_LAT; k++) begin
+      dl_pipe[k] <= dl_pipe[k-1];
+      dl_valid_pipe[k] <= dl_valid_pipe[k-1];
+    end
+    if (gi_dl_en && sync_tracking) begin
+      $error("delay line accessed while tracking");
+      errors++;
+    end
+    if (!rst_n && (gi_dl_en || gi_peak || gi_frac_valid || gi_param_change)) begin
+      $error("outputs active in reset");
+      errors++;
+    end
+  end
+
+  assign fft_dl_rdata = dl_valid_pipe[DL_LAT] ? dl_pipe[DL_LAT] : 24'h5A5A5A;
+
+  // WATCHDOG
+  integer cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: no progress after %0d cycles", WATCHDOG);
+    end
+  end
+
+  // CASE DATA
+  logic [31:0] config_words[0:11];
+  logic [23:0] samples[0:MAX_SAMPLES-1];
+  logic [31:0] event_words[0:8*MAX_EVENTS-1];
+  logic [31:0] starts[0:MAX_STARTS-1];
+  integer start_count;
+  integer eps_word;
+  integer case_log2;
+  logic [10:0] fractions[0:7];
+
+  // PEAK AND FRACTIONAL CHECKS
+  integer peaks_checked = 0;
+  integer peaks_missed = 0;
+  integer peaks_while_tracking = 0;
+  integer frac_count = 0;
+  integer frac_tolerance;
+  integer peak_tolerance = PEAK_TOLERANCE;
+  integer peak_error_max = 0;
+  integer tracking_quiet = 0;
+  integer peaks_seen = 0;
+  integer tone_peaks = 0;
+  integer tone_start = 1 << 30;
+
+  always @(posedge clk) begin
+    if (sync_tracking) begin
+      tracking_quiet <= tracking_quiet + 1;
+    end else begin
+      tracking_quiet <= 0;
+    end
+    if (gi_peak) begin
+      peaks_seen++;
+      if (gi_peak_index + 32'd1023 >= 32'(tone_start)) tone_peaks++;
+    end
+    if (gi_peak && tracking_quiet > 40) begin
+      peaks_while_tracking++;
+    end
+    if (gi_peak && gi_known[1] && !sync_tracking) begin
+      integer best;
+      best = 1 << 30;
+      for (int s = 0; s < start_count; s++) begin
+        integer distance;
+        distance = $signed(gi_peak_index - starts[s]);
+        if (distance < 0) distance = -distance;
+        if (distance < best) best = distance;
+      end
+      peaks_checked++;
+      if (best > peak_error_max) peak_error_max = best;
+      if (best > peak_tolerance) begin
+        peaks_missed++;
+        $display("peak at %h is %0d samples from a symbol start", gi_peak_index, best);
+      end
+    end
+    if (gi_frac_valid) begin
+      integer error_word;
+      frac_count++;
+      error_word = $signed(gi_frac_word) - eps_word;
+      if (error_word < 0) error_word = -error_word;
+      $display("fractional offset word %0d, expected %0d", $signed(gi_frac_word), eps_word);
+      if (error_word > frac_tolerance) begin
+        $error("fractional offset %0d off by %0d words", $signed(gi_frac_word), error_word);
+        errors++;
+      end
+      if (!gi_known[1]) begin
+        $error("fractional offset before the guard is known");
+        errors++;
+      end
+    end
+  end
+
+  // STATE CHECK
+  task automatic check_state(input string name, input integer event_number,
+                             input logic [31:0] known, input logic [31:0] size,
+                             input logic [31:0] entry, input logic [31:0] nsym);
+    integer guard;
+    guard = (32'(fractions[entry[2:0]]) << size[3:0]) >> 12;
+    if (gi_known !== known[2:0] || gi_fft_log2 !== size[3:0] || gi_guard_entry !== entry[2:0] ||
+        gi_nsym !== nsym[11:0] || gi_guard_len !== 15'(guard)) begin
+      $error(
+          "%s event %0d: known %b size %0d entry %0d nsym %0d len %0d, expected %b %0d %0d %0d %0d",
+          name, event_number, gi_known, gi_fft_log2, gi_guard_entry, gi_nsym, gi_guard_len,
+          known[2:0], size, entry, nsym, guard);
+      errors++;
+    end else begin
+      $display("%s event %0d: known %b size %0d entry %0d guard %0d nsym %0d", name, event_number,
+               gi_known, gi_fft_log2, gi_guard_entry, gi_guard_len, gi_nsym);
+    end
+  endtask
+
+  // ONE CASE
+  task automatic run_case(input string name);
+    integer sample_count;
+    integer event_count;
+    integer next_event;
+    integer pending_check;
+    integer check_at;
+    integer guard_adoptions;
+    integer frac_before;
+    logic [31:0] index_base;
+    logic [2:0] known_before;
+
+    $readmemh({"dv/tests/cases/gi/", name, "/config.hex"}, config_words);
+    sample_count = config_words[5];
+    event_count = config_words[6];
+    start_count = config_words[7];
+    index_base = config_words[8];
+    eps_word = $signed(config_words[9]);
+    case_log2 = config_words[10];
+    frac_tolerance = 32'd1 << (32 - case_log2 - 5);  // 1/32 carrier
+    peak_tolerance = PEAK_TOLERANCE + (config_words[11] >> 4);
+    peak_error_max = 0;
+    $readmemh({"dv/tests/cases/gi/", name, "/samples.hex"}, samples, 0, sample_count - 1);
+    $readmemh({"dv/tests/cases/gi/", name, "/events.hex"}, event_words, 0, 8 * event_count - 1);
+    $readmemh({"dv/tests/cases/gi/", name, "/starts.hex"}, starts, 0, start_count - 1);
+    cfg_acq[31:0] = config_words[0];
+    for (int w = 0; w < 4; w++) begin
+      cfg_acq[32*(1+w)+:32] = config_words[1+w];
+      fractions[2*w] = config_words[1+w][10:0];
+      fractions[2*w+1] = config_words[1+w][26:16];
+    end
+
+    // software reset loads the initial parameters
+    @(posedge clk);
+    sw_rst <= 1'b1;
+    @(posedge clk);
+    sw_rst <= 1'b0;
+    repeat (3) @(posedge clk);
+    check_state(name, -1, 0, 32'(config_words[0][3:0]), 32'(config_words[0][6:4]), 4095);
+
+    next_event = 0;
+    pending_check = -1;
+    check_at = 0;
+    guard_adoptions = 0;
+    frac_before = frac_count;
+    known_before = gi_known;
+    for (int s = 0; s < sample_count; s++) begin
+      if (next_event < event_count && event_words[8*next_event] == s) begin
+        integer kind;
+        kind = event_words[8*next_event+1];
+        if (kind == KIND_DECODE) begin
+          sig_done      <= 1'b1;
+          sig_index     <= event_words[8*next_event+2];
+          sig_size_log2 <= event_words[8*next_event+3][3:0];
+          sig_strong    <= event_words[8*next_event+3][4];
+          sig_size_ok   <= event_words[8*next_event+3][5];
+        end else if (kind == KIND_TRACK_ON) begin
+          sync_tracking <= 1'b1;
+        end else begin
+          sync_tracking <= 1'b0;
+          sync_stop     <= 1'b1;
+        end
+        @(posedge clk);
+        sig_done  <= 1'b0;
+        sync_stop <= 1'b0;
+        pending_check = next_event;
+        check_at = s + CHECK_DELAY;
+        next_event++;
+      end
+      if (pending_check >= 0 && s == check_at) begin
+        check_state(name, pending_check, event_words[8*pending_check+4],
+                    event_words[8*pending_check+5], event_words[8*pending_check+6],
+                    event_words[8*pending_check+7]);
+        if (!known_before[1] && gi_known[1]) guard_adoptions++;
+        known_before  = gi_known;
+        pending_check = -1;
+      end
+      fe_valid <= 1'b1;
+      fe_i     <= samples[s][11:0];
+      fe_q     <= samples[s][23:12];
+      fe_index <= index_base + 32'(s);
+      @(posedge clk);
+      fe_valid <= 1'b0;
+      repeat ($urandom_range(5, 7)) @(posedge clk);
+    end
+    if (next_event != event_count) begin
+      $error("%s: %0d events not reached", name, event_count - next_event);
+      errors++;
+    end
+    if (frac_count - frac_before != guard_adoptions) begin
+      $error("%s: %0d fractional estimates for %0d guard adoptions", name,
+             frac_count - frac_before, guard_adoptions);
+      errors++;
+    end
+    $display("%s: %0d samples, %0d guard adoptions, largest peak error %0d samples (tolerance %0d)",
+             name, sample_count, guard_adoptions, peak_error_max, peak_tolerance);
+  endtask
+
+  // RESETS IN MID-STREAM
+  // Each reset lands between the write and the reads of a sample, and a sample
+  // arrives in the first cycle after it; its write must follow at once.
+  task automatic first_sample_after_reset(input string what, input logic [31:0] index);
+    fe_valid <= 1'b1;
+    fe_index <= index;
+    @(posedge clk);
+    fe_valid <= 1'b0;
+    #1;
+    if (!(gi_dl_en && gi_dl_we)) begin
+      $error("%s: no delay-line write for the first sample after the reset", what);
+      errors++;
+    end
+    repeat (6) @(posedge clk);
+  endtask
+
+  task automatic reset_checks();
+    logic [31:0] index_base;
+    index_base = 32'h1234_0000;
+    cfg_acq[31:0] = 32'h0000_021A;  // 1K, entry 1, two entries
+    for (int s = 0; s < 4000; s++) begin
+      fe_valid <= 1'b1;
+      fe_i     <= samples[s][11:0];
+      fe_q     <= samples[s][23:12];
+      fe_index <= index_base + 32'(s);
+      @(posedge clk);
+      fe_valid <= 1'b0;
+      if (s == 1500) begin
+        @(posedge clk);
+        sig_done <= 1'b1;
+        sig_strong <= 1'b1;
+        sig_size_ok <= 1'b1;
+        sig_size_log2 <= 4'd12;
+        sig_index <= index_base;
+        @(posedge clk);
+        sig_done <= 1'b0;
+        sw_rst   <= 1'b1;
+        @(posedge clk);
+        sw_rst <= 1'b0;
+        first_sample_after_reset("software reset", index_base + 32'(s));
+        check_state("software reset", 0, 0, 10, 1, 4095);
+      end
+      if (s == 3000) begin
+        @(posedge clk);
+        sig_done  <= 1'b1;
+        sig_index <= index_base;
+        @(posedge clk);
+        sig_done <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+        first_sample_after_reset("reset", index_base + 32'(s));
+        check_state("reset", 0, 0, 11, 0, 4095);
+      end
+      repeat ($urandom_range(5, 7)) @(posedge clk);
+    end
+  endtask
+
+  // NO SYMBOL STRUCTURE
+  // Random full-scale corners, then tones of the same level: the correlation
+  // steps up and stays above threshold for longer than a symbol, which must
+  // give no peak once both correlated samples are tone (N + W samples after
+  // the switch). Noise alone gives a false peak now and then, which is only
+  // counted. The tones drive the correlator scaling into saturation, with the
+  // correlation first on the positive and then on the negative real axis.
+  function automatic logic [11:0] clip(input real value);
+    if (value > 2047.0) return 12'h7FF;
+    if (value < -2048.0) return 12'h800;
+    return 12'($rtoi(value));
+  endfunction
+
+  task automatic tone_checks();
+    localparam real TWO_PI = 6.283185307179586;
+    integer noise_peaks;
+    real phase;
+    @(posedge clk);
+    sw_rst <= 1'b1;
+    @(posedge clk);
+    sw_rst <= 1'b0;
+    tone_peaks = 0;
+    noise_peaks = peaks_seen;
+    tone_start = 9000 + 1024 + 128;
+    phase = TWO_PI / 8.0;
+    for (int s = 0; s < 16000; s++) begin
+      if (s < 9000) begin
+        fe_i <= ($urandom_range(0, 1) == 1) ? 12'h7FF : 12'h801;
+        fe_q <= ($urandom_range(0, 1) == 1) ? 12'h7FF : 12'h801;
+      end else if (s < 12500) begin
+        fe_i <= (s % 4 == 0 || s % 4 == 3) ? 12'h7FF : 12'h801;
+        fe_q <= (s % 4 < 2) ? 12'h7FF : 12'h801;
+      end else begin
+        fe_i <= clip(2895.0 * $cos(phase));
+        fe_q <= clip(2895.0 * $sin(phase));
+        phase = phase + TWO_PI * (0.25 + 1.0 / 2048.0);
+      end
+      fe_valid <= 1'b1;
+      fe_index <= 32'(s);
+      @(posedge clk);
+      fe_valid <= 1'b0;
+      repeat (6) @(posedge clk);
+    end
+    noise_peaks = peaks_seen - noise_peaks - tone_peaks;
+    $display("noise and tones: %0d peaks on noise, %0d on tones", noise_peaks, tone_peaks);
+    if (tone_peaks != 0) begin
+      $error("%0d symbol peaks on tones", tone_peaks);
+      errors++;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int c = 0; c < CASES; c++) begin
+      run_case(case_names[c]);
+    end
+    reset_checks();
+    tone_checks();
+    $display("peaks checked %0d, outside tolerance %0d, during tracking %0d", peaks_checked,
+             peaks_missed, peaks_while_tracking);
+    if (peaks_checked < 50) begin
+      $error("only %0d symbol peaks checked", peaks_checked);
+      errors++;
+    end
+    if (peaks_missed != 0 || peaks_while_tracking != 0) begin
+      $error("symbol peaks misplaced");
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,520 @@
+// Guard-interval detector, symbol counter and frame-parameter controller
+module dln_gi #(
+    parameter integer FFT_MAX_LOG2 = 15
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire sw_rst,
+
+    // only the INIT and guard-list words of the acquisition bus are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [511:0] cfg_acq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // SAMPLE STREAM
+    input wire        fe_valid,
+    input wire [11:0] fe_i,
+    input wire [11:0] fe_q,
+    input wire [31:0] fe_index,
+
+    // PREAMBLE DECODE
+    input wire        sig_done,
+    input wire        sig_strong,
+    input wire        sig_size_ok,
+    input wire [ 3:0] sig_size_log2,
+    input wire [31:0] sig_index,
+
+    input wire sync_tracking,
+    input wire sync_stop,
+
+    // DELAY LINE
+    output wire        gi_dl_en,
+    output wire        gi_dl_we,
+    output wire [15:0] gi_dl_addr,
+    output wire [23:0] gi_dl_wdata,
+    input  wire [23:0] fft_dl_rdata,
+
+    // RESULTS
+    output wire        gi_peak,
+    output wire [31:0] gi_peak_index,
+    output wire        gi_frac_valid,
+    output wire [31:0] gi_frac_word,
+    output wire [ 3:0] gi_fft_log2,
+    output wire [ 2:0] gi_guard_entry,
+    output wire [14:0] gi_guard_len,
+    output wire [11:0] gi_nsym,
+    output wire [ 2:0] gi_known,
+    output wire        gi_param_change
+);
+
+  // shared include files define more than this unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PARAMETERS
+  localparam integer LIST = DLN_GI_LIST;
+  localparam integer FRAC_W = DLN_GI_FRAC_W;
+  localparam integer GLEN_W = 15;
+  localparam integer LEN_W = 16;  // N up to 32K
+  localparam integer HIST_W = 12;
+  localparam integer SYM_W = 18;  // signed position within a symbol
+  localparam integer COUNT_W = 13;
+  localparam integer ELAPSED_W = 17;
+  localparam integer FRAC_PEAKS_LOG2 = 2;  // peaks averaged for the fractional offset
+  localparam [11:0] NSYM_INIT = 12'd4095;
+  localparam [3:0] LIST_LEN_MAX = LIST[3:0];
+  localparam [3:0] RESET_LOG2 = 4'd11;
+  localparam [SYM_W-1:0] PREAMBLE_LEN = 18'd2048;
+  localparam integer KNOWN_SIZE = 0;
+  localparam integer KNOWN_GUARD = 1;
+  localparam integer KNOWN_COUNT = 2;
+
+  // CONFIGURATION
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] cfg_init = cfg_acq[32*DLN_A_INIT+:32];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [3:0] init_log2 = cfg_init[3:0];
+  wire [2:0] init_entry = cfg_init[6:4];
+  wire [3:0] list_len_raw = cfg_init[11:8];
+  wire [3:0] list_len = (list_len_raw == 4'd0) ? 4'd1 : (list_len_raw > LIST_LEN_MAX) ? LIST_LEN_MAX : list_len_raw;
+
+  wire [FRAC_W-1:0] list_frac[0:LIST-1];
+  genvar entry_g;
+  generate
+    for (entry_g = 0; entry_g < LIST; entry_g = entry_g + 1) begin : g_list
+      assign list_frac[entry_g] = cfg_acq[32*(DLN_A_GI01+entry_g/2)+16*(entry_g%2)+:FRAC_W];
+    end
+  endgenerate
+
+  // G = f * N / 4096
+  function [GLEN_W-1:0] guard_samples;
+    input [FRAC_W-1:0] frac;
+    input [3:0] log2_n;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [FRAC_W+15:0] scaled;  // fraction bits below one sample
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      scaled = {{16{1'b0}}, frac} << log2_n;
+      guard_samples = scaled[12+:GLEN_W];
+    end
+  endfunction
+
+  // CONTROLLER STATE
+  reg [3:0] size_q;
+  reg [2:0] known_q;
+  reg [2:0] entry_q;
+  reg [11:0] nsym_q;
+  reg [GLEN_W-1:0] guard_len_q;
+
+  wire [FRAC_W-1:0] entry_frac = list_frac[entry_q];
+  wire [LEN_W-1:0] len_n = {{(LEN_W - 1) {1'b0}}, 1'b1} << size_q;
+  wire [LEN_W:0] symbol_len = {1'b0, len_n} + {2'b00, guard_len_q};
+
+  // shortest listed guard, registered because it only follows the configuration
+  reg [FRAC_W-1:0] frac_min;
+  reg [FRAC_W-1:0] frac_min_q;
+  integer list_index;
+  always @* begin
+    frac_min = list_frac[0];
+    for (list_index = 1; list_index < LIST; list_index = list_index + 1) begin
+      if ((list_index < list_len) && (list_frac[list_index] < frac_min)) begin
+        frac_min = list_frac[list_index];
+      end
+    end
+  end
+
+  // the window follows the parameters in the same cycle, so a restart keeps its sample
+  wire [GLEN_W-1:0] window_raw = guard_samples(
+      known_q[KNOWN_GUARD] ? entry_frac : frac_min_q, size_q
+  );
+  wire [GLEN_W-1:0] corr_window = (window_raw == 0) ? {{(GLEN_W - 1) {1'b0}}, 1'b1} : window_raw;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_len_q <= {GLEN_W{1'b0}};
+      frac_min_q  <= {FRAC_W{1'b0}};
+    end else begin
+      guard_len_q <= guard_samples(entry_frac, size_q);
+      frac_min_q  <= frac_min;
+    end
+  end
+
+  // CORRELATOR
+  wire preamble = sig_done && sig_strong && sig_size_ok;
+  reg [3:0] corr_log2_q;
+  reg [GLEN_W-1:0] corr_window_q;
+  // The correlator also restarts at every preamble while the guard is unknown.
+  // After a stop the symbol buffers can still be draining, and the delay line
+  // then returns zeros, so only a restart keeps the running sums exact.
+  wire corr_clear = sw_rst || sync_tracking || sync_stop || (corr_log2_q != size_q) ||
+      (corr_window_q != corr_window) || (preamble && !known_q[KNOWN_GUARD]);
+  wire corr_peak;
+  wire [31:0] corr_peak_index;
+  wire [31:0] corr_mid_index;
+  wire [15:0] corr_peak_angle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_log2_q   <= RESET_LOG2;
+      corr_window_q <= {GLEN_W{1'b0}};
+    end else begin
+      corr_log2_q   <= size_q;
+      corr_window_q <= corr_window;
+    end
+  end
+
+  dln_gi_corr #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) u_corr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .corr_clear     (corr_clear),
+      .corr_run       (!sync_tracking),
+      .corr_log2      (size_q),
+      .corr_window    (corr_window),
+      .fe_valid       (fe_valid),
+      .fe_i           (fe_i),
+      .fe_q           (fe_q),
+      .fe_index       (fe_index),
+      .gi_dl_en       (gi_dl_en),
+      .gi_dl_we       (gi_dl_we),
+      .gi_dl_addr     (gi_dl_addr),
+      .gi_dl_wdata    (gi_dl_wdata),
+      .fft_dl_rdata   (fft_dl_rdata),
+      .corr_peak      (corr_peak),
+      .corr_peak_index(corr_peak_index),
+      .corr_mid_index (corr_mid_index),
+      .corr_peak_angle(corr_peak_angle)
+  );
+
+  // SYMBOL PEAKS
+  reg peak_q;
+  reg [31:0] peak_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_q       <= 1'b0;
+      peak_index_q <= 32'd0;
+    end else begin
+      peak_q <= corr_peak && !corr_clear;
+      if (corr_peak) begin
+        peak_index_q <= corr_peak_index - {{(32 - LEN_W) {1'b0}}, len_n} + 32'd1;
+      end
+    end
+  end
+
+  // GUARD ESTIMATE PER SYMBOL
+  reg prev_mid_valid_q;
+  reg [31:0] prev_mid_q;
+  reg match_run_q;
+  reg [3:0] match_index_q;
+  reg [GLEN_W:0] match_est_q;
+  reg [2:0] match_best_q;
+  reg [GLEN_W:0] match_err_q;
+
+  wire [31:0] mid_distance = corr_mid_index - prev_mid_q - {{(32 - LEN_W) {1'b0}}, len_n};
+  wire distance_ok = (mid_distance[31:GLEN_W] == 0) && (mid_distance[GLEN_W-1:0] <= len_n[LEN_W-1:1]);
+  wire [GLEN_W-1:0] match_guard = guard_samples(list_frac[match_index_q[2:0]], size_q);
+  wire [GLEN_W:0] match_diff = (match_est_q >= {1'b0, match_guard}) ? (match_est_q - {1'b0, match_guard}) :
+      ({1'b0, match_guard} - match_est_q);
+  wire match_last = (match_index_q == list_len - 4'd1);
+  wire [GLEN_W-1:0] best_guard = guard_samples(list_frac[match_best_q], size_q);
+  wire [GLEN_W:0] match_tolerance = ({1'b0, best_guard} >> 3) + {{(GLEN_W - 1) {1'b0}}, 2'd2};
+  reg match_vote_q;
+  reg [2:0] match_vote_entry_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_mid_valid_q   <= 1'b0;
+      prev_mid_q         <= 32'd0;
+      match_run_q        <= 1'b0;
+      match_index_q      <= 4'd0;
+      match_est_q        <= {(GLEN_W + 1) {1'b0}};
+      match_best_q       <= 3'd0;
+      match_err_q        <= {(GLEN_W + 1) {1'b0}};
+      match_vote_q       <= 1'b0;
+      match_vote_entry_q <= 3'd0;
+    end else if (corr_clear) begin
+      prev_mid_valid_q <= 1'b0;
+      match_run_q      <= 1'b0;
+      match_index_q    <= 4'd0;
+      match_vote_q     <= 1'b0;
+    end else begin
+      match_vote_q <= 1'b0;
+      if (corr_peak) begin
+        prev_mid_valid_q <= 1'b1;
+        prev_mid_q       <= corr_mid_index;
+        if (prev_mid_valid_q && distance_ok && !known_q[KNOWN_GUARD]) begin
+          match_run_q   <= 1'b1;
+          match_index_q <= 4'd0;
+          match_est_q   <= {1'b0, mid_distance[GLEN_W-1:0]};
+        end
+      end else if (match_run_q) begin
+        match_index_q <= match_index_q + 1'b1;
+        if ((match_index_q == 0) || (match_diff < match_err_q)) begin
+          match_best_q <= match_index_q[2:0];
+          match_err_q  <= match_diff;
+        end
+        if (match_last) begin
+          match_run_q <= 1'b0;
+        end
+      end else if (match_index_q != 0) begin
+        // one cycle after the scan the best entry is settled
+        match_index_q      <= 4'd0;
+        match_vote_q       <= (match_err_q <= match_tolerance);
+        match_vote_entry_q <= match_best_q;
+      end
+    end
+  end
+
+  // HISTOGRAM OVER ONE FRAME
+  reg [HIST_W-1:0] hist_q[0:LIST-1];
+  reg [HIST_W-1:0] hist_max_q;
+  reg [2:0] hist_best_q;
+  reg hist_frame_q;  // the histogram covers a whole frame
+  wire [HIST_W-1:0] hist_next = hist_q[match_vote_entry_q] + 1'b1;
+  wire hist_full = (hist_q[match_vote_entry_q] == {HIST_W{1'b1}});
+
+  // PREAMBLE EVENTS
+  wire size_new = preamble && (!known_q[KNOWN_SIZE] || (sig_size_log2 != size_q));
+  wire guard_take = preamble && !size_new && !known_q[KNOWN_GUARD] && hist_frame_q && (hist_max_q != 0);
+  wire hist_clear = sw_rst || sync_stop || preamble;
+
+  integer hist_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (hist_index = 0; hist_index < LIST; hist_index = hist_index + 1) begin
+        hist_q[hist_index] <= {HIST_W{1'b0}};
+      end
+      hist_max_q   <= {HIST_W{1'b0}};
+      hist_best_q  <= 3'd0;
+      hist_frame_q <= 1'b0;
+    end else if (hist_clear) begin
+      hist_frame_q <= preamble && !sw_rst && !sync_stop;
+      for (hist_index = 0; hist_index < LIST; hist_index = hist_index + 1) begin
+        hist_q[hist_index] <= {HIST_W{1'b0}};
+      end
+      hist_max_q  <= {HIST_W{1'b0}};
+      hist_best_q <= 3'd0;
+    end else if (match_vote_q && !hist_full) begin
+      hist_q[match_vote_entry_q] <= hist_next;
+      if ((hist_next > hist_max_q) || ((hist_next == hist_max_q) && (match_vote_entry_q < hist_best_q))) begin
+        hist_max_q  <= hist_next;
+        hist_best_q <= match_vote_entry_q;
+      end
+    end
+  end
+
+  // SYMBOL COUNTER WITH ROUNDING
+  reg [31:0] last_index_q;
+  reg frame_run_q;
+  reg signed [SYM_W-1:0] frame_position_q;
+  reg [COUNT_W-1:0] frame_count_q;
+  reg final_run_q;
+  reg final_done_q;
+  reg signed [SYM_W-1:0] final_position_q;
+  reg [COUNT_W-1:0] final_count_q;
+
+  wire [31:0] elapsed_full = last_index_q + 32'd1 - sig_index;
+  wire [ELAPSED_W-1:0] elapsed = (elapsed_full[31:ELAPSED_W] != 0) ? {ELAPSED_W{1'b1}} :
+      elapsed_full[ELAPSED_W-1:0];
+  wire signed [SYM_W-1:0] elapsed_signed = $signed({1'b0, elapsed});
+  wire signed [SYM_W-1:0] symbol_signed = $signed({{(SYM_W - LEN_W - 1) {1'b0}}, symbol_len});
+  wire signed [SYM_W-1:0] frame_position_step = frame_position_q + {{(SYM_W - 1) {1'b0}}, fe_valid};
+  wire frame_wrap_up = (frame_position_step >= symbol_signed);
+  wire final_wrap_down = (final_position_q < 0) && (final_count_q != 0);
+  wire signed [SYM_W-1:0] final_rest = symbol_signed - final_position_q;
+  wire final_round = (final_position_q > 0) && (final_rest < $signed(
+      {{(SYM_W - GLEN_W) {1'b0}}, guard_len_q}
+  ));
+  wire [COUNT_W-1:0] final_total = final_count_q + {{(COUNT_W - 1) {1'b0}}, final_round};
+  wire [11:0] final_nsym = (final_total > {1'b0, NSYM_INIT}) ? NSYM_INIT :
+      (final_total == 0) ? 12'd1 : final_total[11:0];
+  wire frame_restart = preamble && (known_q[KNOWN_GUARD] || guard_take);
+  wire frame_finish = preamble && known_q[KNOWN_GUARD] && frame_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_index_q <= 32'd0;
+    end else if (fe_valid) begin
+      last_index_q <= fe_index;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_run_q <= 1'b0;
+      frame_position_q <= {SYM_W{1'b0}};
+      frame_count_q <= {COUNT_W{1'b0}};
+      final_run_q <= 1'b0;
+      final_done_q <= 1'b0;
+      final_position_q <= {SYM_W{1'b0}};
+      final_count_q <= {COUNT_W{1'b0}};
+    end else if (sw_rst || sync_stop || size_new) begin
+      frame_run_q  <= 1'b0;
+      final_run_q  <= 1'b0;
+      final_done_q <= 1'b0;
+    end else begin
+      final_done_q <= 1'b0;
+
+      // live count since the last preamble
+      if (frame_restart) begin
+        frame_run_q <= 1'b1;
+        frame_position_q <= elapsed_signed - $signed(PREAMBLE_LEN);
+        frame_count_q <= {COUNT_W{1'b0}};
+      end else if (frame_run_q) begin
+        if (frame_wrap_up) begin
+          frame_position_q <= frame_position_step - symbol_signed;
+          if (frame_count_q != {COUNT_W{1'b1}}) begin
+            frame_count_q <= frame_count_q + 1'b1;
+          end
+        end else begin
+          frame_position_q <= frame_position_step;
+        end
+      end
+
+      // count at the new preamble start, taken back by the samples since
+      if (frame_finish) begin
+        final_run_q <= 1'b1;
+        final_position_q <= frame_position_q - elapsed_signed;
+        final_count_q <= frame_count_q;
+      end else if (final_run_q) begin
+        if (final_wrap_down) begin
+          final_position_q <= final_position_q + symbol_signed;
+          final_count_q <= final_count_q - 1'b1;
+        end else begin
+          final_run_q  <= 1'b0;
+          final_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // FRAME-PARAMETER CONTROLLER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_q  <= RESET_LOG2;
+      known_q <= 3'b000;
+      entry_q <= 3'd0;
+      nsym_q  <= NSYM_INIT;
+    end else if (sw_rst) begin
+      size_q  <= init_log2;
+      known_q <= 3'b000;
+      entry_q <= init_entry;
+      nsym_q  <= NSYM_INIT;
+    end else begin
+      if (size_new) begin
+        size_q  <= sig_size_log2;
+        known_q <= 3'b001;
+        entry_q <= init_entry;
+        nsym_q  <= NSYM_INIT;
+      end else if (guard_take) begin
+        known_q[KNOWN_GUARD] <= 1'b1;
+        entry_q              <= hist_best_q;
+      end else if (final_done_q && known_q[KNOWN_GUARD] && !known_q[KNOWN_COUNT]) begin
+        known_q[KNOWN_COUNT] <= 1'b1;
+        nsym_q               <= final_nsym;
+      end
+
+      // a stop keeps the size and measures guard and count again
+      if (sync_stop) begin
+        known_q[KNOWN_GUARD] <= 1'b0;
+        known_q[KNOWN_COUNT] <= 1'b0;
+        entry_q              <= init_entry;
+        nsym_q               <= NSYM_INIT;
+      end
+    end
+  end
+
+  // FRACTIONAL OFFSET, ONCE PER ADOPTED GUARD
+  reg [FRAC_PEAKS_LOG2:0] frac_peaks_q;
+  reg frac_sent_q;
+  reg [15:0] frac_first_q;
+  reg signed [16+FRAC_PEAKS_LOG2:0] frac_sum_q;
+  reg frac_valid_q;
+  reg [31:0] frac_word_q;
+
+  wire signed [15:0] frac_delta = corr_peak_angle - frac_first_q;
+  wire signed [16+FRAC_PEAKS_LOG2:0] frac_sum_next = frac_sum_q + {{(FRAC_PEAKS_LOG2 + 1) {frac_delta[15]}}, frac_delta};
+  wire [15:0] frac_mean = frac_first_q + frac_sum_next[FRAC_PEAKS_LOG2+:16];
+  wire [31:0] frac_mean_wide = {{16{frac_mean[15]}}, frac_mean};
+  wire [4:0] frac_shift = 5'd16 - {1'b0, size_q};
+  wire frac_collect = corr_peak && !corr_clear && known_q[KNOWN_GUARD] && !frac_sent_q;
+  wire frac_last = (frac_peaks_q == (1 << FRAC_PEAKS_LOG2) - 1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_peaks_q <= {(FRAC_PEAKS_LOG2 + 1) {1'b0}};
+      frac_sent_q  <= 1'b0;
+      frac_first_q <= 16'd0;
+      frac_sum_q   <= {(17 + FRAC_PEAKS_LOG2) {1'b0}};
+      frac_valid_q <= 1'b0;
+      frac_word_q  <= 32'd0;
+    end else if (sw_rst || !known_q[KNOWN_GUARD]) begin
+      frac_peaks_q <= {(FRAC_PEAKS_LOG2 + 1) {1'b0}};
+      frac_sent_q  <= 1'b0;
+      frac_valid_q <= 1'b0;
+    end else if (corr_clear) begin
+      frac_peaks_q <= {(FRAC_PEAKS_LOG2 + 1) {1'b0}};
+      frac_valid_q <= 1'b0;
+    end else begin
+      frac_valid_q <= 1'b0;
+      if (frac_collect) begin
+        frac_peaks_q <= frac_peaks_q + 1'b1;
+        if (frac_peaks_q == 0) begin
+          frac_first_q <= corr_peak_angle;
+          frac_sum_q   <= {(17 + FRAC_PEAKS_LOG2) {1'b0}};
+        end else begin
+          frac_sum_q <= frac_sum_next;
+        end
+        if (frac_last) begin
+          frac_sent_q  <= 1'b1;
+          frac_valid_q <= 1'b1;
+          frac_word_q  <= frac_mean_wide << frac_shift;
+        end
+      end
+    end
+  end
+
+  // PARAMETER CHANGE
+  reg [3:0] last_size_q;
+  reg [2:0] last_entry_q;
+  reg [GLEN_W-1:0] last_len_q;
+  reg [11:0] last_nsym_q;
+  reg [2:0] last_known_q;
+  reg change_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_size_q  <= RESET_LOG2;
+      last_entry_q <= 3'd0;
+      last_len_q   <= {GLEN_W{1'b0}};
+      last_nsym_q  <= NSYM_INIT;
+      last_known_q <= 3'b000;
+      change_q     <= 1'b0;
+    end else begin
+      last_size_q <= size_q;
+      last_entry_q <= entry_q;
+      last_len_q <= guard_len_q;
+      last_nsym_q <= nsym_q;
+      last_known_q <= known_q;
+      change_q <= (last_size_q != size_q) || (last_entry_q != entry_q) || (last_len_q != guard_len_q) ||
+          (last_nsym_q != nsym_q) || (last_known_q != known_q);
+    end
+  end
+
+  // OUTPUTS
+  assign gi_peak         = peak_q;
+  assign gi_peak_index   = peak_index_q;
+  assign gi_frac_valid   = frac_valid_q;
+  assign gi_frac_word    = frac_word_q;
+  assign gi_fft_log2     = size_q;
+  assign gi_guard_entry  = entry_q;
+  assign gi_guard_len    = guard_len_q;
+  assign gi_nsym         = nsym_q;
+  assign gi_known        = known_q;
+  assign gi_param_change = change_q;
+
+endmodule

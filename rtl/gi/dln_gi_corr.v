@@ -1,0 +1,486 @@
+// Cyclic-prefix correlator on the borrowed delay line, with peak detection
+module dln_gi_corr #(
+    parameter integer FFT_MAX_LOG2 = 15
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire corr_clear,  // restart, drops every sample in flight but the new one
+    input wire corr_run,
+
+    input wire [ 3:0] corr_log2,
+    input wire [14:0] corr_window,
+
+    // SAMPLE STREAM
+    input wire        fe_valid,
+    input wire [11:0] fe_i,
+    input wire [11:0] fe_q,
+    input wire [31:0] fe_index,
+
+    // DELAY LINE
+    output wire        gi_dl_en,
+    output wire        gi_dl_we,
+    output wire [15:0] gi_dl_addr,
+    output wire [23:0] gi_dl_wdata,
+    input  wire [23:0] fft_dl_rdata,
+
+    // PEAKS
+    output wire        corr_peak,
+    output wire [31:0] corr_peak_index,  // sample of the maximum
+    output wire [31:0] corr_mid_index,   // middle of the region above threshold
+    output wire [15:0] corr_peak_angle
+);
+
+  // shared include files define more than this unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dln_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PARAMETERS
+  localparam integer DL_AW = FFT_MAX_LOG2 + 1;  // two symbol buffers
+  localparam integer SLOTS = 14;
+  localparam integer PROD_W = 25;
+  localparam integer SUM_W = 40;
+  localparam integer CORDIC_W = 18;
+  localparam integer ANGLE_W = 16;
+  localparam integer CORDIC_ITER = 16;
+  localparam integer CORDIC_PER_STAGE = 2;
+  localparam integer CORDIC_LAT = (CORDIC_ITER + CORDIC_PER_STAGE - 1) / CORDIC_PER_STAGE + 2;
+  localparam integer MAG_W = CORDIC_W;
+  localparam integer SCALE_EXTRA = 5;  // full-scale OFDM stays below saturation
+  localparam integer AVG_W = MAG_W + 18;
+  localparam integer THR_W = MAG_W + 2;
+  localparam [THR_W-1:0] THR_FLOOR = 20'd64;
+  localparam [2:0] BELOW_LAST = 3'd3;  // four samples below threshold close a peak region
+  localparam integer CNT_W = 18;
+  localparam integer RING = 8;
+  localparam integer RING_AW = 3;
+  localparam integer FLUSH_W = 5;
+  localparam [FLUSH_W-1:0] FLUSH_CYCLES = CORDIC_LAT[FLUSH_W-1:0] + 5'd2;
+
+  // slot positions within a sample
+  localparam integer SL_RD_NEW = 1;  // read r[n-N]
+  localparam integer SL_RD_OLD = 2;  // read r[n-W]
+  localparam integer SL_RD_OLDN = 3;  // read r[n-W-N]
+  localparam integer SL_CAP_A = 5;
+  localparam integer SL_CAP_B = 6;
+  localparam integer SL_CAP_C = 7;
+  localparam integer SL_SUM = 11;
+  localparam integer SL_SCALE = 12;
+  localparam integer SL_CORDIC = 13;
+
+  // DERIVED LENGTHS
+  function [3:0] ceil_log2;
+    input [14:0] value;
+    integer bit_index;
+    begin
+      ceil_log2 = 4'd0;
+      for (bit_index = 0; bit_index < 15; bit_index = bit_index + 1) begin
+        if ((15'd1 << bit_index) < value) begin
+          ceil_log2 = bit_index[3:0] + 4'd1;
+        end
+      end
+    end
+  endfunction
+
+  wire [DL_AW-1:0] len_n = {{(DL_AW - 1) {1'b0}}, 1'b1} << corr_log2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] window_wide = {1'b0, corr_window};  // a guard is below half the largest symbol
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DL_AW-1:0] len_w = window_wide[DL_AW-1:0];
+  wire [CNT_W-1:0] cnt_new_ok = {{(CNT_W - DL_AW) {1'b0}}, len_n};
+  wire [CNT_W-1:0] cnt_old_ok = cnt_new_ok + {{(CNT_W - 15) {1'b0}}, corr_window};
+  wire [CNT_W-1:0] cnt_warm = cnt_old_ok + {cnt_new_ok[CNT_W-3:0], 2'b00};  // threshold settled
+  wire [4:0] scale_shift = {1'b0, ceil_log2(corr_window)} + SCALE_EXTRA[4:0];
+  wire [4:0] avg_shift = {1'b0, corr_log2} + 5'd1;
+
+  // SLOT SEQUENCE
+  wire slot_start = fe_valid && corr_run;
+  reg [SLOTS-1:1] slot_q;
+  reg [DL_AW-1:0] wr_ptr_q;
+  reg [CNT_W-1:0] fill_count_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q       <= {(SLOTS - 1) {1'b0}};
+      wr_ptr_q     <= {DL_AW{1'b0}};
+      fill_count_q <= {CNT_W{1'b0}};
+    end else if (corr_clear) begin
+      slot_q       <= {{(SLOTS - 2) {1'b0}}, slot_start};
+      fill_count_q <= {{(CNT_W - 1) {1'b0}}, slot_start};
+    end else begin
+      slot_q <= {slot_q[SLOTS-2:1], slot_start};
+      if (slot_q[SL_RD_OLDN]) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (slot_start && (fill_count_q != {CNT_W{1'b1}})) begin
+        fill_count_q <= fill_count_q + 1'b1;
+      end
+    end
+  end
+
+  // DELAY-LINE PORT
+  reg dl_en_q;
+  reg dl_we_q;
+  reg [DL_AW-1:0] dl_addr_q;
+  reg [23:0] dl_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_en_q <= 1'b0;
+      dl_we_q <= 1'b0;
+    end else begin
+      dl_en_q <= slot_start || (!corr_clear && (slot_q[SL_RD_NEW] || slot_q[SL_RD_OLD] || slot_q[SL_RD_OLDN]));
+      dl_we_q <= slot_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_start) begin
+      dl_addr_q  <= wr_ptr_q;
+      dl_wdata_q <= {fe_q, fe_i};
+    end else if (slot_q[SL_RD_NEW]) begin
+      dl_addr_q <= wr_ptr_q - len_n;
+    end else if (slot_q[SL_RD_OLD]) begin
+      dl_addr_q <= wr_ptr_q - len_w;
+    end else if (slot_q[SL_RD_OLDN]) begin
+      dl_addr_q <= wr_ptr_q - len_w - len_n;
+    end
+  end
+
+  // SAMPLE HOLD
+  reg signed [11:0] sample_i_s0;
+  reg signed [11:0] sample_q_s0;
+  reg signed [11:0] sample_i_s1;
+  reg signed [11:0] sample_q_s1;
+  reg new_ok_s0;
+  reg old_ok_s0;
+  reg new_ok_s5;
+  reg old_ok_s5;
+
+  always @(posedge clk) begin
+    if (slot_start) begin
+      sample_i_s0 <= fe_i;
+      sample_q_s0 <= fe_q;
+      new_ok_s0   <= (fill_count_q >= cnt_new_ok);
+      old_ok_s0   <= (fill_count_q >= cnt_old_ok);
+    end
+    if (slot_q[1]) begin
+      sample_i_s1 <= sample_i_s0;
+      sample_q_s1 <= sample_q_s0;
+    end
+    if (slot_q[SL_CAP_A]) begin
+      new_ok_s5 <= new_ok_s0;
+      old_ok_s5 <= old_ok_s0;
+    end
+  end
+
+  // DELAY-LINE DATA
+  reg signed [11:0] dl_new_i;
+  reg signed [11:0] dl_new_q;
+  reg signed [11:0] dl_old_i;
+  reg signed [11:0] dl_old_q;
+  reg signed [11:0] dl_oldn_i;
+  reg signed [11:0] dl_oldn_q;
+
+  always @(posedge clk) begin
+    if (slot_q[SL_CAP_A]) begin
+      dl_new_i <= fft_dl_rdata[11:0];
+      dl_new_q <= fft_dl_rdata[23:12];
+    end
+    if (slot_q[SL_CAP_B]) begin
+      dl_old_i <= fft_dl_rdata[11:0];
+      dl_old_q <= fft_dl_rdata[23:12];
+    end
+    if (slot_q[SL_CAP_C]) begin
+      dl_oldn_i <= fft_dl_rdata[11:0];
+      dl_oldn_q <= fft_dl_rdata[23:12];
+    end
+  end
+
+  // PRODUCTS, TWO MULTIPLIERS OVER FOUR SLOTS
+  reg signed [11:0] mul_a_left;
+  reg signed [11:0] mul_a_right;
+  reg signed [11:0] mul_b_left;
+  reg signed [11:0] mul_b_right;
+  reg signed [23:0] mul_a_q;
+  reg signed [23:0] mul_b_q;
+  reg signed [PROD_W-1:0] product_new_re;
+  reg signed [PROD_W-1:0] product_new_im;
+  reg signed [PROD_W-1:0] product_old_re;
+  reg signed [PROD_W-1:0] product_old_im;
+
+  wire signed [PROD_W-1:0] mul_sum = {mul_a_q[23], mul_a_q} + {mul_b_q[23], mul_b_q};
+  wire signed [PROD_W-1:0] mul_diff = {mul_a_q[23], mul_a_q} - {mul_b_q[23], mul_b_q};
+
+  // r[n] * conj(r[n-N]) then r[n-W] * conj(r[n-W-N])
+  always @* begin
+    mul_a_left  = sample_i_s1;
+    mul_a_right = dl_new_i;
+    mul_b_left  = sample_q_s1;
+    mul_b_right = dl_new_q;
+    if (slot_q[7]) begin
+      mul_a_left  = sample_q_s1;
+      mul_a_right = dl_new_i;
+      mul_b_left  = sample_i_s1;
+      mul_b_right = dl_new_q;
+    end else if (slot_q[8]) begin
+      mul_a_left  = dl_old_i;
+      mul_a_right = dl_oldn_i;
+      mul_b_left  = dl_old_q;
+      mul_b_right = dl_oldn_q;
+    end else if (slot_q[9]) begin
+      mul_a_left  = dl_old_q;
+      mul_a_right = dl_oldn_i;
+      mul_b_left  = dl_old_i;
+      mul_b_right = dl_oldn_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_q[6] || slot_q[7] || slot_q[8] || slot_q[9]) begin
+      mul_a_q <= mul_a_left * mul_a_right;
+      mul_b_q <= mul_b_left * mul_b_right;
+    end
+    if (slot_q[7]) begin
+      product_new_re <= mul_sum;
+    end
+    if (slot_q[8]) begin
+      product_new_im <= mul_diff;
+    end
+    if (slot_q[9]) begin
+      product_old_re <= mul_sum;
+    end
+    if (slot_q[10]) begin
+      product_old_im <= mul_diff;
+    end
+  end
+
+  // RUNNING SUMS
+  reg signed [SUM_W-1:0] sum_re_q;
+  reg signed [SUM_W-1:0] sum_im_q;
+  wire signed [SUM_W-1:0] add_re = new_ok_s5 ? {{(SUM_W - PROD_W) {product_new_re[PROD_W-1]}}, product_new_re} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] add_im = new_ok_s5 ? {{(SUM_W - PROD_W) {product_new_im[PROD_W-1]}}, product_new_im} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] sub_re = old_ok_s5 ? {{(SUM_W - PROD_W) {product_old_re[PROD_W-1]}}, product_old_re} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] sub_im = old_ok_s5 ? {{(SUM_W - PROD_W) {product_old_im[PROD_W-1]}}, product_old_im} : {SUM_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_re_q <= {SUM_W{1'b0}};
+      sum_im_q <= {SUM_W{1'b0}};
+    end else if (corr_clear) begin
+      sum_re_q <= {SUM_W{1'b0}};
+      sum_im_q <= {SUM_W{1'b0}};
+    end else if (slot_q[SL_SUM]) begin
+      sum_re_q <= sum_re_q + add_re - sub_re;
+      sum_im_q <= sum_im_q + add_im - sub_im;
+    end
+  end
+
+  // SATURATING SCALING
+  localparam signed [SUM_W-1:0] SAT_HI = (40'sd1 <<< (CORDIC_W - 1)) - 40'sd1;
+  localparam signed [SUM_W-1:0] SAT_LO = -(40'sd1 <<< (CORDIC_W - 1));
+
+  function signed [CORDIC_W-1:0] scale_sat;
+    input signed [SUM_W-1:0] value;
+    input [4:0] shift;
+    reg signed [SUM_W-1:0] shifted;
+    begin
+      shifted = value >>> shift;
+      if (shifted > SAT_HI) begin
+        scale_sat = SAT_HI[CORDIC_W-1:0];
+      end else if (shifted < SAT_LO) begin
+        scale_sat = SAT_LO[CORDIC_W-1:0];
+      end else begin
+        scale_sat = shifted[CORDIC_W-1:0];
+      end
+    end
+  endfunction
+
+  reg signed [CORDIC_W-1:0] scaled_re_q;
+  reg signed [CORDIC_W-1:0] scaled_im_q;
+
+  always @(posedge clk) begin
+    if (slot_q[SL_SCALE]) begin
+      scaled_re_q <= scale_sat(sum_re_q, scale_shift);
+      scaled_im_q <= scale_sat(sum_im_q, scale_shift);
+    end
+  end
+
+  // MAGNITUDE AND PHASE
+  wire cordic_out_valid;
+  wire signed [CORDIC_W:0] cordic_mag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CORDIC_W:0] cordic_rest;  // vectoring leaves y near zero
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ANGLE_W-1:0] cordic_angle;
+
+  dln_cordic #(
+      .WIDTH    (CORDIC_W),
+      .ANGLE_W  (ANGLE_W),
+      .ITER     (CORDIC_ITER),
+      .PER_STAGE(CORDIC_PER_STAGE),
+      .VECTORING(1),
+      .GAIN_COMP(0)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (slot_q[SL_CORDIC]),
+      .in_x     (scaled_re_q),
+      .in_y     (scaled_im_q),
+      .in_angle ({ANGLE_W{1'b0}}),
+      .out_valid(cordic_out_valid),
+      .out_x    (cordic_mag),
+      .out_y    (cordic_rest),
+      .out_angle(cordic_angle)
+  );
+
+  // SAMPLE INDEX RING
+  // Samples stay in flight for longer than one sample slot, so their indices
+  // wait in a ring that the CORDIC outputs read in order.
+  reg [31:0] ring_index_q[0:RING-1];
+  reg [RING-1:0] ring_warm_q;
+  reg [RING_AW-1:0] ring_wr_q;
+  reg [RING_AW-1:0] ring_rd_q;
+  reg [FLUSH_W-1:0] flush_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr_q <= {RING_AW{1'b0}};
+      ring_rd_q <= {RING_AW{1'b0}};
+      flush_q   <= {FLUSH_W{1'b0}};
+    end else if (corr_clear) begin
+      ring_wr_q <= {{(RING_AW - 1) {1'b0}}, slot_start};
+      ring_rd_q <= {RING_AW{1'b0}};
+      flush_q   <= FLUSH_CYCLES;
+    end else begin
+      if (slot_start) begin
+        ring_wr_q <= ring_wr_q + 1'b1;
+      end
+      if (flush_q != 0) begin
+        flush_q <= flush_q - 1'b1;
+      end else if (cordic_out_valid) begin
+        ring_rd_q <= ring_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_start) begin
+      ring_index_q[ring_wr_q] <= fe_index;
+      ring_warm_q[ring_wr_q]  <= (fill_count_q >= cnt_warm);
+    end
+  end
+
+  wire out_valid = cordic_out_valid && (flush_q == 0);
+  wire [31:0] out_index = ring_index_q[ring_rd_q];
+  wire out_warm = ring_warm_q[ring_rd_q];
+  wire [MAG_W-1:0] out_mag = cordic_mag[CORDIC_W] ? {MAG_W{1'b0}} : cordic_mag[MAG_W-1:0];
+
+  // ADAPTIVE THRESHOLD, EXPONENTIAL FORGETTING
+  reg [AVG_W-1:0] avg_acc_q;
+  wire [AVG_W-1:0] avg_value = avg_acc_q >> avg_shift;
+  wire [THR_W-1:0] threshold = {avg_value[MAG_W-1:0], 1'b0} + THR_FLOOR;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avg_acc_q <= {AVG_W{1'b0}};
+    end else if (corr_clear) begin
+      avg_acc_q <= {AVG_W{1'b0}};
+    end else if (out_valid) begin
+      avg_acc_q <= avg_acc_q + {{(AVG_W - MAG_W) {1'b0}}, out_mag} - avg_value;
+    end
+  end
+
+  // PRECISE MAXIMUM OVER EACH REGION ABOVE THRESHOLD
+  reg peak_above_q;
+  reg [31:0] peak_rise_q;
+  reg [31:0] peak_last_q;
+  reg [31:0] peak_max_index_q;
+  reg [MAG_W-1:0] peak_max_q;
+  reg [ANGLE_W-1:0] peak_angle_q;
+  reg [2:0] peak_below_q;
+  reg peak_out_q;
+  reg [31:0] peak_out_index_q;
+  reg [31:0] peak_out_mid_q;
+  reg [15:0] peak_out_angle_q;
+
+  // A region counts as a symbol peak only if its maximum clears 1.75 times the
+  // threshold, because noise alone crosses the threshold briefly.
+  wire [THR_W+1:0] accept_level = {2'b00, threshold} + {3'b000, threshold[THR_W-1:1]} +
+      {4'b0000, threshold[THR_W-1:2]};
+  wire peak_strong = ({4'b0000, peak_max_q} > accept_level);
+  wire mag_above = ({2'b00, out_mag} > threshold);
+  // the sample index wraps, so the middle is taken from the region length
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] peak_mid = peak_rise_q + {1'b0, peak_span[31:1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_above_q     <= 1'b0;
+      peak_rise_q      <= 32'd0;
+      peak_last_q      <= 32'd0;
+      peak_max_index_q <= 32'd0;
+      peak_max_q       <= {MAG_W{1'b0}};
+      peak_angle_q     <= {ANGLE_W{1'b0}};
+      peak_below_q     <= 3'd0;
+      peak_out_q       <= 1'b0;
+      peak_out_index_q <= 32'd0;
+      peak_out_mid_q   <= 32'd0;
+      peak_out_angle_q <= 16'd0;
+    end else if (corr_clear) begin
+      peak_above_q <= 1'b0;
+      peak_out_q   <= 1'b0;
+    end else begin
+      peak_out_q <= 1'b0;
+      if (out_valid && out_warm) begin
+        if (!peak_above_q) begin
+          if (mag_above) begin
+            peak_above_q     <= 1'b1;
+            peak_rise_q      <= out_index;
+            peak_last_q      <= out_index;
+            peak_max_index_q <= out_index;
+            peak_max_q       <= out_mag;
+            peak_angle_q     <= cordic_angle;
+            peak_below_q     <= 3'd0;
+          end
+        end else begin
+          if (out_mag > peak_max_q) begin
+            peak_max_q       <= out_mag;
+            peak_max_index_q <= out_index;
+            peak_angle_q     <= cordic_angle;
+          end
+          if (mag_above) begin
+            peak_below_q <= 3'd0;
+            peak_last_q  <= out_index;
+          end else begin
+            peak_below_q <= peak_below_q + 1'b1;
+          end
+          if (!mag_above && (peak_below_q == BELOW_LAST)) begin
+            peak_above_q     <= 1'b0;
+            peak_out_q       <= peak_strong;
+            peak_out_index_q <= peak_max_index_q;
+            peak_out_mid_q   <= peak_mid;
+            peak_out_angle_q <= peak_angle_q;
+          end
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] dl_addr_wide = {{(32 - DL_AW) {1'b0}}, dl_addr_q};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign gi_dl_en        = dl_en_q;
+  assign gi_dl_we        = dl_we_q;
+  assign gi_dl_addr      = dl_addr_wide[15:0];
+  assign gi_dl_wdata     = dl_wdata_q;
+  assign corr_peak       = peak_out_q;
+  assign corr_peak_index = peak_out_index_q;
+  assign corr_mid_index  = peak_out_mid_q;
+  assign corr_peak_angle = peak_out_angle_q;
+
+endmodule
