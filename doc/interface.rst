@@ -137,8 +137,8 @@ least distance ``d1 = H(s_0..s_63, S1_i) + H(s_320..s_383, S1_i)`` (at most
 128), the decoded S2 the one of sixteen with the least
 ``d2 = H(s_64..s_319, S2_j)``. A tie goes to the lower index. The decode is
 strong when ``d1`` and ``d2`` are both at or below their thresholds in register
-SIG. The FFT size is the SIZE_MAP entry of the decoded S2. An entry of 0, or a
-size above ``FFT_MAX_LOG2``, is unmapped.
+SIG. The FFT size is the SIZE_MAP entry of the decoded S2. An entry of 0,
+below 10 or above ``FFT_MAX_LOG2`` is unmapped.
 
 Carriers and pilots
 ~~~~~~~~~~~~~~~~~~~
@@ -270,8 +270,14 @@ decode, then the guard interval from the median of one frame's guard estimates
 at the next preamble, then the symbol count at the preamble after that. A new
 FFT size resets the guard to its initial entry and the symbol count to its
 initial value (4,095), and the state returns to GUARD. The initial FFT size and
-guard entry are in register INIT. The adopted values are readable in STATE and
-GUARD_LEN, and STATE.KNOWN has one bit each for size, guard and count.
+guard entry are in register INIT. The adopted values, or the initial ones
+until a value is adopted, are readable in STATE and GUARD_LEN, and STATE.KNOWN
+has one bit each for size, guard and count. After a reset STATE shows the
+initial values of INIT's reset and 4,095 symbols.
+
+Preamble detection is armed about 3,072 samples after a reset, a software
+reset or a change of PRE_LEN. PRE_LEN must change only while the core is
+disabled.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. After SYNC.LOCK_COUNT consecutive measurements within SYNC.TOLERANCE
@@ -413,6 +419,8 @@ Register map
      - RW
      - 0x0040300A
      - [4:0] forgetting shift; [15:8] threshold factor x 16; [31:16] floor
+       of the detection metric (the sum of the two branch magnitudes over
+       16)
    * - 0x05C
      - SIG
      - RW
@@ -534,13 +542,13 @@ Register map
    * - 0x200
      - STATE
      - RO
-     - 0
+     - 0xFFF00B00
      - [2:0] STATE; [4] LOCK; [11:8] FFT log2; [14:12] guard entry; [17:15]
        KNOWN (size, guard, count); [31:20] symbols per frame
    * - 0x204
      - GUARD_LEN
      - RO
-     - 0
+     - 16
      - [14:0] G in samples
    * - 0x208
      - FREQ_WORD
@@ -566,7 +574,7 @@ Register map
      - SIG_RESULT
      - RO
      - 0
-     - [2:0] S1; [7:4] S2; [14:8] d1; [24:16] d2
+     - [2:0] S1; [7:4] S2; [14:8] d1, saturated at 127; [24:16] d2
    * - 0x21C
      - SIG_OFFSET
      - RO

@@ -57,20 +57,27 @@ def passed(code, log):
     return code == 0 and bool(tail) and tail[-1] == PASS_LINE
 
 
-def verilator_run(test, build, seed, timeout):
-    obj = build / f"{test['name']}.vobj"
-    log = build / f"{test['name']}.verilator.log"
+def verilator_build(flist, top, build, timeout):
+    key = f"{pathlib.Path(flist).parent.as_posix().replace('/', '_')}_{top}"
+    obj = build / f"{key}.vobj"
+    log = build / f"{key}.build.log"
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-j", "2", "-f", test["flist"], "--top-module", test["top"], "-Mdir", str(obj), "-o", "sim"]
+           "-j", "4", "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
     code, secs = run(cmd, log, timeout)
-    if code != 0:
+    return code == 0, secs, obj, log
+
+
+def verilator_run(test, build, seed, timeout, built):
+    ok, secs, obj, log = built.result()
+    if not ok:
         return False, secs, log
+    run_log = build / f"{test['name']}.verilator.log"
     plus = [f"+verilator+seed+{seed}"] + test["plusargs"]
-    code, more = run([str(obj / "sim")] + plus, log.with_suffix(".run.log"), timeout)
-    return passed(code, log.with_suffix(".run.log")), secs + more, log.with_suffix(".run.log")
+    code, more = run([str(obj / "sim")] + plus, run_log, timeout)
+    return passed(code, run_log), more, run_log
 
 
-def simulator_run(test, build, seed, timeout):
+def simulator_run(test, build, seed, timeout, built=None):
     log = build / f"{test['name']}.sim.log"
     template = os.environ.get("SIM_CMD")
     if not template:
@@ -102,14 +109,22 @@ def main():
     runners = {"verilator": verilator_run, "sim": simulator_run}
 
     jobs = []
+    builds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        vdir = build / "verilator"
+        vdir.mkdir(exist_ok=True)
+        for test in tests:
+            key = (test["flist"], test["top"])
+            if "verilator" in test["sims"] and key not in builds:
+                builds[key] = pool.submit(verilator_build, test["flist"], test["top"], vdir, args.timeout)
         for test in tests:
             for sim in test["sims"]:
                 if sim not in runners:
                     sys.exit(f"unknown simulator {sim} in {test['name']}")
                 sub = build / sim
                 sub.mkdir(exist_ok=True)
-                jobs.append((test, sim, pool.submit(runners[sim], test, sub, args.seed, args.timeout)))
+                built = builds.get((test["flist"], test["top"]))
+                jobs.append((test, sim, pool.submit(runners[sim], test, sub, args.seed, args.timeout, built)))
 
     good = bad = known_bad = 0
     for test, sim, future in jobs:
