@@ -1,0 +1,116 @@
+// Checker for the pilot mapper's handshakes, table port and readout sharing.
+module dln_pmap_sva #(
+    parameter int FFT_MAX_LOG2 = 15,
+    parameter int TBL_BOUND = 14
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sw_rst,
+    input logic        tbl_req,
+    input logic        tbl_ack,
+    input logic        fft_work_valid,
+    input logic        fft_rd_en,
+    input logic [14:0] fft_rd_addr,
+    input logic        pmap_work_done,
+    input logic        trk_search_active,
+    input logic        trk_rd_en,
+    input logic [14:0] trk_rd_addr,
+    input logic        pm_valid,
+    input logic        pm_ready,
+    input logic [23:0] pm_cell,
+    input logic [ 2:0] pm_type,
+    input logic        pm_ref,
+    input logic [ 1:0] pm_boost,
+    input logic [14:0] pm_carrier,
+    input logic        pm_first,
+    input logic        pm_last,
+    input logic        pm_abort,
+    input logic [31:0] pm_desc,
+    input logic        pmap_count_err,
+    input logic        pmap_cfg_err,
+    input logic [ 5:0] pmap_cfg_cause,
+    input logic        out_push,
+    input logic        out_room
+);
+
+  // TABLE WAIT
+  logic [4:0] tbl_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_wait_q <= '0;
+    end else if (!tbl_req || tbl_ack) begin
+      tbl_wait_q <= '0;
+    end else if (tbl_wait_q != '1) begin
+      tbl_wait_q <= tbl_wait_q + 1'b1;
+    end
+  end
+
+  a_tbl_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_wait_q < TBL_BOUND)
+  else $error("table request waited past the bound");
+
+  a_tbl_ack_req :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_ack |-> tbl_req)
+  else $error("table answer without request");
+
+  // CARRIER STREAM
+  a_pm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+      pm_valid && !pm_ready |=> pm_valid &&
+      $stable(
+      {pm_cell, pm_type, pm_ref, pm_boost, pm_carrier, pm_first, pm_last, pm_abort, pm_desc}
+  ))
+  else $error("carrier beat changed before it was taken");
+
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_room)
+  else $error("output FIFO written while full");
+
+  a_pm_abort_last :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_valid && pm_abort |-> pm_last)
+  else $error("abort beat without last");
+
+  // WORK BUFFER
+  a_rd_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_rd_en && !trk_search_active |-> fft_work_valid)
+  else $error("readout without a work buffer");
+
+  a_rd_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_search_active |-> (fft_rd_en == trk_rd_en) && (!trk_rd_en || fft_rd_addr == trk_rd_addr))
+  else $error("search readout not passed through");
+
+  a_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) pmap_work_done |-> fft_work_valid)
+  else $error("release without a work buffer");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pmap_work_done |=> !pmap_work_done)
+  else $error("release longer than one cycle");
+
+  // EVENTS
+  a_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pmap_cfg_err |-> pmap_cfg_cause != '0)
+  else $error("configuration error without cause");
+
+  a_cause_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !pmap_cfg_err |-> pmap_cfg_cause == '0)
+  else $error("cause without configuration error");
+
+  c_abort_beat :
+  cover property (@(posedge clk) pm_valid && pm_ready && pm_abort);
+
+  c_count_err :
+  cover property (@(posedge clk) pmap_count_err);
+
+endmodule
+
+bind dln_pmap dln_pmap_sva #(
+    .FFT_MAX_LOG2(FFT_MAX_LOG2)
+) u_pmap_sva (
+    .*,
+    .out_push(u_sym.out_in_valid),
+    .out_room(u_sym.out_in_ready)
+);

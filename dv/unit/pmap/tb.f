@@ -1,0 +1,10 @@
++incdir+rtl/include
+rtl/common/dln_fifo.v
+rtl/common/dln_ram_sp.v
+rtl/common/dln_ram_flops.v
+rtl/pmap/dln_pmap_lfsr.v
+rtl/pmap/dln_pmap_list.v
+rtl/pmap/dln_pmap_sym.v
+rtl/pmap/dln_pmap.v
+dv/sva/dln_pmap_sva.sv
+dv/unit/pmap/tb_pmap.sv

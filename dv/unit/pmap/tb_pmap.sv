@@ -1,0 +1,981 @@
+`timescale 1ns / 1ps
+
+module tb_pmap;
+
+  parameter int FFT_MAX_LOG2 = 15;
+
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+  `include "dln_limits.vh"
+
+  localparam int WATCHDOG = 3_000_000;
+  localparam int TBL_BOUND = 14;
+  localparam int OUT_OF_BUFFER = 24'h5A5A5A;
+
+  // DUT SIGNALS
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  sw_rst = 1'b0;
+  logic [ DLN_SYM_W-1:0] cfg_sym0 = '0;
+  logic [ DLN_SYM_W-1:0] cfg_sym1 = '0;
+  logic                  tbl_req = 1'b0;
+  logic                  tbl_we = 1'b0;
+  logic [          15:0] tbl_addr = '0;
+  logic [          31:0] tbl_wdata = '0;
+  logic                  tbl_ack;
+  logic [          31:0] tbl_rdata;
+  logic                  fft_work_valid = 1'b0;
+  logic [DLN_DESC_W-1:0] fft_work_desc = '0;
+  logic                  fft_work_abort = 1'b0;
+  logic                  fft_rd_en;
+  logic [          14:0] fft_rd_addr;
+  logic [          23:0] fft_rd_data;
+  logic                  pmap_work_done;
+  logic                  trk_search_active = 1'b0;
+  logic                  trk_rd_en = 1'b0;
+  logic [          14:0] trk_rd_addr = '0;
+  logic                  trk_cp_en = 1'b0;
+  logic [          10:0] trk_cp_addr = '0;
+  logic [          15:0] pmap_cp_data;
+  logic                  pm_valid;
+  logic                  pm_ready = 1'b0;
+  logic [          23:0] pm_cell;
+  logic [           2:0] pm_type;
+  logic                  pm_ref;
+  logic [           1:0] pm_boost;
+  logic [          14:0] pm_carrier;
+  logic                  pm_first;
+  logic                  pm_last;
+  logic                  pm_abort;
+  logic [DLN_DESC_W-1:0] pm_desc;
+  logic                  pmap_count_err;
+  logic                  pmap_cfg_err;
+  logic [           5:0] pmap_cfg_cause;
+
+  dln_pmap #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sw_rst           (sw_rst),
+      .cfg_sym0         (cfg_sym0),
+      .cfg_sym1         (cfg_sym1),
+      .tbl_req          (tbl_req),
+      .tbl_we           (tbl_we),
+      .tbl_addr         (tbl_addr),
+      .tbl_wdata        (tbl_wdata),
+      .tbl_ack          (tbl_ack),
+      .tbl_rdata        (tbl_rdata),
+      .fft_work_valid   (fft_work_valid),
+      .fft_work_desc    (fft_work_desc),
+      .fft_work_abort   (fft_work_abort),
+      .fft_rd_en        (fft_rd_en),
+      .fft_rd_addr      (fft_rd_addr),
+      .fft_rd_data      (fft_rd_data),
+      .pmap_work_done   (pmap_work_done),
+      .trk_search_active(trk_search_active),
+      .trk_rd_en        (trk_rd_en),
+      .trk_rd_addr      (trk_rd_addr),
+      .trk_cp_en        (trk_cp_en),
+      .trk_cp_addr      (trk_cp_addr),
+      .pmap_cp_data     (pmap_cp_data),
+      .pm_valid         (pm_valid),
+      .pm_ready         (pm_ready),
+      .pm_cell          (pm_cell),
+      .pm_type          (pm_type),
+      .pm_ref           (pm_ref),
+      .pm_boost         (pm_boost),
+      .pm_carrier       (pm_carrier),
+      .pm_first         (pm_first),
+      .pm_last          (pm_last),
+      .pm_abort         (pm_abort),
+      .pm_desc          (pm_desc),
+      .pmap_count_err   (pmap_count_err),
+      .pmap_cfg_err     (pmap_cfg_err),
+      .pmap_cfg_cause   (pmap_cfg_cause)
+  );
+
+  always #5 clk = ~clk;
+
+  // CONFIGURATION
+  typedef struct {
+    int dx;
+    int dy;
+    int dp2;
+    bit tr_en;
+    int k0;
+    int c;
+    int ksp;
+    int cells_data;
+    int cells_p2;
+    int cp_len;
+    int tr_len;
+    int prbs_taps;
+    int prbs_init;
+    int prbs_len;
+    int pn_taps;
+    int pn_init;
+    int pn_len;
+  } sym_cfg_t;
+
+  typedef struct {
+    logic [23:0] value;
+    logic [2:0]  ctype;
+    logic        ref_bit;
+    logic [1:0]  boost;
+    logic [14:0] carrier;
+    logic        first;
+    logic        last;
+    logic        abort;
+  } beat_t;
+
+  typedef struct {
+    beat_t beats[$];
+    logic [DLN_DESC_W-1:0] desc;
+    bit aborted;
+    bit complete_ok;
+    int id;
+  } sym_exp_t;
+
+  sym_cfg_t       cfg;
+  int             cp_list               [$];
+  int             tr_list               [$];
+  int             cp_table              [int];
+  int             tr_table              [int];
+  sym_exp_t       exp_q                 [$];
+  beat_t          seen_q                [$];
+
+  int             errors = 0;
+  int             cycle = 0;
+  int             symbols_checked = 0;
+  int             beats_checked = 0;
+  int             aborts_checked = 0;
+  int             tbl_accesses = 0;
+  int             tbl_worst = 0;
+  int             count_err_seen = 0;
+  int             cfg_err_seen = 0;
+  logic     [5:0] cfg_cause_seen;
+  int             ready_percent = 100;
+  bit             tbl_traffic = 1'b0;
+  bit             tbl_busy = 1'b0;
+  bit             force_run = 1'b0;
+  int             tbl_gap_max = 6;
+  int             cell_tag = 0;
+  int             reads_this_buffer = 0;
+  int             next_read_addr = 0;
+  int             first_read_cycle = 0;
+  int             aborts_requested = 0;
+  int             force_abort_mode = -1;
+  int             last_read_cycle = 0;
+  int             rate_checks = 0;
+  int             done_seen = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s", msg);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // REFERENCE MODEL
+  function automatic bit [15:0] lfsr_mask(input int len);
+    lfsr_mask = (len >= 16) ? 16'hFFFF : 16'((1 << len) - 1);
+  endfunction
+
+  // output bits of the generator, one per step
+  function automatic void lfsr_run(input int taps, input int init, input int len, input int steps,
+                                   ref bit out[$]);
+    bit [15:0] state;
+    bit feedback;
+    out.delete();
+    state = 16'(init) & lfsr_mask(len);
+    for (int i = 0; i < steps; i++) begin
+      out.push_back(state[0]);
+      feedback = ^(state & 16'(taps));
+      state = state >> 1;
+      if (len >= 1) state[len-1] = feedback;
+    end
+  endfunction
+
+  function automatic int cell_value(input int tag, input int addr);
+    int unsigned h;
+    h = tag * 32'h9E3779B1 + addr * 32'h85EBCA77;
+    h = h ^ (h >> 13);
+    return int'(h & 24'hFFFFFF);
+  endfunction
+
+  // expected beats of symbol l and its data-cell count
+  function automatic int model_symbol(input sym_cfg_t c, input int l, input bit p2, input int tag,
+                                      ref beat_t beats[$]);
+    bit prbs[$];
+    bit pn[$];
+    int data_count = 0;
+    bit in_cp[int];
+    bit in_tr[int];
+    beats.delete();
+    foreach (cp_list[i]) in_cp[cp_list[i]] = 1'b1;
+    if (c.tr_en) foreach (tr_list[i]) in_tr[tr_list[i]] = 1'b1;
+    lfsr_run(c.prbs_taps, c.prbs_init, c.prbs_len, c.c, prbs);
+    lfsr_run(c.pn_taps, c.pn_init, c.pn_len, l + 1, pn);
+    for (int k = 0; k < c.c; k++) begin
+      beat_t b;
+      b.value = 24'(cell_value(tag, c.k0 + k));
+      b.carrier = 15'(k);
+      b.first = (k == 0);
+      b.last = (k == c.c - 1);
+      b.abort = 1'b0;
+      b.ref_bit = prbs[k] ^ pn[l];
+      b.boost = 2'd0;
+      if (p2) begin
+        if ((c.dp2 != 0 && (k % c.dp2) == 0) || k == c.c - 1) begin
+          b.ctype = DLN_CT_P2;
+          b.boost = 2'(DLN_BOOST_P2);
+        end else if (in_cp.exists(k)) begin
+          b.ctype = DLN_CT_CP;
+          b.boost = 2'(DLN_BOOST_CP);
+        end else if (in_tr.exists(k)) begin
+          b.ctype = DLN_CT_TR;
+        end else begin
+          b.ctype = DLN_CT_DATA;
+        end
+      end else begin
+        if (k == 0 || k == c.c - 1) begin
+          b.ctype = DLN_CT_EDGE;
+          b.boost = 2'(DLN_BOOST_EDGE);
+        end else if (c.dx * c.dy != 0 && ((k + c.ksp) % (c.dx * c.dy)) == c.dx * (l % c.dy)) begin
+          b.ctype = DLN_CT_SP;
+          b.boost = 2'(DLN_BOOST_SP);
+        end else if (in_cp.exists(k)) begin
+          b.ctype = DLN_CT_CP;
+          b.boost = 2'(DLN_BOOST_CP);
+        end else if (in_tr.exists(k)) begin
+          b.ctype = DLN_CT_TR;
+        end else begin
+          b.ctype = DLN_CT_DATA;
+        end
+      end
+      if (b.ctype == DLN_CT_DATA) data_count++;
+      beats.push_back(b);
+    end
+    return data_count;
+  endfunction
+
+  // configuration causes from the specification's limits
+  function automatic logic [5:0] model_cause(input sym_cfg_t c);
+    logic [5:0] cause = '0;
+    cause[DLN_CFGERR_CELLS] = (c.cells_data > DLN_CMAX) || (c.cells_p2 > DLN_CMAX);
+    cause[DLN_CFGERR_PILOT] = (c.dx == 0) || (c.dy == 0) || (c.dx * c.dy > 64);
+    cause[DLN_CFGERR_GRID]  = (c.dx != 0) && (c.c / c.dx + 1 > DLN_GRID_MAX);
+    cause[DLN_CFGERR_TABLE] = (c.cp_len > DLN_CP_MAX) || (c.tr_len > DLN_TR_MAX);
+    return cause;
+  endfunction
+
+  function automatic logic [DLN_SYM_W-1:0] pack_cfg(input sym_cfg_t c);
+    logic [DLN_SYM_W-1:0] w;
+    w = '0;
+    for (int i = 0; i < DLN_SYM_WORDS; i++) w[32*i+:32] = $urandom();
+    w[32*DLN_S_PILOT+:32] = '0;
+    w[32*DLN_S_PILOT+0+:6] = 6'(c.dx);
+    w[32*DLN_S_PILOT+8+:5] = 5'(c.dy);
+    w[32*DLN_S_PILOT+16+:6] = 6'(c.dp2);
+    w[32*DLN_S_PILOT+24] = c.tr_en;
+    w[32*DLN_S_CARRIERS+:32] = {1'b0, 15'(c.c), 1'b0, 15'(c.k0)};
+    w[32*DLN_S_SPOFF+:32] = {17'd0, 15'(c.ksp)};
+    w[32*DLN_S_CELLS+:32] = {1'b0, 15'(c.cells_p2), 1'b0, 15'(c.cells_data)};
+    w[32*DLN_S_TABLES+:32] = {6'd0, 10'(c.tr_len), 4'd0, 12'(c.cp_len)};
+    w[32*DLN_S_PRBS+:32] = {16'(c.prbs_init), 16'(c.prbs_taps)};
+    w[32*DLN_S_PN+:32] = {16'(c.pn_init), 16'(c.pn_taps)};
+    w[32*DLN_S_LFSR_LEN+:32] = {19'd0, 5'(c.pn_len), 3'd0, 5'(c.prbs_len)};
+    return w;
+  endfunction
+
+  // random sorted subset of 0 .. c-1
+  function automatic void random_list(input int c, input int count, ref int list[$]);
+    bit taken[int];
+    list.delete();
+    while (list.size() < count) begin
+      int k = $urandom_range(c - 1, 0);
+      if (!taken.exists(k)) begin
+        taken[k] = 1'b1;
+        list.push_back(k);
+      end
+    end
+    list.sort();
+  endfunction
+
+  function automatic sym_cfg_t random_cfg(input int c_max);
+    sym_cfg_t c;
+    do begin
+      c.dx = $urandom_range(12, 1);
+      c.dy = $urandom_range(8, 1);
+    end while (c.dx * c.dy > 64);
+    c.dp2 = $urandom_range(9, 0);
+    c.tr_en = $urandom_range(1, 0);
+    c.c = $urandom_range(c_max, 40);
+    c.k0 = $urandom_range((1 << 15) - c.c - 1, 0);
+    c.ksp = $urandom_range(32767, 0);
+    c.cp_len = $urandom_range((c.c / 6 < DLN_CP_MAX) ? c.c / 6 : DLN_CP_MAX, 0);
+    // dense lists keep the prefetch busy every cycle, so the register port must force its way
+    if ($urandom_range(3, 0) == 0) c.cp_len = (c.c * 3 / 4 < DLN_CP_MAX) ? c.c * 3 / 4 : DLN_CP_MAX;
+    c.tr_len = $urandom_range((c.c / 10 < DLN_TR_MAX) ? c.c / 10 : DLN_TR_MAX, 0);
+    c.prbs_len = $urandom_range(16, 1);
+    c.prbs_taps = $urandom_range(16'hFFFF, 1) & lfsr_mask(c.prbs_len);
+    c.prbs_init = $urandom_range(16'hFFFF, 1);
+    c.pn_len = $urandom_range(16, 1);
+    c.pn_taps = $urandom_range(16'hFFFF, 1) & lfsr_mask(c.pn_len);
+    c.pn_init = $urandom_range(16'hFFFF, 1);
+    c.cells_data = 0;
+    c.cells_p2 = 0;
+    return c;
+  endfunction
+
+  // TABLE PORT
+  task automatic tbl_access(input bit write, input bit is_cp, input int index, input int data,
+                            output int rdata);
+    int wait_cycles = 0;
+    @(negedge clk);
+    tbl_busy = 1'b1;
+    tbl_req = 1'b1;
+    tbl_we = write;
+    tbl_addr = 16'((is_cp ? DLN_TBL_CP_BASE : DLN_TBL_TR_BASE) + 4 * index);
+    tbl_wdata = data;
+    do begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end while (!tbl_ack && wait_cycles < 100);
+    rdata = tbl_rdata;
+    if (!tbl_ack) fail("table access never answered");
+    if (wait_cycles > TBL_BOUND) fail($sformatf("table answer after %0d cycles", wait_cycles));
+    if (wait_cycles > tbl_worst) tbl_worst = wait_cycles;
+    tbl_accesses++;
+    // the answer is taken at the next edge, as a registered requester would
+    @(posedge clk);
+    #1;
+    tbl_req  = 1'b0;
+    tbl_we   = 1'b0;
+    tbl_busy = 1'b0;
+  endtask
+
+  task automatic load_tables();
+    int rdata;
+    cp_table.delete();
+    tr_table.delete();
+    foreach (cp_list[i]) begin
+      int entry = cp_list[i] | ($urandom_range(1, 0) << 15);
+      tbl_access(1'b1, 1'b1, i, entry | 32'hABCD0000, rdata);
+      cp_table[i] = entry;
+    end
+    foreach (tr_list[i]) begin
+      tbl_access(1'b1, 1'b0, i, tr_list[i] | 32'h12340000, rdata);
+      tr_table[i] = tr_list[i];
+    end
+    // read back a few
+    for (int n = 0; n < 4 && cp_list.size() > 0; n++) begin
+      int i = $urandom_range(cp_list.size() - 1, 0);
+      tbl_access(1'b0, 1'b1, i, 0, rdata);
+      if (rdata != cp_table[i])
+        fail($sformatf("CP entry %0d read %h, wrote %h", i, rdata, cp_table[i]));
+    end
+  endtask
+
+  // background register-port traffic while symbols stream
+  initial begin
+    int rdata;
+    forever begin
+      @(negedge clk);
+      if (tbl_traffic && rst_n && (cp_list.size() > 0 || tr_list.size() > 0)) begin
+        bit use_cp;
+        int i;
+        bit write;
+        int value;
+        // claim the port before the main thread can see it idle
+        tbl_busy = 1'b1;
+        use_cp = (tr_list.size() == 0) || (cp_list.size() > 0 && $urandom_range(1, 0) == 1);
+        i = $urandom_range((use_cp ? cp_list.size() : tr_list.size()) - 1, 0);
+        write = ($urandom_range(3, 0) == 0);
+        value = use_cp ? cp_table[i] : tr_table[i];
+        tbl_access(write, use_cp, i, value, rdata);
+        if (!write && rdata != value) begin
+          fail($sformatf(
+               "%s entry %0d read %h under load, expected %h", use_cp ? "CP" : "TR", i, rdata, value
+               ));
+        end
+        repeat ($urandom_range(tbl_gap_max, 0)) @(negedge clk);
+      end
+    end
+  end
+
+  // WORK BUFFER MODEL
+  logic [23:0] rd_pipe       [0:DLN_RD_LAT-1];
+  logic        rd_from_buffer[0:DLN_RD_LAT-1];
+  assign fft_rd_data = rd_pipe[DLN_RD_LAT-1];
+
+  always @(posedge clk) begin
+    rd_pipe[0] <= (fft_rd_en && fft_work_valid && !fft_work_abort) ? 24'(cell_value(
+        cell_tag, fft_rd_addr
+    )) : 24'(OUT_OF_BUFFER);
+    for (int i = 1; i < DLN_RD_LAT; i++) rd_pipe[i] <= rd_pipe[i-1];
+    if (rst_n && fft_rd_en && !trk_search_active) begin
+      if (!fft_work_valid) fail("read without a work buffer");
+      if (fft_rd_addr != 15'(next_read_addr)) begin
+        fail($sformatf("read address %0d, expected %0d", fft_rd_addr, next_read_addr));
+      end
+      next_read_addr <= next_read_addr + 1;
+      reads_this_buffer <= reads_this_buffer + 1;
+      if (reads_this_buffer == 0) first_read_cycle <= cycle;
+      last_read_cycle <= cycle;
+    end
+    if (rst_n && pmap_work_done) done_seen <= done_seen + 1;
+    if (rst_n && pmap_count_err) count_err_seen <= count_err_seen + 1;
+    if (rst_n && pmap_cfg_err) begin
+      cfg_err_seen   <= cfg_err_seen + 1;
+      cfg_cause_seen <= pmap_cfg_cause;
+    end
+  end
+
+  // STREAM MONITOR
+  always @(posedge clk) begin
+    if (rst_n) pm_ready <= ($urandom_range(99, 0) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pm_valid && pm_ready) begin
+      beat_t b;
+      b.value = pm_cell;
+      b.ctype = pm_type;
+      b.ref_bit = pm_ref;
+      b.boost = pm_boost;
+      b.carrier = pm_carrier;
+      b.first = pm_first;
+      b.last = pm_last;
+      b.abort = pm_abort;
+      seen_q.push_back(b);
+      if (pm_last) check_symbol(pm_desc);
+    end
+  end
+
+  task automatic check_symbol(input logic [DLN_DESC_W-1:0] desc);
+    sym_exp_t e;
+    int n;
+    if (exp_q.size() == 0) begin
+      fail("symbol on the stream that was not expected");
+      seen_q.delete();
+      return;
+    end
+    e = exp_q.pop_front();
+    if (desc != e.desc)
+      fail($sformatf("symbol %0d descriptor %h, expected %h", e.id, desc, e.desc));
+    n = seen_q.size();
+    if (e.aborted && e.complete_ok && !seen_q[n-1].abort) begin
+      // the readout had finished when the buffer was taken
+      if (n != e.beats.size()) fail($sformatf("symbol %0d: %0d beats after a late abort", e.id, n));
+    end else if (e.aborted) begin
+      beat_t last_beat = seen_q[n-1];
+      if (!last_beat.abort || !last_beat.last) fail($sformatf("symbol %0d: no abort beat", e.id));
+      if (last_beat.first != (n == 1)) fail($sformatf("symbol %0d: abort beat first flag", e.id));
+      if (n - 1 > e.beats.size()) fail($sformatf("symbol %0d: too many beats before abort", e.id));
+      n = n - 1;
+      aborts_checked++;
+    end else if (n != e.beats.size()) begin
+      fail($sformatf("symbol %0d: %0d beats, expected %0d", e.id, n, e.beats.size()));
+    end
+    for (int i = 0; i < n && i < e.beats.size(); i++) begin
+      beat_t s = seen_q[i];
+      beat_t x = e.beats[i];
+      bit pilot = (x.ctype != DLN_CT_DATA) && (x.ctype != DLN_CT_TR);
+      if (s.abort || s.value !== x.value || s.ctype !== x.ctype || s.ref_bit !== x.ref_bit ||
+          (pilot && s.boost !== x.boost) || s.carrier !== x.carrier || s.first !== x.first ||
+          s.last !== x.last) begin
+        fail($sformatf(
+             {
+               "symbol %0d carrier %0d: got cell %h type %0d ref %0d boost %0d k %0d ",
+               "f%0d l%0d a%0d, expected cell %h type %0d ref %0d boost %0d k %0d f%0d l%0d"
+             },
+             e.id,
+             i,
+             s.value,
+             s.ctype,
+             s.ref_bit,
+             s.boost,
+             s.carrier,
+             s.first,
+             s.last,
+             s.abort,
+             x.value,
+             x.ctype,
+             x.ref_bit,
+             x.boost,
+             x.carrier,
+             x.first,
+             x.last
+             ));
+      end
+      beats_checked++;
+    end
+    symbols_checked++;
+    seen_q.delete();
+  endtask
+
+  // SYMBOL DRIVER
+  int sym_id = 0;
+
+  // kinds of symbol
+  localparam int K_NORMAL = 0;
+  localparam int K_MISMATCH = 1;
+  localparam int K_DISCARD = 2;
+  localparam int K_ABORT = 3;
+  localparam int K_CFGERR = 4;
+
+  task automatic run_symbol(input int l, input bit p2, input int kind);
+    beat_t beats[$];
+    sym_exp_t e;
+    int count;
+    int start_done;
+    int start_count_err;
+    int start_cfg_err;
+    int abort_after;
+    int abort_mode;
+    int ready_at_start;
+    int late_delay;
+    int late_count = 0;
+    bit bank;
+    bit aborted = 1'b0;
+    bit expect_stream;
+    logic [5:0] cause;
+    logic [DLN_DESC_W-1:0] desc;
+    sym_cfg_t c = cfg;
+
+    cell_tag = $urandom();
+    ready_at_start = ready_percent;
+    count = model_symbol(c, l, p2, cell_tag, beats);
+    if (kind == K_MISMATCH) begin
+      int delta = (count == 0 || $urandom_range(1, 0)) ? 1 : -1;
+      c.cells_data = p2 ? $urandom_range(DLN_CMAX, 0) : count + delta;
+      c.cells_p2   = p2 ? count + delta : $urandom_range(DLN_CMAX, 0);
+    end else if (kind != K_CFGERR) begin
+      c.cells_data = p2 ? $urandom_range(DLN_CMAX, 0) : count;
+      c.cells_p2   = p2 ? count : $urandom_range(DLN_CMAX, 0);
+    end
+    cause = model_cause(c);
+    if (kind == K_CFGERR && cause == 0) fail("test configuration has no error");
+
+    bank = $urandom_range(1, 0);
+    desc = $urandom();
+    desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'(l);
+    desc[DLN_DESC_P2] = p2;
+    desc[DLN_DESC_BANK] = bank;
+    desc[DLN_DESC_DISCARD] = (kind == K_DISCARD);
+    if (bank) begin
+      cfg_sym1 = pack_cfg(c);
+      cfg_sym0 = ~pack_cfg(c);
+    end else begin
+      cfg_sym0 = pack_cfg(c);
+      cfg_sym1 = ~pack_cfg(c);
+    end
+
+    expect_stream = (kind == K_NORMAL || kind == K_MISMATCH || kind == K_ABORT);
+    e.beats = beats;
+    e.desc = desc;
+    e.aborted = 1'b0;
+    e.complete_ok = 1'b0;
+    e.id = sym_id;
+    if (expect_stream && c.c != 0) exp_q.push_back(e);
+
+    start_done = done_seen;
+    start_count_err = count_err_seen;
+    start_cfg_err = cfg_err_seen;
+    abort_after = $urandom_range(c.c + 60, 1);
+    // every third abort comes right after the first read, before any carrier is out, and
+    // every third one a few cycles after the last read
+    abort_mode = (force_abort_mode >= 0) ? force_abort_mode : aborts_requested % 3;
+    late_delay = $urandom_range(5, 0);
+    if (kind == K_ABORT) aborts_requested++;
+
+    @(negedge clk);
+    next_read_addr = c.k0;
+    reads_this_buffer = 0;
+    fft_work_desc = desc;
+    fft_work_valid = 1'b1;
+    for (int t = 0;; t++) begin
+      @(posedge clk);
+      #1;
+      if (done_seen != start_done) break;
+      if (kind == K_ABORT && abort_mode == 2 && reads_this_buffer == c.c) late_count++;
+      if (kind == K_ABORT && ((abort_mode == 0 && t == abort_after) ||
+                              (abort_mode == 1 && reads_this_buffer > 0) ||
+                              (abort_mode == 2 && late_count > late_delay))) begin
+        int started;
+        @(negedge clk);
+        if (done_seen != start_done || pmap_work_done) break;
+        started = reads_this_buffer + (fft_rd_en ? 1 : 0);
+        fft_work_abort = 1'b1;
+        fft_work_valid = 1'b0;
+        aborted = 1'b1;
+        // an abort beat follows only once the readout has started
+        if (started == 0) begin
+          void'(exp_q.pop_back());
+        end else begin
+          exp_q[exp_q.size()-1].aborted = 1'b1;
+          exp_q[exp_q.size()-1].complete_ok = (started == c.c);
+        end
+        @(negedge clk);
+        fft_work_abort = 1'b0;
+        break;
+      end
+    end
+    // a slow buffer model keeps valid for a few cycles after the release
+    repeat ($urandom_range(3, 1)) @(negedge clk);
+    fft_work_valid = 1'b0;
+
+    if (!aborted) begin
+      if (kind == K_CFGERR || kind == K_DISCARD || kind == K_NORMAL || kind == K_MISMATCH) begin
+        int want_reads = (kind == K_CFGERR || kind == K_DISCARD) ? 0 : c.c;
+        if (reads_this_buffer != want_reads) begin
+          fail($sformatf(
+               "symbol %0d: %0d reads, expected %0d", sym_id, reads_this_buffer, want_reads));
+        end
+      end
+      // one carrier per cycle when nothing holds the stream back
+      if (kind == K_NORMAL && ready_at_start == 100 && ready_percent == 100 && !tbl_traffic &&
+          c.c > 0) begin
+        if (last_read_cycle - first_read_cycle + 1 > c.c + 8) begin
+          fail($sformatf(
+               "symbol %0d: %0d carriers read in %0d cycles",
+               sym_id,
+               c.c,
+               last_read_cycle - first_read_cycle + 1
+               ));
+        end
+        rate_checks++;
+      end
+      if ((count_err_seen - start_count_err) != ((kind == K_MISMATCH) ? 1 : 0)) begin
+        fail($sformatf(
+             "symbol %0d: %0d count errors, expected %0d",
+             sym_id,
+             count_err_seen - start_count_err,
+             (kind == K_MISMATCH) ? 1 : 0
+             ));
+      end
+      if ((cfg_err_seen - start_cfg_err) != ((kind == K_CFGERR) ? 1 : 0)) begin
+        fail($sformatf(
+             "symbol %0d kind %0d: configuration error pulses %0d, cause %b",
+             sym_id,
+             kind,
+             cfg_err_seen - start_cfg_err,
+             cfg_cause_seen
+             ));
+      end else if (kind == K_CFGERR && cfg_cause_seen != cause) begin
+        fail($sformatf("symbol %0d: cause %b, expected %b", sym_id, cfg_cause_seen, cause));
+      end
+    end
+    sym_id++;
+    repeat ($urandom_range(20, 2)) @(negedge clk);
+  endtask
+
+  task automatic drain_stream();
+    int t = 0;
+    while ((exp_q.size() != 0 || pm_valid) && t < 200000) begin
+      @(negedge clk);
+      t++;
+    end
+    if (exp_q.size() != 0) fail($sformatf("%0d symbols never arrived", exp_q.size()));
+  endtask
+
+  // new configuration group with its own tables
+  task automatic new_group(input int c_max);
+    drain_stream();
+    tbl_traffic = 1'b0;
+    wait (!tbl_busy);
+    repeat (2) @(negedge clk);
+    cfg = random_cfg(c_max);
+    random_list(cfg.c, cfg.cp_len, cp_list);
+    // one list in eight is a single run of consecutive carriers up to the edge
+    if ((force_run || $urandom_range(7, 0) == 0) && cfg.c > 20) begin
+      int run_start = $urandom_range(
+          cfg.c - 2, (cfg.c > 2 * DLN_CP_MAX) ? cfg.c - DLN_CP_MAX : cfg.c / 2
+      );
+      cp_list.delete();
+      for (int k = run_start; k < cfg.c - 1; k++) cp_list.push_back(k);
+      cfg.cp_len = cp_list.size();
+    end
+    random_list(cfg.c, cfg.tr_len, tr_list);
+    load_tables();
+  endtask
+
+  task automatic run_frame(input int symbols, input int np2, input int kind_mix);
+    int l = 0;
+    for (int n = 0; n < symbols; n++) begin
+      int kind = K_NORMAL;
+      if (kind_mix == K_MISMATCH && $urandom_range(2, 0) == 0) kind = K_MISMATCH;
+      if (kind_mix == K_ABORT && $urandom_range(1, 0) == 0) kind = K_ABORT;
+      if (kind_mix == K_DISCARD && $urandom_range(2, 0) == 0) kind = K_DISCARD;
+      run_symbol(l, (l < np2), kind);
+      l = l + (($urandom_range(4, 0) == 0) ? 2 : 1);
+    end
+  endtask
+
+  // SEARCH PASS-THROUGH
+  task automatic search_window();
+    int issued = 0;
+    int expected_cp[$];
+    logic [14:0] addr;
+    sym_cfg_t c = cfg;
+    drain_stream();
+    @(negedge clk);
+    tbl_traffic = 1'b1;
+    trk_search_active = 1'b1;
+    cfg_sym0 = pack_cfg(c);
+    cfg_sym1 = pack_cfg(c);
+    fft_work_desc = '0;
+    fft_work_valid = 1'b1;
+    for (int t = 0; t < 400; t++) begin
+      @(negedge clk);
+      trk_rd_en   = $urandom_range(1, 0);
+      trk_rd_addr = $urandom();
+      trk_cp_en   = (t % 2 == 0) && cp_list.size() > 0;
+      trk_cp_addr = (cp_list.size() > 0) ? 11'($urandom_range(cp_list.size() - 1, 0)) : '0;
+      expected_cp.push_back(trk_cp_en ? int'(trk_cp_addr) : -1);
+      if (t >= 2 && expected_cp[t-2] >= 0) begin
+        if (pmap_cp_data !== 16'(cp_table[expected_cp[t-2]])) begin
+          fail($sformatf(
+               "search table read %h, expected %h", pmap_cp_data, cp_table[expected_cp[t-2]]));
+        end
+        issued++;
+      end
+      if (pm_valid) fail("carrier stream while the search holds the buffer");
+      if (pmap_work_done) fail("release while the search holds the buffer");
+    end
+    trk_rd_en = 1'b0;
+    trk_cp_en = 1'b0;
+    fft_work_valid = 1'b0;
+    tbl_traffic = 1'b0;
+    @(negedge clk);
+    trk_search_active = 1'b0;
+    repeat (5) @(negedge clk);
+    if (cp_list.size() > 0 && issued < 100) fail("search window checked too few table reads");
+  endtask
+
+  // SOFTWARE RESET IN MID-STREAM
+  task automatic reset_mid_stream(input bit hard);
+    sym_cfg_t c = cfg;
+    beat_t beats[$];
+    int count;
+    drain_stream();
+    tbl_traffic = 1'b0;
+    wait (!tbl_busy);
+    cell_tag = $urandom();
+    count = model_symbol(c, 3, 1'b0, cell_tag, beats);
+    c.cells_data = count;
+    cfg_sym0 = pack_cfg(c);
+    @(negedge clk);
+    next_read_addr = c.k0;
+    fft_work_desc = '0;
+    fft_work_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd3;
+    fft_work_valid = 1'b1;
+    repeat ($urandom_range(c.c / 2, 5)) @(negedge clk);
+    if (hard) begin
+      // table contents survive the reset, and the port answers in the first cycle after it
+      rst_n = 1'b0;
+      fft_work_valid = 1'b0;
+      #1;
+      if (pm_valid || tbl_ack || fft_rd_en) fail("outputs active in reset");
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      seen_q.delete();
+      tbl_req  = 1'b1;
+      tbl_we   = 1'b0;
+      tbl_addr = DLN_TBL_CP_BASE;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!tbl_ack);
+      if (cp_list.size() > 0 && tbl_rdata != cp_table[0]) fail("CP entry lost across the reset");
+      @(posedge clk);
+      #1;
+      tbl_req = 1'b0;
+    end else begin
+      // the buffer model clears at the same edge, so valid falls after it
+      sw_rst = 1'b1;
+      @(negedge clk);
+      sw_rst = 1'b0;
+      fft_work_valid = 1'b0;
+      seen_q.delete();
+    end
+    @(negedge clk);
+    if (pm_valid) fail("stream still valid after the reset");
+  endtask
+
+  // MAIN
+  initial begin
+    int rdata;
+    for (int i = 0; i < DLN_RD_LAT; i++) rd_pipe[i] = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    // first access in the cycle after reset
+    tbl_access(1'b1, 1'b1, 0, 32'h0000_8001, rdata);
+    tbl_access(1'b0, 1'b1, 0, 0, rdata);
+    if (rdata != 32'h8001) fail($sformatf("first table read %h", rdata));
+
+    // directed: full ready, small carrier counts
+    ready_percent = 100;
+    for (int g = 0; g < 3; g++) begin
+      new_group(300);
+      tbl_traffic = (g != 0);
+      run_frame(6, 2, K_NORMAL);
+    end
+
+    // random groups under backpressure and table load
+    for (int g = 0; g < 8; g++) begin
+      ready_percent = (g % 3 == 0) ? 100 : (g % 3 == 1) ? 50 : 15;
+      new_group(1200);
+      tbl_traffic = 1'b1;
+      run_frame(
+          5, $urandom_range(2, 0),
+          (g % 4 == 1) ? K_MISMATCH : (g % 4 == 2) ? K_ABORT : (g % 4 == 3) ? K_DISCARD : K_NORMAL);
+    end
+
+    // count mismatch and abort each again, with backpressure
+    ready_percent = 40;
+    new_group(600);
+    tbl_traffic = 1'b1;
+    run_frame(6, 1, K_MISMATCH);
+    new_group(600);
+    tbl_traffic = 1'b1;
+    run_frame(8, 1, K_ABORT);
+
+    // a consecutive CP run under back-to-back table traffic drains the look-ahead FIFO
+    ready_percent = 100;
+    force_run = 1'b1;
+    tbl_gap_max = 0;
+    for (int g = 0; g < 3; g++) begin
+      new_group(1500);
+      tbl_traffic = 1'b1;
+      run_frame(3, 1, K_NORMAL);
+    end
+    force_run   = 1'b0;
+    tbl_gap_max = 6;
+
+    // abort while the stream is stalled: the abort beat waits, and the next buffer is
+    // already valid when it goes out
+    for (int n = 0; n < 3; n++) begin
+      new_group(300);
+      ready_percent = 0;
+      force_abort_mode = 0;
+      fork
+        begin
+          repeat (cfg.c + 400) @(negedge clk);
+          ready_percent = 100;
+        end
+      join_none
+      run_symbol(1, 1'b0, K_ABORT);
+      run_symbol(2, 1'b0, K_NORMAL);
+      force_abort_mode = -1;
+      drain_stream();
+    end
+
+    // configuration errors
+    ready_percent = 100;
+    new_group(400);
+    begin
+      sym_cfg_t keep;
+      keep   = cfg;
+      cfg.dx = 9;
+      cfg.dy = 8;
+      run_symbol(2, 1'b0, K_CFGERR);
+      cfg = keep;
+      cfg.dy = 0;
+      run_symbol(2, 1'b0, K_CFGERR);
+      cfg = keep;
+      cfg.cp_len = DLN_CP_MAX + 1;
+      run_symbol(2, 1'b0, K_CFGERR);
+      cfg = keep;
+      cfg.cells_data = DLN_CMAX + 1;
+      run_symbol(2, 1'b0, K_CFGERR);
+      cfg = keep;
+      cfg.dx = 1;
+      cfg.dy = 1;
+      cfg.c = DLN_GRID_MAX + 3;
+      run_symbol(2, 1'b0, K_CFGERR);
+      // grid limit at its boundary: C / Dx + 1 equal to the store passes, one more fails
+      cfg.dx = 2;
+      cfg.dy = 3;
+      cfg.k0 = 0;
+      cfg.c  = 2 * DLN_GRID_MAX - 1;
+      run_symbol(2, 1'b0, K_NORMAL);
+      cfg.c = 2 * DLN_GRID_MAX;
+      run_symbol(2, 1'b0, K_CFGERR);
+      cfg = keep;
+      run_symbol(2, 1'b0, K_NORMAL);
+      // no active carriers: nothing streams, the count still checks
+      cfg.c = 0;
+      run_symbol(3, 1'b0, K_NORMAL);
+      run_symbol(4, 1'b0, K_MISMATCH);
+      cfg = keep;
+    end
+
+    // an address outside both lists answers 0 and changes nothing
+    begin
+      int rdata;
+      @(negedge clk);
+      tbl_req  = 1'b1;
+      tbl_we   = 1'b0;
+      tbl_addr = 16'h6000;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!tbl_ack);
+      if (tbl_rdata != 0) fail("read outside the lists returned data");
+      @(posedge clk);
+      #1;
+      tbl_req = 1'b0;
+      tbl_access(1'b0, 1'b1, 0, 0, rdata);
+      if (cp_list.size() > 0 && rdata != cp_table[0]) fail("CP entry changed by a stray access");
+    end
+
+    // a new generator whose first symbol seen lies beyond the old state's index
+    for (int g = 0; g < 6; g++) begin
+      new_group(200);
+      run_symbol(100 + 50 * g, 1'b0, K_NORMAL);
+      run_symbol(101 + 50 * g, 1'b0, K_NORMAL);
+    end
+
+    // search pass-through, then normal symbols again
+    new_group(500);
+    search_window();
+    tbl_traffic = 1'b1;
+    run_frame(3, 1, K_NORMAL);
+
+    // software reset in mid-symbol, then a clean symbol
+    reset_mid_stream(1'b0);
+    run_frame(2, 0, K_NORMAL);
+    reset_mid_stream(1'b1);
+    run_frame(2, 0, K_NORMAL);
+
+    drain_stream();
+    tbl_traffic = 1'b0;
+    repeat (20) @(negedge clk);
+
+    $display(
+        "symbols %0d, beats %0d, aborts %0d, rate checks %0d, table accesses %0d (worst %0d cycles)",
+        symbols_checked, beats_checked, aborts_checked, rate_checks, tbl_accesses, tbl_worst);
+    if (symbols_checked < 40 || beats_checked < 5000 || aborts_checked < 2 || rate_checks < 6) begin
+      fail("too little checked");
+    end
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

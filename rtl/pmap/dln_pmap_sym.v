@@ -1,0 +1,611 @@
+// Symbol sequencer of the pilot mapper: setup, carrier typing and readout
+module dln_pmap_sym #(
+    parameter integer FFT_MAX_LOG2 = 15
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire sw_rst,
+
+    input wire [32*18-1:0] cfg_sym0,
+    input wire [32*18-1:0] cfg_sym1,
+
+    // WORK BUFFER
+    input  wire        fft_work_valid,
+    input  wire [31:0] fft_work_desc,
+    input  wire        fft_work_abort,
+    output wire        rd_en,
+    output reg  [14:0] rd_addr,
+    input  wire [23:0] fft_rd_data,
+    output reg         work_done,
+    input  wire        hold,
+
+    // LISTS
+    output reg         list_clr,
+    output reg  [11:0] cp_length,
+    output reg  [ 9:0] tr_length,
+    input  wire        cp_head_valid,
+    input  wire [14:0] cp_head_carrier,
+    input  wire        cp_head_final,
+    output wire        cp_head_pop,
+    input  wire        tr_head_valid,
+    input  wire [14:0] tr_head_carrier,
+    input  wire        tr_head_final,
+    output wire        tr_head_pop,
+
+    // CARRIER STREAM
+    output wire        pm_valid,
+    input  wire        pm_ready,
+    output wire [23:0] pm_cell,
+    output wire [ 2:0] pm_type,
+    output wire        pm_ref,
+    output wire [ 1:0] pm_boost,
+    output wire [14:0] pm_carrier,
+    output wire        pm_first,
+    output wire        pm_last,
+    output wire        pm_abort,
+    output reg  [31:0] pm_desc,
+
+    // EVENTS
+    output reg       count_err,
+    output reg       cfg_err,
+    output reg [5:0] cfg_cause
+);
+
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+  `include "dln_limits.vh"
+
+  // STATES
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_LOAD = 4'd1;
+  localparam [3:0] ST_MUL = 4'd2;
+  localparam [3:0] ST_CHECK = 4'd3;
+  localparam [3:0] ST_KSP = 4'd4;
+  localparam [3:0] ST_LMOD = 4'd5;
+  localparam [3:0] ST_PN = 4'd6;
+  localparam [3:0] ST_ALIGN = 4'd7;
+  localparam [3:0] ST_RUN = 4'd8;
+  localparam [3:0] ST_DRAIN = 4'd9;
+  localparam [3:0] ST_ABORT = 4'd10;
+  localparam [3:0] ST_RELEASE = 4'd11;
+
+  localparam integer OUT_DEPTH = 8;
+  localparam integer OUT_COUNT_W = 4;
+  localparam integer OUT_W = 48;
+  localparam integer PIPE_LEN = DLN_RD_LAT + 1;
+  localparam integer META_W = 23;
+  localparam integer PILOT_MAX = 64;
+  localparam [3:0] DY_LAST = 4'd4;  // serial steps, one per bit
+  localparam [3:0] KSP_LAST = 4'd14;
+  localparam [3:0] SYM_LAST = 4'd11;
+
+  // field positions
+  localparam integer W_PILOT = 32 * DLN_S_PILOT;
+  localparam integer W_CARRIERS = 32 * DLN_S_CARRIERS;
+  localparam integer W_SPOFF = 32 * DLN_S_SPOFF;
+  localparam integer W_CELLS = 32 * DLN_S_CELLS;
+  localparam integer W_TABLES = 32 * DLN_S_TABLES;
+  localparam integer W_PRBS = 32 * DLN_S_PRBS;
+  localparam integer W_PN = 32 * DLN_S_PN;
+  localparam integer W_LFSR = 32 * DLN_S_LFSR_LEN;
+
+  localparam [14:0] CMAX = DLN_CMAX[14:0];
+  localparam [11:0] CP_MAX = DLN_CP_MAX[11:0];
+  localparam [9:0] TR_MAX = DLN_TR_MAX[9:0];
+  localparam [12:0] GRID_MAX = DLN_GRID_MAX[12:0];
+
+  reg [3:0] sym_state_q;
+  reg [3:0] sym_step_q;
+
+  // SYMBOL PARAMETERS
+  reg [DLN_DESC_W-1:0] sym_desc_q;
+  reg sym_p2_q;
+  reg [11:0] sym_index_q;
+  reg [5:0] sym_dx_q;
+  reg [4:0] sym_dy_q;
+  reg [5:0] sym_dp2_q;
+  reg sym_tr_en_q;
+  reg [14:0] sym_k0_q;
+  reg [14:0] sym_c_q;
+  reg [14:0] sym_ksp_q;
+  reg [14:0] sym_cells_q;
+  reg [14:0] sym_cells_data_q;
+  reg [14:0] sym_cells_p2_q;
+  reg [11:0] sym_cp_len_q;
+  reg [9:0] sym_tr_len_q;
+  reg [15:0] sym_prbs_taps_q;
+  reg [15:0] sym_prbs_init_q;
+  reg [4:0] sym_prbs_len_q;
+  reg [15:0] sym_pn_taps_q;
+  reg [15:0] sym_pn_init_q;
+  reg [4:0] sym_pn_len_q;
+
+  // GRID ARITHMETIC
+  reg [10:0] grid_period_q;  // Dx * Dy
+  reg [6:0] grid_ksp_mod_q;  // Ksp mod (Dx * Dy)
+  reg [6:0] grid_target_q;  // Dx * (l mod Dy)
+
+  // PN STATE
+  reg [15:0] pn_state_q;
+  reg [11:0] pn_index_q;
+  reg pn_ok_q;
+  reg [36:0] pn_config_q;  // taps, initial state and length in use
+  wire pn_out_bit;
+  wire [36:0] pn_config = {sym_pn_taps_q, sym_pn_init_q, sym_pn_len_q};
+  wire [15:0] pn_next_state;
+
+  // CARRIER STATE
+  reg [14:0] car_k_q;
+  reg [6:0] car_sp_phase_q;
+  reg [5:0] car_p2_phase_q;
+  reg [15:0] car_prbs_q;
+  reg [14:0] car_data_count_q;
+  reg car_pushed_q;
+  wire prbs_out_bit;
+  wire [15:0] prbs_next_state;
+
+  // READOUT PIPE
+  reg [PIPE_LEN-1:0] pipe_valid_q;
+  reg [META_W-1:0] pipe_meta_q[0:PIPE_LEN-1];
+
+  // OUTPUT FIFO
+  wire out_in_valid;
+  wire out_in_ready;
+  wire [OUT_W-1:0] out_in_data;
+  wire [OUT_W-1:0] out_data;
+  wire [OUT_COUNT_W-1:0] out_count;
+  wire out_valid;
+  reg abort_push;
+  reg buffer_gone_q;  // the symbol's buffer has left since it started
+
+  // BANK SELECT
+  wire load_bank = fft_work_desc[DLN_DESC_BANK];
+  wire [DLN_SYM_W-1:0] load_cfg = load_bank ? cfg_sym1 : cfg_sym0;
+
+  // generators
+  dln_pmap_lfsr u_pn_step (
+      .state     (pn_state_q),
+      .taps      (sym_pn_taps_q),
+      .length    (sym_pn_len_q),
+      .out_bit   (pn_out_bit),
+      .next_state(pn_next_state)
+  );
+
+  dln_pmap_lfsr u_prbs_step (
+      .state     (car_prbs_q),
+      .taps      (sym_prbs_taps_q),
+      .length    (sym_prbs_len_q),
+      .out_bit   (prbs_out_bit),
+      .next_state(prbs_next_state)
+  );
+
+  // LFSR MASK
+  function [15:0] lfsr_mask;
+    input [4:0] length;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < 16; bit_index = bit_index + 1) begin
+        lfsr_mask[bit_index] = (bit_index < length);
+      end
+    end
+  endfunction
+
+  // GRID STORE LIMIT
+  // Dx times the grid size, as shifts and adds of the constant's set bits.
+  function [19:0] grid_limit;
+    input [5:0] dx;
+    integer bit_index;
+    begin
+      grid_limit = 20'd0;
+      for (bit_index = 0; bit_index < 13; bit_index = bit_index + 1) begin
+        if (GRID_MAX[bit_index]) begin
+          grid_limit = grid_limit + ({14'd0, dx} << bit_index);
+        end
+      end
+    end
+  endfunction
+
+  // CONFIGURATION CHECKS
+  wire [19:0] check_grid_limit = grid_limit(sym_dx_q);
+  wire check_cells = (sym_cells_data_q > CMAX) || (sym_cells_p2_q > CMAX);
+  wire check_pilot = (sym_dx_q == 6'd0) || (sym_dy_q == 5'd0) || (grid_period_q > PILOT_MAX[10:0]);
+  wire check_grid = (sym_dx_q != 6'd0) && ({5'd0, sym_c_q} >= check_grid_limit);
+  wire check_table = (sym_cp_len_q > CP_MAX) || (sym_tr_len_q > TR_MAX);
+  wire check_any = check_cells || check_pilot || check_grid || check_table;
+
+  // SERIAL REMAINDER STEPS
+  // padded to a power of two so that every step index is in range
+  wire [15:0] ksp_bits = {1'b0, sym_ksp_q};
+  wire [15:0] index_bits = {4'd0, sym_index_q};
+  wire [7:0] dy_bits = {3'd0, sym_dy_q};
+  wire [7:0] ksp_shifted = {grid_ksp_mod_q, ksp_bits[4'd14-sym_step_q]};
+  wire [ 7:0] ksp_reduced = (ksp_shifted >= {1'b0, grid_period_q[6:0]}) ?
+                            ksp_shifted - {1'b0, grid_period_q[6:0]} : ksp_shifted;
+  wire [ 7:0] lmod_shifted = {grid_target_q, 1'b0} +
+                             (index_bits[4'd11-sym_step_q] ? {2'b00, sym_dx_q} : 8'd0);
+  wire [ 7:0] lmod_reduced = (lmod_shifted >= {1'b0, grid_period_q[6:0]}) ?
+                             lmod_shifted - {1'b0, grid_period_q[6:0]} : lmod_shifted;
+
+  wire unused_reduced = ksp_reduced[7] | lmod_reduced[7];
+
+  // ISSUE DECISION
+  wire out_credit = ({1'b0, out_count} + PIPE_LEN[OUT_COUNT_W:0]) < OUT_DEPTH[OUT_COUNT_W:0];
+  wire cp_ready = cp_head_valid || cp_head_final;
+  wire tr_ready = tr_head_valid || tr_head_final;
+  wire        car_issue = (sym_state_q == ST_RUN) && !hold && !fft_work_abort && out_credit &&
+                          cp_ready && tr_ready;
+  wire car_cp_hit = cp_head_valid && (cp_head_carrier == car_k_q);
+  wire car_tr_hit = tr_head_valid && (tr_head_carrier == car_k_q);
+  wire car_first = (car_k_q == 15'd0);
+  wire car_last = (car_k_q == sym_c_q - 15'd1);
+  wire car_sp_hit = (car_sp_phase_q == grid_target_q);
+  wire car_p2_hit = (sym_dp2_q != 6'd0) && (car_p2_phase_q == 6'd0);
+  reg [2:0] car_type;
+  reg [1:0] car_boost;
+
+  always @(*) begin
+    car_type  = DLN_CT_DATA;
+    car_boost = 2'd0;
+    if (sym_p2_q) begin
+      if (car_p2_hit || car_last) begin
+        car_type  = DLN_CT_P2;
+        car_boost = DLN_BOOST_P2[1:0];
+      end else if (car_cp_hit) begin
+        car_type  = DLN_CT_CP;
+        car_boost = DLN_BOOST_CP[1:0];
+      end else if (car_tr_hit) begin
+        car_type = DLN_CT_TR;
+      end
+    end else begin
+      if (car_first || car_last) begin
+        car_type  = DLN_CT_EDGE;
+        car_boost = DLN_BOOST_EDGE[1:0];
+      end else if (car_sp_hit) begin
+        car_type  = DLN_CT_SP;
+        car_boost = DLN_BOOST_SP[1:0];
+      end else if (car_cp_hit) begin
+        car_type  = DLN_CT_CP;
+        car_boost = DLN_BOOST_CP[1:0];
+      end else if (car_tr_hit) begin
+        car_type = DLN_CT_TR;
+      end
+    end
+  end
+
+  wire car_is_data = (car_type == DLN_CT_DATA);
+  wire car_ref = prbs_out_bit ^ pn_out_bit;
+  wire [META_W-1:0] car_meta = {car_last, car_first, car_k_q, car_boost, car_ref, car_type};
+  wire [14:0] car_count_next = car_data_count_q + {14'd0, car_is_data};
+  wire [6:0]          car_sp_next = (car_sp_phase_q + 7'd1 == grid_period_q[6:0]) ? 7'd0 :
+                                    car_sp_phase_q + 7'd1;
+  wire [5:0] car_p2_next = (car_p2_phase_q + 6'd1 == sym_dp2_q) ? 6'd0 : car_p2_phase_q + 6'd1;
+
+  assign cp_head_pop = car_issue && car_cp_hit;
+  assign tr_head_pop = car_issue && car_tr_hit;
+
+  wire pipe_empty = (pipe_valid_q == {PIPE_LEN{1'b0}});
+  wire pipe_push = pipe_valid_q[PIPE_LEN-1] && !fft_work_abort;
+
+  // SEQUENCER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_state_q      <= ST_IDLE;
+      sym_step_q       <= 4'd0;
+      sym_desc_q       <= {DLN_DESC_W{1'b0}};
+      sym_p2_q         <= 1'b0;
+      sym_index_q      <= 12'd0;
+      sym_dx_q         <= 6'd0;
+      sym_dy_q         <= 5'd0;
+      sym_dp2_q        <= 6'd0;
+      sym_tr_en_q      <= 1'b0;
+      sym_k0_q         <= 15'd0;
+      sym_c_q          <= 15'd0;
+      sym_ksp_q        <= 15'd0;
+      sym_cells_q      <= 15'd0;
+      sym_cells_data_q <= 15'd0;
+      sym_cells_p2_q   <= 15'd0;
+      sym_cp_len_q     <= 12'd0;
+      sym_tr_len_q     <= 10'd0;
+      sym_prbs_taps_q  <= 16'd0;
+      sym_prbs_init_q  <= 16'd0;
+      sym_prbs_len_q   <= 5'd0;
+      sym_pn_taps_q    <= 16'd0;
+      sym_pn_init_q    <= 16'd0;
+      sym_pn_len_q     <= 5'd0;
+      grid_period_q    <= 11'd0;
+      grid_ksp_mod_q   <= 7'd0;
+      grid_target_q    <= 7'd0;
+      pn_state_q       <= 16'd0;
+      pn_index_q       <= 12'd0;
+      pn_ok_q          <= 1'b0;
+      pn_config_q      <= 37'd0;
+      car_k_q          <= 15'd0;
+      car_sp_phase_q   <= 7'd0;
+      car_p2_phase_q   <= 6'd0;
+      car_prbs_q       <= 16'd0;
+      car_data_count_q <= 15'd0;
+      car_pushed_q     <= 1'b0;
+      pm_desc          <= {DLN_DESC_W{1'b0}};
+      list_clr         <= 1'b1;
+      cp_length        <= 12'd0;
+      tr_length        <= 10'd0;
+      work_done        <= 1'b0;
+      count_err        <= 1'b0;
+      cfg_err          <= 1'b0;
+      cfg_cause        <= 6'd0;
+      abort_push       <= 1'b0;
+      buffer_gone_q    <= 1'b0;
+    end else if (sw_rst) begin
+      sym_state_q <= ST_IDLE;
+      sym_step_q  <= 4'd0;
+      pn_ok_q     <= 1'b0;
+      list_clr    <= 1'b1;
+      work_done   <= 1'b0;
+      count_err   <= 1'b0;
+      cfg_err     <= 1'b0;
+      cfg_cause   <= 6'd0;
+      abort_push  <= 1'b0;
+    end else begin
+      work_done  <= 1'b0;
+      count_err  <= 1'b0;
+      cfg_err    <= 1'b0;
+      cfg_cause  <= 6'd0;
+      list_clr   <= 1'b0;
+      abort_push <= 1'b0;
+      if (!fft_work_valid) begin
+        buffer_gone_q <= 1'b1;
+      end
+
+      case (sym_state_q)
+        ST_IDLE: begin
+          if (fft_work_valid && !hold) begin
+            sym_desc_q <= fft_work_desc;
+            sym_p2_q <= fft_work_desc[DLN_DESC_P2];
+            sym_index_q <= fft_work_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W];
+            sym_dx_q <= load_cfg[W_PILOT+0+:6];
+            sym_dy_q <= load_cfg[W_PILOT+8+:5];
+            sym_dp2_q <= load_cfg[W_PILOT+16+:6];
+            sym_tr_en_q <= load_cfg[W_PILOT+24];
+            sym_k0_q <= load_cfg[W_CARRIERS+0+:15];
+            sym_c_q <= load_cfg[W_CARRIERS+16+:15];
+            sym_ksp_q <= load_cfg[W_SPOFF+0+:15];
+            sym_cells_q      <= fft_work_desc[DLN_DESC_P2] ? load_cfg[W_CELLS+16+:15] :
+                                load_cfg[W_CELLS+0+:15];
+            sym_cells_data_q <= load_cfg[W_CELLS+0+:15];
+            sym_cells_p2_q <= load_cfg[W_CELLS+16+:15];
+            sym_cp_len_q <= load_cfg[W_TABLES+0+:12];
+            sym_tr_len_q <= load_cfg[W_TABLES+16+:10];
+            sym_prbs_taps_q <= load_cfg[W_PRBS+0+:16];
+            sym_prbs_init_q <= load_cfg[W_PRBS+16+:16];
+            sym_prbs_len_q <= load_cfg[W_LFSR+0+:5];
+            sym_pn_taps_q <= load_cfg[W_PN+0+:16];
+            sym_pn_init_q <= load_cfg[W_PN+16+:16];
+            sym_pn_len_q <= load_cfg[W_LFSR+8+:5];
+            buffer_gone_q <= 1'b0;
+            sym_state_q <= ST_LOAD;
+          end
+        end
+
+        ST_LOAD: begin
+          grid_period_q <= 11'd0;
+          sym_step_q    <= 4'd0;
+          if (sym_desc_q[DLN_DESC_DISCARD]) begin
+            work_done   <= 1'b1;
+            sym_state_q <= ST_RELEASE;
+          end else begin
+            sym_state_q <= ST_MUL;
+          end
+        end
+
+        // Dx * Dy, one bit of Dy per cycle
+        ST_MUL: begin
+          if (dy_bits[sym_step_q[2:0]]) begin
+            grid_period_q <= grid_period_q + ({5'd0, sym_dx_q} << sym_step_q[2:0]);
+          end
+          if (sym_step_q == DY_LAST) begin
+            sym_step_q  <= 4'd0;
+            sym_state_q <= ST_CHECK;
+          end else begin
+            sym_step_q <= sym_step_q + 4'd1;
+          end
+        end
+
+        ST_CHECK: begin
+          grid_ksp_mod_q <= 7'd0;
+          grid_target_q  <= 7'd0;
+          if (check_any) begin
+            cfg_err                     <= 1'b1;
+            cfg_cause[DLN_CFGERR_CELLS] <= check_cells;
+            cfg_cause[DLN_CFGERR_GRID]  <= check_grid;
+            cfg_cause[DLN_CFGERR_TABLE] <= check_table;
+            cfg_cause[DLN_CFGERR_PILOT] <= check_pilot;
+            work_done                   <= 1'b1;
+            sym_state_q                 <= ST_RELEASE;
+          end else begin
+            list_clr    <= 1'b1;
+            cp_length   <= sym_cp_len_q;
+            tr_length   <= sym_tr_en_q ? sym_tr_len_q : 10'd0;
+            sym_state_q <= ST_KSP;
+          end
+        end
+
+        // Ksp mod (Dx * Dy), restoring remainder
+        ST_KSP: begin
+          grid_ksp_mod_q <= ksp_reduced[6:0];
+          if (sym_step_q == KSP_LAST) begin
+            sym_step_q  <= 4'd0;
+            sym_state_q <= ST_LMOD;
+          end else begin
+            sym_step_q <= sym_step_q + 4'd1;
+          end
+        end
+
+        // Dx * (l mod Dy) as (Dx * l) mod (Dx * Dy)
+        ST_LMOD: begin
+          grid_target_q <= lmod_reduced[6:0];
+          if (sym_step_q == SYM_LAST) begin
+            sym_step_q  <= 4'd0;
+            sym_state_q <= ST_PN;
+            // The state only moves forward, and a symbol may be skipped, so it restarts
+            // for an earlier symbol or for a generator that is not the one it holds.
+            if (!pn_ok_q || (sym_index_q < pn_index_q) || (pn_config_q != pn_config)) begin
+              pn_state_q  <= sym_pn_init_q & lfsr_mask(sym_pn_len_q);
+              pn_index_q  <= 12'd0;
+              pn_ok_q     <= 1'b1;
+              pn_config_q <= pn_config;
+            end
+          end else begin
+            sym_step_q <= sym_step_q + 4'd1;
+          end
+        end
+
+        // PN forward to the symbol index
+        ST_PN: begin
+          if (pn_index_q != sym_index_q) begin
+            pn_state_q <= pn_next_state;
+            pn_index_q <= pn_index_q + 12'd1;
+          end else begin
+            sym_state_q <= ST_ALIGN;
+          end
+        end
+
+        // previous symbol leaves the stream before the descriptor changes
+        ST_ALIGN: begin
+          car_k_q          <= 15'd0;
+          car_sp_phase_q   <= grid_ksp_mod_q;
+          car_p2_phase_q   <= 6'd0;
+          car_prbs_q       <= sym_prbs_init_q & lfsr_mask(sym_prbs_len_q);
+          car_data_count_q <= 15'd0;
+          car_pushed_q     <= 1'b0;
+          if (pipe_empty && !out_valid) begin
+            pm_desc <= sym_desc_q;
+            if (sym_c_q == 15'd0) begin
+              count_err   <= (sym_cells_q != 15'd0);
+              sym_state_q <= ST_DRAIN;
+            end else begin
+              sym_state_q <= ST_RUN;
+            end
+          end
+        end
+
+        ST_RUN: begin
+          if (car_issue) begin
+            car_k_q          <= car_k_q + 15'd1;
+            car_sp_phase_q   <= car_sp_next;
+            car_p2_phase_q   <= car_p2_next;
+            car_prbs_q       <= prbs_next_state;
+            car_data_count_q <= car_count_next;
+            if (car_last) begin
+              count_err   <= (car_count_next != sym_cells_q);
+              sym_state_q <= ST_DRAIN;
+            end
+          end
+        end
+
+        // a complete symbol whose buffer was taken at this moment is not released
+        ST_DRAIN: begin
+          if (pipe_empty) begin
+            work_done   <= !fft_work_abort;
+            sym_state_q <= ST_RELEASE;
+          end
+        end
+
+        ST_ABORT: begin
+          if (out_in_ready) begin
+            abort_push  <= 1'b1;
+            sym_state_q <= ST_RELEASE;
+          end
+        end
+
+        // The next buffer can be valid already when a long stall held the abort beat back.
+        ST_RELEASE: begin
+          if ((buffer_gone_q || !fft_work_valid) && !abort_push) begin
+            sym_state_q <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          sym_state_q <= ST_IDLE;
+        end
+      endcase
+
+      if (pipe_push) begin
+        car_pushed_q <= 1'b1;
+      end
+
+      // ABORT
+      if (fft_work_abort && !work_done) begin
+        if (((sym_state_q == ST_RUN) && (car_k_q != 15'd0)) ||
+            ((sym_state_q == ST_DRAIN) && !pipe_empty)) begin
+          sym_state_q <= ST_ABORT;
+        end else if ((sym_state_q != ST_IDLE) && (sym_state_q != ST_ABORT) &&
+                     (sym_state_q != ST_RELEASE)) begin
+          sym_state_q <= ST_RELEASE;
+        end
+      end
+    end
+  end
+
+  // READOUT
+  // A read issued just before an abort is not sent to the buffer being taken.
+  reg rd_en_q;
+  assign rd_en = rd_en_q && !fft_work_abort;
+
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= {PIPE_LEN{1'b0}};
+      rd_en_q      <= 1'b0;
+      rd_addr      <= 15'd0;
+      for (stage = 0; stage < PIPE_LEN; stage = stage + 1) begin
+        pipe_meta_q[stage] <= {META_W{1'b0}};
+      end
+    end else if (sw_rst || fft_work_abort) begin
+      pipe_valid_q <= {PIPE_LEN{1'b0}};
+      rd_en_q      <= 1'b0;
+    end else begin
+      rd_en_q        <= car_issue;
+      rd_addr        <= sym_k0_q + car_k_q;
+      pipe_valid_q   <= {pipe_valid_q[PIPE_LEN-2:0], car_issue};
+      pipe_meta_q[0] <= car_meta;
+      for (stage = 1; stage < PIPE_LEN; stage = stage + 1) begin
+        pipe_meta_q[stage] <= pipe_meta_q[stage-1];
+      end
+    end
+  end
+
+  // OUTPUT FIFO
+  // An abort after the first read ends the stream with a beat that has no
+  // carrier. It is also the first beat when nothing of the symbol was pushed.
+  assign out_in_valid = pipe_push || abort_push;
+  assign out_in_data  = abort_push ?
+                        {1'b1, 1'b1, !car_pushed_q, 15'd0, 2'd0, 1'b0, DLN_CT_DATA, 24'd0} :
+                        {1'b0, pipe_meta_q[PIPE_LEN-1], fft_rd_data};
+
+  dln_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (sw_rst),
+      .in_valid (out_in_valid),
+      .in_ready (out_in_ready),
+      .in_data  (out_in_data),
+      .out_valid(out_valid),
+      .out_ready(pm_ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  assign pm_valid   = out_valid;
+  assign pm_abort   = out_data[47];
+  assign pm_last    = out_data[46];
+  assign pm_first   = out_data[45];
+  assign pm_carrier = out_data[44:30];
+  assign pm_boost   = out_data[29:28];
+  assign pm_ref     = out_data[27];
+  assign pm_type    = out_data[26:24];
+  assign pm_cell    = out_data[23:0];
+
+endmodule
