@@ -1,0 +1,58 @@
+// Checker for the tracking unit's search port and word rules.
+module dln_trk_sva #(
+    parameter int FFT_MAX_LOG2 = 15
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sw_rst,
+    input logic [ 2:0] sync_state,
+    input logic        fft_work_valid,
+    input logic        trk_search_active,
+    input logic        trk_rd_en,
+    input logic        trk_cp_en,
+    input logic        trk_work_done,
+    input logic        trk_search_done,
+    input logic [31:0] trk_freq_word,
+    input logic [15:0] trk_phase_word,
+    input logic [23:0] trk_rate_word
+);
+
+  // SEARCH PORT
+  a_cp_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_cp_en |=> !trk_cp_en)
+  else $error("table reads in consecutive cycles leave no slot for the register port");
+
+  a_cp_active :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_cp_en |-> trk_search_active)
+  else $error("table read outside the search");
+
+  a_rd_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rd_en |-> trk_search_active && fft_work_valid)
+  else $error("cell read outside an owned work buffer");
+
+  a_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_work_done |-> trk_search_active && fft_work_valid)
+  else $error("release of a buffer the search does not hold");
+
+  a_search_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_search_done |=> !trk_search_done)
+  else $error("search done longer than one cycle");
+
+  // WORDS
+  a_sw_rst_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sw_rst |=> trk_freq_word == '0 && trk_rate_word == '0)
+  else $error("words not cleared by the software reset");
+
+  a_phase_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_phase_word == '0)
+  else $error("phase word moved");
+
+  c_search :
+  cover property (@(posedge clk) trk_search_done && sync_state == 3'd5);
+
+endmodule
+
+bind dln_trk dln_trk_sva #(.FFT_MAX_LOG2(FFT_MAX_LOG2)) u_trk_sva (.*);
