@@ -62,7 +62,7 @@ def verilator_build(flist, top, build, timeout):
     obj = build / f"{key}.vobj"
     log = build / f"{key}.build.log"
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-j", "4", "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
+           "-j", "4", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1", "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
     code, secs = run(cmd, log, timeout)
     return code == 0, secs, obj, log
 

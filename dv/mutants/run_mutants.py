@@ -45,6 +45,7 @@ def run_one(row, build, timeout):
     flist, top, plusargs = entry[2], entry[3], entry[4:]
     obj = copy / "obj"
     build_cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                 "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
                  "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
     if subprocess.run(build_cmd, cwd=copy, capture_output=True).returncode != 0:
         return "no-build"
