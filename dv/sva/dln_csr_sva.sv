@@ -1,0 +1,151 @@
+// Bound checker of dln_csr: APB response, table handshake, interrupt and banks
+module dln_csr_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pready,
+    input logic        pslverr,
+    input logic [31:0] prdata,
+    input logic        irq,
+    input logic        sw_rst,
+    input logic        sync_adopt,
+    input logic        tbl_pmap_req,
+    input logic        tbl_pmap_we,
+    input logic [15:0] tbl_pmap_addr,
+    input logic [31:0] tbl_pmap_wdata,
+    input logic        tbl_pmap_ack,
+    input logic        tbl_sig_req,
+    input logic        tbl_sig_we,
+    input logic [15:0] tbl_sig_addr,
+    input logic [31:0] tbl_sig_wdata,
+    input logic        tbl_sig_ack,
+    input logic [ 9:0] csr_irq_status_q,
+    input logic [ 9:0] csr_irq_enable_q,
+    input logic        csr_enable_q,
+    input logic        csr_soft_reset_q,
+    input logic        csr_bank_next_q
+);
+
+  // RESET
+  csr_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq && !tbl_pmap_req && !tbl_sig_req)
+  else $error("csr: response, irq or table request during reset");
+
+  // APB RESPONSE
+  csr_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("csr: pslverr without pready");
+
+  csr_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("csr: pready outside an access phase");
+
+  csr_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
+  else $error("csr: pready held for two cycles");
+
+  // TABLE HANDSHAKE
+  csr_one_table :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_pmap_req && tbl_sig_req))
+  else $error("csr: both table requests at once");
+
+  csr_pmap_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_pmap_req && !tbl_pmap_ack |=>
+      tbl_pmap_req && $stable(
+      tbl_pmap_we
+  ) && $stable(
+      tbl_pmap_addr
+  ) && $stable(
+      tbl_pmap_wdata
+  ))
+  else $error("csr: pmap table request changed before its ack");
+
+  csr_sig_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_sig_req && !tbl_sig_ack |=>
+      tbl_sig_req && $stable(
+      tbl_sig_we
+  ) && $stable(
+      tbl_sig_addr
+  ) && $stable(
+      tbl_sig_wdata
+  ))
+  else $error("csr: sig table request changed before its ack");
+
+  csr_pmap_released :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_pmap_req && tbl_pmap_ack |=> !tbl_pmap_req)
+  else $error("csr: pmap table request held after its ack");
+
+  csr_sig_released :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_sig_req && tbl_sig_ack |=> !tbl_sig_req)
+  else $error("csr: sig table request held after its ack");
+
+  csr_ack_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tbl_pmap_req && tbl_pmap_ack) || (tbl_sig_req && tbl_sig_ack) |=> pready)
+  else $error("csr: table ack not answered with pready");
+
+  // INTERRUPT AND SOFTWARE RESET
+  csr_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(csr_irq_status_q & csr_irq_enable_q))
+  else $error("csr: irq differs from status and enable");
+
+  csr_sw_rst_source :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_rst == (!csr_enable_q || csr_soft_reset_q))
+  else $error("csr: sw_rst differs from its sources");
+
+  csr_soft_reset_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_soft_reset_q |=> !csr_soft_reset_q)
+  else $error("csr: software reset longer than one cycle");
+
+  // SHADOW BANKS
+  csr_bank_toggle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_adopt && !sw_rst |=> csr_bank_next_q != $past(
+      csr_bank_next_q
+  ))
+  else $error("csr: adoption did not move the bank pointer");
+
+  csr_bank_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !sync_adopt && !sw_rst |=> $stable(
+      csr_bank_next_q
+  ))
+  else $error("csr: bank pointer moved without an adoption");
+
+  cover_table_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) tbl_pmap_req && !tbl_pmap_ack);
+
+  cover_adopt_bank1 :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_adopt && csr_bank_next_q);
+
+  wire unused_ok = &{1'b0, prdata, 1'b0};
+
+endmodule
+
+bind dln_csr dln_csr_sva u_csr_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .psel            (psel),
+    .penable         (penable),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .prdata          (prdata),
+    .irq             (irq),
+    .sw_rst          (sw_rst),
+    .sync_adopt      (sync_adopt),
+    .tbl_pmap_req    (tbl_pmap_req),
+    .tbl_pmap_we     (tbl_pmap_we),
+    .tbl_pmap_addr   (tbl_pmap_addr),
+    .tbl_pmap_wdata  (tbl_pmap_wdata),
+    .tbl_pmap_ack    (tbl_pmap_ack),
+    .tbl_sig_req     (tbl_sig_req),
+    .tbl_sig_we      (tbl_sig_we),
+    .tbl_sig_addr    (tbl_sig_addr),
+    .tbl_sig_wdata   (tbl_sig_wdata),
+    .tbl_sig_ack     (tbl_sig_ack),
+    .csr_irq_status_q(csr_irq_status_q),
+    .csr_irq_enable_q(csr_irq_enable_q),
+    .csr_enable_q    (csr_enable_q),
+    .csr_soft_reset_q(csr_soft_reset_q),
+    .csr_bank_next_q (csr_bank_next_q)
+);

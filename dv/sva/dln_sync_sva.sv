@@ -1,0 +1,160 @@
+// Bound checker of dln_sync: fill order, update placement, tracking strobes
+module dln_sync_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sw_rst,
+    input logic        sync_fill_valid,
+    input logic [14:0] sync_fill_addr,
+    input logic        sync_fill_done,
+    input logic [31:0] sync_fill_desc,
+    input logic        sync_tracking,
+    input logic        sync_fe_update,
+    input logic        sync_rate_valid,
+    input logic        sync_adopt,
+    input logic [ 2:0] sync_state,
+    input logic        sync_lock,
+    input logic        sync_lock_lost,
+    input logic        sync_stop,
+    input logic [17:0] geo_n_q
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_OFFSET = 3'd5;
+  localparam logic [2:0] ST_TRACK = 3'd6;
+
+  // AUXILIARY STATE
+  logic        in_window_q;  // a window has started and not completed
+  logic [14:0] last_addr_q;
+  logic        rate_seen_q;  // rate delivered since tracking rose
+  logic        filled_q;  // a window written since tracking rose
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_window_q <= 1'b0;
+      last_addr_q <= '0;
+      rate_seen_q <= 1'b0;
+      filled_q    <= 1'b0;
+    end else begin
+      if (sync_fill_valid) begin
+        in_window_q <= 1'b1;
+        last_addr_q <= sync_fill_addr;
+      end
+      if (sync_fill_done || !sync_tracking || sw_rst) begin
+        in_window_q <= 1'b0;
+      end
+      if (!sync_tracking || sw_rst) begin
+        rate_seen_q <= 1'b0;
+        filled_q    <= 1'b0;
+      end else begin
+        if (sync_rate_valid) rate_seen_q <= 1'b1;
+        if (sync_fill_valid) filled_q <= 1'b1;
+      end
+    end
+  end
+
+  // FILL ORDER
+  sync_fill_in_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fill_valid || sync_fill_done |-> sync_tracking)
+  else $error("sync: fill outside tracking");
+
+  sync_fill_start_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fill_valid && !in_window_q |-> sync_fill_addr == 0)
+  else $error("sync: window did not start at address 0");
+
+  sync_fill_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_fill_valid && in_window_q |-> sync_fill_addr == last_addr_q + 15'd1)
+  else $error("sync: fill address skipped");
+
+  sync_fill_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fill_done |-> in_window_q)
+  else $error("sync: fill done without an open window");
+
+  sync_fill_done_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_fill_done |-> ({3'b0, last_addr_q} == geo_n_q - 18'd1))
+  else $error("sync: fill done before the last address, last %0d", last_addr_q);
+
+  sync_fill_done_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fill_done |-> $past(sync_fill_valid))
+  else $error("sync: fill done not right after the last fill");
+
+  sync_rate_before_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fill_valid && !filled_q |-> rate_seen_q)
+  else $error("sync: first fill before the rate estimate");
+
+  // UPDATES OUTSIDE WINDOWS
+  sync_update_outside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_fe_update |-> !sync_fill_valid && (!in_window_q || sync_fill_done))
+  else $error("sync: fe update inside an FFT window");
+
+  // TRACKING STROBES
+  sync_lock_is_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_lock == sync_tracking)
+  else $error("sync: lock and tracking differ");
+
+  sync_stop_with_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_stop == sync_lock_lost)
+  else $error("sync: stop and lock-lost differ");
+
+  sync_stop_ends_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_stop |-> !sync_tracking && $past(
+      sync_tracking
+  ))
+  else $error("sync: stop without an end of tracking");
+
+  sync_stop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_stop |=> !sync_stop)
+  else $error("sync: stop longer than one cycle");
+
+  sync_adopt_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_adopt |=> !sync_adopt)
+  else $error("sync: adopt longer than one cycle");
+
+  sync_state_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_rst |=> sync_state == ST_IDLE)
+  else $error("sync: state not IDLE after a software reset");
+
+  sync_state_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_tracking && $past(
+      sync_tracking
+  ) |-> sync_state == ST_OFFSET || sync_state == ST_TRACK)
+  else $error("sync: tracking without state OFFSET or TRACK");
+
+  // DESCRIPTOR FIELDS
+  sync_desc_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_fill_done |-> sync_fill_desc[13] == (sync_fill_desc[11:0] == 12'd0))
+  else $error("sync: FIRST flag disagrees with the symbol index");
+
+  sync_desc_exponent_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fill_done |-> sync_fill_desc[24:20] == 5'd0)
+  else $error("sync: exponent field not zero");
+
+  cover_fill_done :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_fill_done);
+
+  cover_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_lock_lost);
+
+endmodule
+
+bind dln_sync dln_sync_sva u_sync_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sw_rst         (sw_rst),
+    .sync_fill_valid(sync_fill_valid),
+    .sync_fill_addr (sync_fill_addr),
+    .sync_fill_done (sync_fill_done),
+    .sync_fill_desc (sync_fill_desc),
+    .sync_tracking  (sync_tracking),
+    .sync_fe_update (sync_fe_update),
+    .sync_rate_valid(sync_rate_valid),
+    .sync_adopt     (sync_adopt),
+    .sync_state     (sync_state),
+    .sync_lock      (sync_lock),
+    .sync_lock_lost (sync_lock_lost),
+    .sync_stop      (sync_stop),
+    .geo_n_q        (geo_n_q)
+);

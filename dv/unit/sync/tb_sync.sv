@@ -1,0 +1,777 @@
+// Unit testbench of dln_sync with a timing model of the transmitted frames
+module tb_sync;
+
+  localparam int FFT_MAX_LOG2 = 15;
+  localparam int PRE_LEN = 2048;
+  localparam int WATCHDOG_CYCLES = 20_000_000;
+
+  // acquisition register words used by sync
+  localparam int A_NP2 = 11;
+  localparam int A_SYNC = 12;
+  localparam int A_TRACK = 13;
+  localparam int A_TRK = 14;
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_SEARCH = 3'd1;
+  localparam logic [2:0] ST_GUARD = 3'd2;
+  localparam logic [2:0] ST_FRAME = 3'd3;
+  localparam logic [2:0] ST_SYNC = 3'd4;
+  localparam logic [2:0] ST_OFFSET = 3'd5;
+  localparam logic [2:0] ST_TRACK = 3'd6;
+
+  // detection latencies of the modelled units, in samples after the event
+  localparam int PRE_LAT = 40;  // preamble peak after the preamble's end
+  localparam int SIG_LAT = 300;  // decode after the peak
+  localparam int GI_LAT = 12;  // symbol peak after the symbol's end
+
+  typedef enum {
+    END_NONE,
+    END_SIZE,
+    END_UNMAPPED,
+    END_MISS
+  } ending_t;
+
+  // SCENARIO
+  typedef struct {
+    string   name;
+    int      log2;
+    int      guard;
+    int      nsym;
+    int      np2;
+    int      backoff;
+    int      lock_count;
+    int      sync_tol;
+    int      track_tol;
+    int      avg_shift;
+    bit      search;
+    int      gi_jitter;
+    real     ppm;
+    int      frames;
+    int      jump_frame;
+    int      jump;
+    int      weak_frame;
+    ending_t ending;
+    int      end_frame;
+    bit      ctl_frozen;        // controller ignores decodes while tracking
+    int      pre_error;         // preamble index error of the acquisition frames
+    int      pre_error_frames;
+  } scenario_t;
+
+  // CLOCK, RESET, DUT
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  logic sw_rst = 1'b1;
+  logic [32*16-1:0] cfg_acq = '0;
+  logic fe_valid = 0;
+  logic [11:0] fe_i = 0, fe_q = 0;
+  logic [31:0] fe_index = 0;
+  logic pre_peak = 0, sig_done = 0, sig_strong = 0, sig_size_ok = 0, gi_peak = 0;
+  logic [31:0] pre_peak_index = 0, sig_index = 0, gi_peak_index = 0;
+  logic [3:0] sig_size_log2 = 0, gi_fft_log2 = 0;
+  logic [14:0] gi_guard_len = 0;
+  logic [11:0] gi_nsym = 0;
+  logic [ 2:0] gi_known = 0;
+  logic gi_param_change = 0, trk_search_done = 0;
+
+  logic sync_fill_valid, sync_fill_done, sync_tracking, sync_fe_update, sync_rate_valid;
+  logic sync_adopt, sync_lock, sync_lock_lost, sync_stop;
+  logic [14:0] sync_fill_addr;
+  logic [23:0] sync_fill_data;
+  logic [31:0] sync_fill_desc;
+  logic [23:0] sync_rate_est;
+  logic [ 2:0] sync_state;
+
+  dln_sync #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sw_rst         (sw_rst),
+      .cfg_acq        (cfg_acq),
+      .fe_valid       (fe_valid),
+      .fe_i           (fe_i),
+      .fe_q           (fe_q),
+      .fe_index       (fe_index),
+      .pre_peak       (pre_peak),
+      .pre_peak_index (pre_peak_index),
+      .sig_done       (sig_done),
+      .sig_strong     (sig_strong),
+      .sig_size_ok    (sig_size_ok),
+      .sig_size_log2  (sig_size_log2),
+      .sig_index      (sig_index),
+      .gi_peak        (gi_peak),
+      .gi_peak_index  (gi_peak_index),
+      .gi_fft_log2    (gi_fft_log2),
+      .gi_guard_len   (gi_guard_len),
+      .gi_nsym        (gi_nsym),
+      .gi_known       (gi_known),
+      .gi_param_change(gi_param_change),
+      .trk_search_done(trk_search_done),
+      .fft_drop       (1'b0),
+      .sync_fill_valid(sync_fill_valid),
+      .sync_fill_addr (sync_fill_addr),
+      .sync_fill_data (sync_fill_data),
+      .sync_fill_done (sync_fill_done),
+      .sync_fill_desc (sync_fill_desc),
+      .sync_tracking  (sync_tracking),
+      .sync_fe_update (sync_fe_update),
+      .sync_rate_valid(sync_rate_valid),
+      .sync_rate_est  (sync_rate_est),
+      .sync_adopt     (sync_adopt),
+      .sync_state     (sync_state),
+      .sync_lock      (sync_lock),
+      .sync_lock_lost (sync_lock_lost),
+      .sync_stop      (sync_stop)
+  );
+
+  // CHECK BOOKKEEPING
+  int errors = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // TIMING MODEL
+  // Frame k starts at pre_start[k]. Symbol l has its useful part at
+  // useful[k][l] = pre_start[k] + 2048 + l*(N+G) + G, scaled by the clock
+  // offset when there is one. Indices are those of the sample stream.
+  scenario_t sc;
+  localparam int MAX_FRAMES = 16;
+  localparam int MAX_SYMS = 64;
+  longint pre_start[MAX_FRAMES];
+  int frame_log2[MAX_FRAMES];
+  int frame_guard[MAX_FRAMES];
+  int frame_nsym[MAX_FRAMES];
+  longint useful[MAX_FRAMES][MAX_SYMS];
+
+  // OBSERVER STATE
+  longint win_start;
+  int win_frame, win_sym, win_err;
+  int prev_frame = -1, prev_sym = -1;
+  bit out_armed = 0, out_started = 0;
+  bit win_open = 0;
+  int windows_checked = 0, windows_output = 0, fe_updates_gap = 0;
+  int bank_tag = 0, adoptions = 0;
+  int max_err_settled = 0;
+
+  // Expected window error per frame under the arrival averaging of the
+  // specification: blocks of 2^TRACK[19:16] preambles measured in tracking,
+  // the rounded block average moving the windows from the next frame on.
+  int expect_err[MAX_FRAMES];
+  int arrival_sum = 0, arrival_count = 0;
+  bit lock_seen = 0, lost_seen = 0, rate_seen = 0;
+  longint lost_sample = -1;
+  logic [2:0] state_trace[$];
+  real rate_expected;
+  int rate_got;
+  int sync_peaks = 0;
+  bit jump_seen = 0;
+
+  function automatic int lock_slack();
+    int err;
+    err = (sc.pre_error < 0) ? -sc.pre_error : sc.pre_error;
+    // a start beyond N/8 is never measured, and the grid waits for the next decode
+    if (err > ((1 << sc.log2) >> 3)) return 1 << 20;
+    return ((err + sc.gi_jitter > sc.sync_tol) ? 1 : 0) + ((sc.gi_jitter > 0) ? 2 : 0);
+  endfunction
+
+  // scheduled unit events, keyed by the stream index at which they fire
+  longint pre_at[longint];  // -> frame
+  longint gi_at [longint];  // -> reported peak index
+  longint sig_at[longint];  // -> frame
+
+  // nearest sample of a nominal time under the clock offset
+  function automatic longint scale(longint nominal);
+    real exact;
+    exact = real'(nominal) * (1.0 + sc.ppm * 1.0e-6);
+    return longint'(exact);
+  endfunction
+
+  function automatic void build_timeline();
+    longint start, nominal;
+    int n, g, l, lg;
+    pre_at.delete();
+    gi_at.delete();
+    sig_at.delete();
+    nominal = 3000;
+    for (int k = 0; k < sc.frames; k++) begin
+      lg = sc.log2;
+      g  = sc.guard;
+      l  = sc.nsym;
+      if (sc.ending == END_SIZE && k >= sc.end_frame) begin
+        lg = sc.log2 + 1;
+        g  = 2 * sc.guard;
+      end
+      if (k == sc.jump_frame) nominal += sc.jump;
+      expect_err[k] = (sc.jump_frame >= 0 && k >= sc.jump_frame) ? -sc.jump : 0;
+      if (sc.ending == END_MISS && k == sc.end_frame) nominal += sc.track_tol + 36;
+      n = 1 << lg;
+      start = scale(nominal);
+      pre_start[k] = start;
+      frame_log2[k] = lg;
+      frame_guard[k] = g;
+      frame_nsym[k] = l;
+      for (int s = 0; s < l; s++) begin
+        useful[k][s] = scale(nominal + PRE_LEN + s * (n + g) + g);
+      end
+      pre_at[start+PRE_LEN+PRE_LAT] = k;
+      sig_at[start+PRE_LEN+PRE_LAT+SIG_LAT] = k;
+      for (int s = 0; s < l; s++) begin
+        gi_at[useful[k][s]+n+GI_LAT+s%3] = useful[k][s] +
+            ((sc.gi_jitter == 0) ? 0 : $urandom_range(0, 2 * sc.gi_jitter) - sc.gi_jitter);
+      end
+      nominal += PRE_LEN + l * (n + g);
+    end
+  endfunction
+
+  // SAMPLE STREAM AND UNIT MODELS
+  longint stream_index = 0;
+  bit     models_clear = 0;
+  bit     stream_run = 0;
+  longint last_sample;
+
+  // frame-parameter controller as the specification orders it: size, then
+  // guard at the next preamble, then the count at the one after
+  int     ctl_log2 = 11;
+  int     decodes_accepted = 0;
+  int     adopt_pulses = 0;
+
+  task automatic model_arrival(input int k);
+    int block, move;
+    block = 1 << sc.avg_shift;
+    arrival_sum += -expect_err[k];
+    arrival_count++;
+    if (arrival_count == block) begin
+      move = (arrival_sum + block / 2) >>> sc.avg_shift;
+      if (sc.avg_shift == 0) move = arrival_sum;
+      for (int j = k + 1; j < MAX_FRAMES; j++) expect_err[j] += move;
+      arrival_sum   = 0;
+      arrival_count = 0;
+    end
+  endtask
+
+  // preamble start as the detector reports it
+  function automatic longint pre_reported(input int k);
+    return pre_start[k] + ((k < sc.pre_error_frames) ? sc.pre_error : 0);
+  endfunction
+
+  task automatic controller_decode(input int k, input bit is_strong, input bit is_mapped,
+                                   input int lg);
+    if (!is_strong || !is_mapped) return;
+    decodes_accepted++;
+    if (sc.ctl_frozen && sync_tracking) return;
+    if (gi_known[0] == 1'b0 || lg != ctl_log2) begin
+      ctl_log2 = lg;
+      gi_fft_log2 <= 4'(lg);
+      gi_known <= 3'b001;
+      gi_param_change <= 1'b1;
+    end else if (gi_known[1] == 1'b0) begin
+      gi_guard_len <= 15'(frame_guard[k]);
+      gi_known <= 3'b011;
+      gi_param_change <= 1'b1;
+    end else if (gi_known[2] == 1'b0) begin
+      gi_nsym <= 12'(frame_nsym[k]);
+      gi_known <= 3'b111;
+      gi_param_change <= 1'b1;
+    end
+  endtask
+
+  // One sample every 6 to 8 cycles, 7 on average. The unit strobes are
+  // driven from this one process, the controller's reset rules included.
+  int gap_count = 0;
+
+  always @(posedge clk) begin
+    fe_valid        <= 1'b0;
+    pre_peak        <= 1'b0;
+    sig_done        <= 1'b0;
+    gi_peak         <= 1'b0;
+    gi_param_change <= 1'b0;
+    if (models_clear) begin
+      gi_known     <= 3'b000;
+      gi_fft_log2  <= 4'd0;
+      gi_guard_len <= 15'd0;
+      gi_nsym      <= 12'd0;
+      gap_count = 0;
+    end
+    if (sync_stop) begin
+      gi_known        <= 3'b001;
+      gi_param_change <= 1'b1;
+    end
+    if (stream_run && !sw_rst) begin
+      if (gap_count > 0) begin
+        gap_count--;
+      end else begin
+        fe_valid <= 1'b1;
+        fe_index <= 32'(stream_index);
+        fe_i     <= stream_index[11:0];
+        fe_q     <= stream_index[23:12];
+        last_sample = stream_index;
+        if (pre_at.exists(stream_index)) begin
+          if (sync_tracking) model_arrival(int'(pre_at[stream_index]));
+          pre_peak       <= 1'b1;
+          pre_peak_index <= 32'(pre_reported(int'(pre_at[stream_index])));
+        end
+        if (gi_at.exists(stream_index) && !sync_tracking && gi_known[0]) begin
+          gi_peak       <= 1'b1;
+          gi_peak_index <= 32'(gi_at[stream_index]);
+        end
+        if (sig_at.exists(stream_index)) fire_decode(int'(sig_at[stream_index]));
+        stream_index++;
+        gap_count = $urandom_range(0, 2) + 5;
+      end
+    end
+  end
+
+  task automatic fire_decode(input int k);
+    bit is_strong, is_mapped;
+    int lg;
+    lg        = frame_log2[k];
+    is_strong = !(k == sc.weak_frame);
+    is_mapped = !(sc.ending == END_UNMAPPED && k == sc.end_frame);
+    if (k == sc.weak_frame) lg = sc.log2 + 2;
+    sig_done      <= 1'b1;
+    sig_strong    <= is_strong;
+    sig_size_ok   <= is_mapped;
+    sig_size_log2 <= is_mapped ? 4'(lg) : 4'd0;
+    sig_index     <= 32'(pre_reported(k));
+    controller_decode(k, is_strong, is_mapped, lg);
+  endtask
+
+  // integer search: done two windows after the first fill in OFFSET
+  int offset_fills = 0;
+  bit search_done_sent = 0;
+
+  always @(posedge clk) begin
+    trk_search_done <= 1'b0;
+    if (sync_fill_done && sync_state == ST_OFFSET && !search_done_sent) begin
+      offset_fills++;
+      if (offset_fills == 2) begin
+        trk_search_done <= 1'b1;
+        search_done_sent = 1;
+      end
+    end
+  end
+
+  // OBSERVERS
+
+  // a sample inside the guard of some symbol and before its window, with
+  // the slack of the jitter and of a move not yet made
+  function automatic bit in_guard(input longint x);
+    int b, slack;
+    if (sc.ppm != 0.0) return 1;
+    slack = sc.gi_jitter + 1 + ((sc.jump < 0) ? -sc.jump : sc.jump);
+    for (int k = 0; k < sc.frames; k++) begin
+      b = (sc.backoff < frame_guard[k]) ? sc.backoff : frame_guard[k];
+      // the late preamble that ends tracking moves the true guard away
+      if (sc.ending == END_MISS && k == sc.end_frame) slack += sc.track_tol + 36;
+      for (int s = 0; s < frame_nsym[k]; s++) begin
+        if (x >= useful[k][s] - frame_guard[k] - slack && x < useful[k][s] - b + slack) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void locate_window(input longint start, output int frame, output int sym,
+                                        output int err);
+    int best = 1 << 30, b;
+    frame = -1;
+    sym   = -1;
+    err   = best;
+    for (int k = 0; k < sc.frames; k++) begin
+      b = (sc.backoff < frame_guard[k]) ? sc.backoff : frame_guard[k];
+      for (int s = 0; s < frame_nsym[k]; s++) begin
+        longint diff = start - (useful[k][s] - b);
+        if ((diff < 0 ? -diff : diff) < (err < 0 ? -err : err)) begin
+          err   = int'(diff);
+          frame = k;
+          sym   = s;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !sw_rst) begin
+      // state sequence
+      if ((state_trace.size() == 0 && sync_state != ST_IDLE) ||
+          (state_trace.size() != 0 && state_trace[$] != sync_state)) begin
+        state_trace.push_back(sync_state);
+      end
+
+      if (sync_adopt) begin
+        adopt_pulses++;
+        if (adoptions > 0) bank_tag ^= 1;
+        adoptions++;
+      end
+
+      if (gi_peak && sync_state == ST_SYNC) sync_peaks++;
+      if (sync_lock && !lock_seen) begin
+        lock_seen = 1;
+        if (!sc.search) out_armed = 1;
+        // one peak may be taken to pull in an initial error beyond tolerance
+        check(
+            sync_peaks >= sc.lock_count && sync_peaks <= sc.lock_count + lock_slack(), $sformatf(
+            "%s: locked after %0d symbol peaks, LOCK_COUNT %0d", sc.name, sync_peaks, sc.lock_count
+            ));
+      end
+
+      if (sync_rate_valid) begin
+        rate_seen = 1;
+        rate_got  = int'($signed(sync_rate_est));
+      end
+
+      if (sync_fe_update) begin
+        fe_updates_gap++;
+        check(in_guard(last_sample), $sformatf(
+              "%s: fe update at sample %0d outside a guard interval", sc.name, last_sample));
+      end
+
+      if (sync_fill_valid) begin
+        check(32'(last_sample) == {8'h0, sync_fill_data} + (32'(last_sample) & 32'hFF00_0000),
+              "fill data is not the latest sample");
+        if (sync_fill_addr == 0) begin
+          win_start = last_sample;
+          win_open  = 1;
+          locate_window(win_start, win_frame, win_sym, win_err);
+          if (windows_checked > 0) check(fe_updates_gap >= 1, "no fe update between windows");
+          fe_updates_gap = 0;
+          if (out_armed && win_sym == 0) out_started = 1;
+        end else begin
+          check(win_open && (last_sample - win_start == sync_fill_addr), $sformatf(
+                "fill address %0d at sample %0d, window from %0d",
+                sync_fill_addr,
+                last_sample,
+                win_start
+                ));
+        end
+      end
+
+      if (sync_fill_done) begin
+        check_window_done();
+        win_open = 0;
+      end
+
+      if (trk_search_done) out_armed = 1;
+
+      if (sync_lock_lost) begin
+        lost_seen   = 1;
+        lost_sample = last_sample;
+      end
+    end
+  end
+
+  task automatic check_window_done();
+    logic [31:0] d;
+    int lg, np2, nsym;
+    bit settled;
+    d = sync_fill_desc;
+    windows_checked++;
+    lg = frame_log2[win_frame];
+    np2 = sc.np2;
+    nsym = frame_nsym[win_frame];
+    // window position against the true symbol start
+    settled = (sc.jump == 0) || (win_frame < sc.jump_frame) ||
+              (win_frame > sc.jump_frame + (1 << sc.avg_shift));
+    // without a front end in the loop a clock offset drifts the windows
+    if (sc.ppm != 0.0) begin
+    end else if (settled) begin
+      if ((win_err < 0 ? -win_err : win_err) > max_err_settled)
+        max_err_settled = (win_err < 0 ? -win_err : win_err);
+      check((win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + 1, $sformatf(
+            "%s: window of frame %0d symbol %0d off by %0d", sc.name, win_frame, win_sym, win_err));
+    end else begin
+      check(
+          (win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + 1 + (sc.jump < 0 ? -sc.jump : sc.jump),
+          $sformatf("%s: window during the move off by %0d", sc.name, win_err));
+      if (win_frame == sc.jump_frame) jump_seen = jump_seen || (win_err == -sc.jump);
+    end
+    if (sc.ppm == 0.0 && sc.gi_jitter == 0) begin
+      check(win_err == expect_err[win_frame], $sformatf(
+            "%s: window of frame %0d off by %0d, the averaged moves give %0d",
+            sc.name,
+            win_frame,
+            win_err,
+            expect_err[win_frame]
+            ));
+    end
+    // descriptor fields
+    check(d[11:0] == 12'(win_sym), $sformatf("descriptor symbol %0d, expected %0d", d[11:0], win_sym
+          ));
+    check(d[12] == (win_sym < np2), "descriptor P2 flag");
+    check(d[13] == (win_sym == 0), "descriptor FIRST flag");
+    check(d[14] == (win_sym == nsym - 1), "descriptor LAST flag");
+    check(d[15] == bank_tag[0], $sformatf("descriptor bank %0d, expected %0d", d[15], bank_tag));
+    check(d[19:16] == 4'(lg), "descriptor FFT size");
+    check(d[24:20] == 5'd0, "descriptor exponent");
+    check(d[25] == !out_started, $sformatf(
+          "descriptor DISCARD %0d, output started %0d", d[25], out_started));
+    check(d[26] == ((win_sym > np2) && prev_frame == win_frame && prev_sym == win_sym - 1),
+          "descriptor CPPAIR flag");
+    check(d[31:27] == 5'd0, "descriptor reserved bits");
+    if (!d[25]) windows_output++;
+    // after an ending preamble, no window may reach the output
+    if (sc.ending != END_NONE && win_frame >= sc.end_frame) begin
+      check(d[25], $sformatf(
+            "%s: window of frame %0d after the ending preamble without DISCARD", sc.name, win_frame
+            ));
+    end
+    prev_frame = win_frame;
+    prev_sym   = win_sym;
+  endtask
+
+  // RUN ONE SCENARIO
+  task automatic configure();
+    cfg_acq = '0;
+    cfg_acq[32*A_NP2+:32] = {
+      8'h0, 4'(sc.np2), 4'(sc.np2), 4'(sc.np2), 4'(sc.np2), 4'(sc.np2), 4'(sc.np2)
+    };
+    cfg_acq[32*A_SYNC+:32] = {16'(sc.backoff), 8'(sc.sync_tol), 8'(sc.lock_count)};
+    cfg_acq[32*A_TRACK+:32] = {12'h0, 4'(sc.avg_shift), 16'(sc.track_tol)};
+    cfg_acq[32*A_TRK+:32] = {23'h0, sc.search, 8'h0};
+  endtask
+
+  task automatic reset_models();
+    stream_index = 0;
+    last_sample = 0;
+    ctl_log2 = 11;
+    decodes_accepted = 0;
+    adopt_pulses = 0;
+    offset_fills = 0;
+    search_done_sent = 0;
+    prev_frame = -1;
+    prev_sym = -1;
+    out_armed = 0;
+    out_started = 0;
+    win_open = 0;
+    windows_checked = 0;
+    windows_output = 0;
+    fe_updates_gap = 0;
+    bank_tag = 0;
+    adoptions = 0;
+    max_err_settled = 0;
+    arrival_sum = 0;
+    arrival_count = 0;
+    lock_seen = 0;
+    sync_peaks = 0;
+    jump_seen = 0;
+    lost_seen = 0;
+    rate_seen = 0;
+    lost_sample = -1;
+    state_trace.delete();
+  endtask
+
+  task automatic run_scenario(input scenario_t s);
+    longint stop_at;
+    sc = s;
+    $display("scenario %s", sc.name);
+    build_timeline();
+    configure();
+    @(negedge clk);
+    sw_rst = 1'b1;
+    stream_run = 0;
+    reset_models();
+    models_clear = 1;
+    @(negedge clk);
+    models_clear = 0;
+    repeat (4) @(negedge clk);
+    check(sync_state == ST_IDLE && !sync_tracking, "not IDLE while in software reset");
+    sw_rst = 1'b0;
+    stream_run = 1;
+    stop_at = pre_start[sc.frames-1] - 10;
+    while (stream_index < stop_at) @(negedge clk);
+    stream_run = 0;
+    repeat (20) @(negedge clk);
+    finish_scenario();
+  endtask
+
+  task automatic finish_scenario();
+    // state order and lock
+    check(lock_seen, $sformatf("%s: never locked", sc.name));
+    check(
+        state_trace.size() >= 5 && state_trace[0] == ST_SEARCH && state_trace[1] == ST_GUARD &&
+          state_trace[2] == ST_FRAME && state_trace[3] == ST_SYNC,
+        $sformatf("%s: acquisition states", sc.name));
+    if (sc.search) begin
+      check(state_trace[4] == ST_OFFSET && state_trace.size() >= 6 && state_trace[5] == ST_TRACK,
+            $sformatf("%s: OFFSET then TRACK expected", sc.name));
+    end else begin
+      check(state_trace[4] == ST_TRACK, $sformatf("%s: TRACK expected after lock", sc.name));
+    end
+    check(adopt_pulses == decodes_accepted, $sformatf(
+          "%s: %0d adoptions for %0d accepted decodes", sc.name, adopt_pulses, decodes_accepted));
+    check(windows_output > 0, $sformatf("%s: no window reached the output", sc.name));
+    check(rate_seen, $sformatf("%s: no rate estimate", sc.name));
+    if (sc.jump != 0)
+      check(jump_seen, $sformatf("%s: the arrival jump never showed in a window", sc.name));
+    if (sc.ppm != 0.0) begin
+      // the estimate resolves one sample over the measured span of symbols
+      rate_expected = sc.ppm * 1.0e-6 * 4294967296.0;
+      check((real'(rate_got) - rate_expected) < 0.25 * rate_abs(rate_expected
+            ) && (rate_expected - real'(rate_got)) < 0.25 * rate_abs(rate_expected), $sformatf(
+            "%s: rate %0d, expected about %0.0f", sc.name, rate_got, rate_expected));
+    end
+    if (sc.ending == END_NONE) begin
+      check(!lost_seen, $sformatf("%s: tracking ended without a cause", sc.name));
+    end else begin
+      check(lost_seen, $sformatf("%s: tracking did not end", sc.name));
+      check(
+          lost_sample >= pre_start[sc.end_frame] && lost_sample < pre_start[sc.end_frame] + PRE_LEN +
+            PRE_LAT + SIG_LAT + 8,
+          $sformatf(
+          "%s: lock lost at sample %0d, preamble at %0d",
+          sc.name,
+          lost_sample,
+          pre_start[sc.end_frame]
+          ));
+      check(state_trace[$] == ST_GUARD || state_trace[$] == ST_FRAME || state_trace[$] == ST_SYNC,
+            $sformatf("%s: state %0d after the end of tracking", sc.name, state_trace[$]));
+    end
+    $display("  %0d windows checked, %0d output, largest settled error %0d, rate %0d, states %p",
+             windows_checked, windows_output, max_err_settled, rate_got, state_trace);
+  endtask
+
+  function automatic real rate_abs(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic scenario_t base(string name);
+    scenario_t s;
+    s.name             = name;
+    s.log2             = 11;
+    s.guard            = 256;
+    s.nsym             = 5;
+    s.np2              = 2;
+    s.backoff          = 16;
+    s.lock_count       = 4;
+    s.sync_tol         = 8;
+    s.track_tol        = 64;
+    s.avg_shift        = 1;
+    s.search           = 1;
+    s.gi_jitter        = 0;
+    s.ppm              = 0.0;
+    s.frames           = 11;
+    s.jump_frame       = -1;
+    s.jump             = 0;
+    s.weak_frame       = -1;
+    s.ending           = END_NONE;
+    s.end_frame        = -1;
+    s.ctl_frozen       = 0;
+    s.pre_error        = 0;
+    s.pre_error_frames = 0;
+    return s;
+  endfunction
+
+  // MAIN
+  initial begin
+    scenario_t s;
+    @(negedge clk);
+    @(negedge clk);
+    rst_n        = 1'b1;
+
+    // lock, window placement, descriptors, a whole-sample move, a weak
+    // decode of another size ignored, then a strong one of another size
+    s            = base("size_change");
+    s.jump_frame = 4;
+    s.jump       = 3;
+    s.weak_frame = 6;
+    s.ending     = END_SIZE;
+    s.end_frame  = 8;
+    s.ctl_frozen = 1;
+    run_scenario(s);
+
+    // the same with a controller that adopts the new size itself
+    s           = base("size_change_adopted");
+    s.log2      = 13;
+    s.guard     = 256;
+    s.nsym      = 3;
+    s.np2       = 1;
+    s.frames    = 10;
+    s.ending    = END_SIZE;
+    s.end_frame = 7;
+    run_scenario(s);
+
+    // a preamble beyond TRACK.TOLERANCE, after a lock on one measurement
+    s            = base("timing_miss");
+    s.lock_count = 1;
+    s.log2       = 12;
+    s.guard      = 128;
+    s.nsym       = 4;
+    s.np2        = 1;
+    s.backoff    = 0;
+    s.search     = 0;
+    s.frames     = 9;
+    s.ending     = END_MISS;
+    s.end_frame  = 7;
+    run_scenario(s);
+
+    // a strong decode with an unmapped size, after a late first detection
+    // that starts the grid 100 samples off
+    s                  = base("unmapped");
+    s.log2             = 10;
+    s.guard            = 128;
+    s.nsym             = 8;
+    s.backoff          = 200;
+    s.gi_jitter        = 1;
+    s.frames           = 9;
+    s.ending           = END_UNMAPPED;
+    s.end_frame        = 7;
+    s.pre_error        = 100;
+    s.pre_error_frames = 3;
+    run_scenario(s);
+
+    // a first detection beyond the capture range: the next decode restarts the
+    // grid; then an early preamble, taken back at once without averaging
+    s = base("bad_start");
+    s.log2 = 10;
+    s.guard = 64;
+    s.nsym = 6;
+    s.frames = 8;
+    s.pre_error = 400;
+    s.pre_error_frames = 3;
+    s.avg_shift = 0;
+    s.jump_frame = 5;
+    s.jump = -2;
+    run_scenario(s);
+
+    // sample-clock offset measured from the drift of the corrections
+    s            = base("clock_fast");
+    s.ppm        = 45.0;
+    s.nsym       = 20;
+    s.lock_count = 60;
+    s.sync_tol   = 12;
+    s.frames     = 9;
+    run_scenario(s);
+
+    s            = base("clock_slow");
+    s.ppm        = -38.0;
+    s.nsym       = 20;
+    s.lock_count = 60;
+    s.sync_tol   = 12;
+    s.frames     = 9;
+    s.search     = 0;
+    run_scenario(s);
+
+    $display("tb_sync: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "tb_sync failed");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "tb_sync: watchdog expired");
+  end
+
+endmodule

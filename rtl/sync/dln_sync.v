@@ -1,0 +1,665 @@
+// Symbol timing, FFT-window placement and fill, lock and loss-of-lock checks
+module dln_sync #(
+    parameter integer FFT_MAX_LOG2 = 15
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire sw_rst,
+
+    input wire [32*16-1:0] cfg_acq,
+
+    // SAMPLE STREAM
+    input wire        fe_valid,
+    input wire [11:0] fe_i,
+    input wire [11:0] fe_q,
+    input wire [31:0] fe_index,
+
+    // PREAMBLE AND SIGNATURE
+    input wire        pre_peak,
+    input wire [31:0] pre_peak_index,
+    input wire        sig_done,
+    input wire        sig_strong,
+    input wire        sig_size_ok,
+    input wire [ 3:0] sig_size_log2,
+    input wire [31:0] sig_index,
+
+    // FRAME PARAMETERS AND SYMBOL PEAKS
+    input wire        gi_peak,
+    input wire [31:0] gi_peak_index,
+    input wire [ 3:0] gi_fft_log2,
+    input wire [14:0] gi_guard_len,
+    input wire [11:0] gi_nsym,
+    input wire [ 2:0] gi_known,
+    input wire        gi_param_change,
+
+    input wire trk_search_done,
+    input wire fft_drop,
+
+    // FILL
+    output wire        sync_fill_valid,
+    output wire [14:0] sync_fill_addr,
+    output wire [23:0] sync_fill_data,
+    output wire        sync_fill_done,
+    output wire [31:0] sync_fill_desc,
+
+    // STATUS AND STROBES
+    output wire        sync_tracking,
+    output wire        sync_fe_update,
+    output wire        sync_rate_valid,
+    output wire [23:0] sync_rate_est,
+    output wire        sync_adopt,
+    output wire [ 2:0] sync_state,
+    output wire        sync_lock,
+    output wire        sync_lock_lost,
+    output wire        sync_stop
+);
+
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+
+  localparam integer PRE_LEN = DLN_PRE_LEN;
+  localparam integer LEN_W = 18;  // symbol and frame step lengths
+  localparam integer DIST_W = 18;  // saturated signed distances
+  localparam integer SUM_W = 20;
+  localparam [2:0] KNOWN_ALL = 3'b111;
+  localparam [3:0] MIN_LOG2 = DLN_FFT_MIN_LOG2[3:0];
+  localparam [3:0] MAX_LOG2 = FFT_MAX_LOG2[3:0];
+  localparam [3:0] TOP_LOG2 = 4'd15;
+  localparam [3:0] RATE_SETTLE = 4'd8;  // cycles for trk to add the rate before fe takes it
+
+  // CONFIGURATION FIELDS
+  wire [     31:0] cfg_np2 = cfg_acq[32*DLN_A_NP2+:32];
+  wire [     31:0] cfg_sync = cfg_acq[32*DLN_A_SYNC+:32];
+  wire [      7:0] cfg_lock_count = cfg_sync[7:0];
+  wire [      7:0] cfg_sync_tol = cfg_sync[15:8];
+  wire [     15:0] cfg_backoff = cfg_sync[31:16];
+  wire [     15:0] cfg_track_tol = cfg_acq[32*DLN_A_TRACK+:16];
+  wire [      3:0] cfg_avg_shift = cfg_acq[32*DLN_A_TRACK+16+:4];
+  wire             cfg_search_en = cfg_acq[32*DLN_A_TRK+8];
+
+  // FRAME GEOMETRY
+  // Lengths are registered from the adopted parameters, and the grid starts
+  // one cycle after they are all known, so they are settled before use.
+  reg  [LEN_W-1:0] geo_n_q;  // N
+  reg  [LEN_W-1:0] geo_b_q;  // backoff, at most G
+  reg  [LEN_W-1:0] geo_step_q;  // N + G
+  reg  [LEN_W-1:0] geo_frame_step_q;  // N + G + preamble
+  reg  [LEN_W-1:0] geo_pre_to_win_q;  // preamble + G - backoff
+  reg  [LEN_W-1:0] geo_end_q;  // backoff + N, window start to symbol end
+  reg  [LEN_W-1:0] geo_lead_q;  // guard start to window start, at least 1
+  reg  [LEN_W-1:0] geo_capture_q;  // N / 8
+  reg  [     11:0] geo_nsym_q;
+  reg  [      3:0] geo_np2_q;
+  reg  [      3:0] geo_log2_q;
+  reg  [      2:0] geo_known_q;
+
+  wire [LEN_W-1:0] fft_len = {{(LEN_W - 1) {1'b0}}, 1'b1} << gi_fft_log2;
+  wire [LEN_W-1:0] guard_len = {{(LEN_W - 15) {1'b0}}, gi_guard_len};
+  wire [LEN_W-1:0] backoff_req = {{(LEN_W - 16) {1'b0}}, cfg_backoff};
+  wire [LEN_W-1:0] backoff_len = (backoff_req > guard_len) ? guard_len : backoff_req;
+  wire [      2:0] size_slot = gi_fft_log2[2:0] - MIN_LOG2[2:0];
+  wire [      3:0] np2_field = cfg_np2[4*size_slot+:4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_n_q          <= {LEN_W{1'b0}};
+      geo_b_q          <= {LEN_W{1'b0}};
+      geo_step_q       <= {LEN_W{1'b0}};
+      geo_frame_step_q <= {LEN_W{1'b0}};
+      geo_pre_to_win_q <= {LEN_W{1'b0}};
+      geo_end_q        <= {LEN_W{1'b0}};
+      geo_lead_q       <= {LEN_W{1'b0}};
+      geo_capture_q    <= {LEN_W{1'b0}};
+      geo_nsym_q       <= 12'd0;
+      geo_np2_q        <= 4'd0;
+      geo_log2_q       <= 4'd0;
+      geo_known_q      <= 3'd0;
+    end else begin
+      geo_n_q <= fft_len;
+      geo_b_q <= backoff_len;
+      geo_step_q <= fft_len + guard_len;
+      geo_frame_step_q <= fft_len + guard_len + PRE_LEN[LEN_W-1:0];
+      geo_pre_to_win_q <= PRE_LEN[LEN_W-1:0] + guard_len - backoff_len;
+      geo_end_q <= backoff_len + fft_len;
+      geo_lead_q       <= (guard_len > backoff_len) ? (guard_len - backoff_len) :
+          {{(LEN_W - 1) {1'b0}}, 1'b1};
+      geo_capture_q <= fft_len >> 3;
+      geo_nsym_q <= gi_nsym;
+      geo_np2_q <= np2_field;
+      geo_log2_q <= gi_fft_log2;
+      geo_known_q <= gi_known;
+    end
+  end
+
+  // SAMPLE CAPTURE
+  reg        smp_valid_q;
+  reg        smp_seen_q;
+  reg [31:0] smp_index_q;
+  reg [23:0] smp_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smp_valid_q <= 1'b0;
+      smp_seen_q  <= 1'b0;
+      smp_index_q <= 32'd0;
+      smp_data_q  <= 24'd0;
+    end else if (sw_rst) begin
+      smp_valid_q <= 1'b0;
+      smp_seen_q  <= 1'b0;
+    end else begin
+      smp_valid_q <= fe_valid;
+      if (fe_valid) begin
+        smp_seen_q  <= 1'b1;
+        smp_index_q <= fe_index;
+        smp_data_q  <= {fe_q, fe_i};
+      end
+    end
+  end
+
+  // TIMING STATE
+  reg trk_on_q;  // tracking, fft owns the buffers
+  reg [2:0] trk_mode_q;  // OFFSET or TRACK
+  reg trk_end_q;  // end of tracking this cycle
+  reg acq_fresh_q;  // accepted decode since the last end
+  reg [31:0] acq_pre_index_q;  // preamble start of that decode
+
+  // GRID
+  reg grd_run_q;
+  reg [31:0] grd_win_q;  // window start of the current symbol
+  reg [31:0] grd_pre_q;  // expected preamble start of the current frame
+  reg [31:0] grd_pre_prev_q;
+  reg [31:0] grd_useful_prev_q;  // useful start of the previous symbol
+  reg [11:0] grd_sym_q;
+
+  wire [31:0] win_offset = smp_index_q - grd_win_q;
+  wire [31:0] n_ext = {{(32 - LEN_W) {1'b0}}, geo_n_q};
+  wire [31:0] b_ext = {{(32 - LEN_W) {1'b0}}, geo_b_q};
+  wire win_ahead = win_offset[31];
+  wire win_inside = ~win_ahead & (win_offset < n_ext);
+  wire win_last = win_offset == (n_ext - 32'd1);
+  wire grd_advance = grd_run_q & smp_seen_q & ~win_ahead & (win_offset >= (n_ext - 32'd1));
+  wire sym_last = ({1'b0, grd_sym_q} + 13'd1) >= {1'b0, geo_nsym_q};
+  wire grd_new_frame = grd_advance & sym_last;
+  wire grd_start = ~grd_run_q & ~trk_on_q & acq_fresh_q & (geo_known_q == KNOWN_ALL);
+
+  // DISTANCE DETECTOR
+  reg dd_valid1_q;
+  reg [31:0] dd_cur_q;
+  reg [31:0] dd_prev_q;
+  reg [31:0] dd_index1_q;
+  reg dd_valid2_q;
+  reg signed [DIST_W-1:0] dd_dist_q;
+  reg [DIST_W-2:0] dd_mag_q;
+  reg [31:0] dd_index2_q;
+
+  wire [DIST_W-1:0] dd_dist_next;
+  wire [DIST_W-2:0] dd_mag_next;
+
+  dln_sync_nearest #(
+      .DIST_W(DIST_W)
+  ) u_nearest (
+      .diff_a(dd_cur_q),
+      .diff_b(dd_prev_q),
+      .distance(dd_dist_next),
+      .mag   (dd_mag_next)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dd_valid1_q <= 1'b0;
+      dd_cur_q    <= 32'd0;
+      dd_prev_q   <= 32'd0;
+      dd_index1_q <= 32'd0;
+      dd_valid2_q <= 1'b0;
+      dd_dist_q   <= {DIST_W{1'b0}};
+      dd_mag_q    <= {(DIST_W - 1) {1'b0}};
+      dd_index2_q <= 32'd0;
+    end else if (sw_rst) begin
+      dd_valid1_q <= 1'b0;
+      dd_valid2_q <= 1'b0;
+    end else begin
+      dd_valid1_q <= gi_peak & grd_run_q & ~trk_on_q;
+      if (gi_peak) begin
+        dd_cur_q    <= gi_peak_index - (grd_win_q + b_ext);
+        dd_prev_q   <= gi_peak_index - grd_useful_prev_q;
+        dd_index1_q <= gi_peak_index;
+      end
+      dd_valid2_q <= dd_valid1_q & grd_run_q & ~trk_on_q;
+      if (dd_valid1_q) begin
+        dd_dist_q   <= dd_dist_next;
+        dd_mag_q    <= dd_mag_next;
+        dd_index2_q <= dd_index1_q;
+      end
+    end
+  end
+
+  // MEASUREMENT, CORRECTION AND LOCK
+  // Within tolerance the grid moves by half the distance, truncated toward
+  // zero, to average the peak jitter; outside it the grid takes the whole
+  // distance. Peaks beyond N/8 belong to no symbol of the grid.
+  reg [7:0] lk_run_q;
+  reg [31:0] lk_first_index_q;
+  reg [DIST_W-1:0] lk_first_dist_q;
+  reg [SUM_W-1:0] lk_sum_q;
+  reg lk_start_q;
+  reg [SUM_W-1:0] lk_drift_q;
+  reg [31:0] lk_span_q;
+
+  wire [7:0] lock_target = (cfg_lock_count == 8'd0) ? 8'd1 : cfg_lock_count;
+  wire [DIST_W-2:0] tol_ext = {{(DIST_W - 9) {1'b0}}, cfg_sync_tol};
+  wire dd_capture = dd_valid2_q & ({1'b0, dd_mag_q} <= geo_capture_q[DIST_W-1:0]);
+  wire dd_in_tol = dd_mag_q <= tol_ext;
+  wire [DIST_W-1:0] dd_half = ($signed(
+      dd_dist_q
+  ) + $signed(
+      {{(DIST_W - 1) {1'b0}}, dd_dist_q[DIST_W-1]}
+  )) >>> 1;
+  wire [DIST_W-1:0] dd_corr = dd_in_tol ? dd_half : dd_dist_q;
+  wire dd_apply = dd_capture & grd_run_q & ~trk_on_q;
+  wire [31:0] corr_ext = dd_apply ? {{(32 - DIST_W) {dd_corr[DIST_W-1]}}, dd_corr} : 32'd0;
+  wire [SUM_W-1:0] dist_sum = {{(SUM_W - DIST_W) {dd_dist_q[DIST_W-1]}}, dd_dist_q};
+  wire [SUM_W-1:0] first_sum = {{(SUM_W - DIST_W) {lk_first_dist_q[DIST_W-1]}}, lk_first_dist_q};
+  wire [SUM_W-1:0] corr_sum = {{(SUM_W - DIST_W) {dd_corr[DIST_W-1]}}, dd_corr};
+  wire lk_reached = ({1'b0, lk_run_q} + 9'd1) >= {1'b0, lock_target};
+  wire lk_event = dd_apply & dd_in_tol & lk_reached;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_run_q         <= 8'd0;
+      lk_first_index_q <= 32'd0;
+      lk_first_dist_q  <= {DIST_W{1'b0}};
+      lk_sum_q         <= {SUM_W{1'b0}};
+      lk_start_q       <= 1'b0;
+      lk_drift_q       <= {SUM_W{1'b0}};
+      lk_span_q        <= 32'd0;
+    end else if (sw_rst || !grd_run_q || trk_on_q) begin
+      lk_run_q   <= 8'd0;
+      lk_start_q <= 1'b0;
+    end else begin
+      lk_start_q <= lk_event;
+      if (dd_apply) begin
+        if (!dd_in_tol) begin
+          lk_run_q <= 8'd0;
+        end else begin
+          if (lk_run_q != 8'hFF) begin
+            lk_run_q <= lk_run_q + 8'd1;
+          end
+          if (lk_run_q == 8'd0) begin
+            lk_first_index_q <= dd_index2_q;
+            lk_first_dist_q  <= dd_dist_q;
+            lk_sum_q         <= corr_sum;
+          end else begin
+            lk_sum_q <= lk_sum_q + corr_sum;
+          end
+          if (lk_run_q == 8'd0) begin
+            lk_drift_q <= {SUM_W{1'b0}};
+            lk_span_q  <= 32'd0;
+          end else begin
+            lk_drift_q <= lk_sum_q + dist_sum - first_sum;
+            lk_span_q  <= dd_index2_q - lk_first_index_q;
+          end
+        end
+      end
+    end
+  end
+
+  // RATE ESTIMATE
+  wire        rate_done;
+  wire [23:0] rate_word;
+  reg  [ 3:0] rate_age_q;
+  reg         rate_ready_q;
+
+  dln_sync_rate u_rate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(sw_rst),
+      .start(lk_start_q),
+      .drift(lk_drift_q),
+      .span (lk_span_q),
+      .done (rate_done),
+      .rate (rate_word)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_age_q   <= 4'd0;
+      rate_ready_q <= 1'b0;
+    end else if (sw_rst || trk_end_q || !trk_on_q) begin
+      rate_age_q   <= 4'd0;
+      rate_ready_q <= 1'b0;
+    end else if (rate_done) begin
+      rate_age_q   <= 4'd1;
+      rate_ready_q <= 1'b0;
+    end else if (rate_age_q != 4'd0) begin
+      if (rate_age_q == RATE_SETTLE) begin
+        rate_ready_q <= 1'b1;
+      end else begin
+        rate_age_q <= rate_age_q + 4'd1;
+      end
+    end
+  end
+
+  // PREAMBLE ARRIVAL IN TRACKING
+  wire        pa_miss;
+  wire [15:0] pa_move;
+
+  dln_sync_arrival u_arrival (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (sw_rst | ~trk_on_q | trk_end_q),
+      .pre_peak      (pre_peak),
+      .pre_peak_index(pre_peak_index),
+      .expect_cur    (grd_pre_q),
+      .expect_prev   (grd_pre_prev_q),
+      .tolerance     (cfg_track_tol),
+      .avg_shift     (cfg_avg_shift),
+      .new_frame     (grd_new_frame),
+      .miss          (pa_miss),
+      .move          (pa_move)
+  );
+
+  wire [31:0] move_ext = grd_new_frame ? {{16{pa_move[15]}}, pa_move} : 32'd0;
+
+  // SIGNATURE CHECKS AND ADOPTION
+  // The first adoption after a reset keeps tag 0 and later ones toggle it, so
+  // the tag names the bank that csr filled last.
+  reg         sg_done_q;
+  reg         sg_strong_q;
+  reg         sg_valid_q;
+  reg  [ 3:0] sg_log2_q;
+  reg  [31:0] sg_index_q;
+  reg         adopt_q;
+  reg         adopt_any_q;
+  reg         bank_tag_q;
+
+  wire        size_above;
+  wire        sig_mapped = sig_size_ok & (sig_size_log2 >= MIN_LOG2) & ~size_above;
+
+  generate
+    if (MAX_LOG2 < TOP_LOG2) begin : g_size_limit
+      assign size_above = sig_size_log2 > MAX_LOG2;
+    end else begin : g_size_full
+      assign size_above = 1'b0;
+    end
+  endgenerate
+  wire sg_accept = sg_done_q & sg_strong_q & sg_valid_q;
+  wire sg_conflict = sg_done_q & sg_strong_q & (~sg_valid_q | (sg_log2_q != geo_log2_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sg_done_q   <= 1'b0;
+      sg_strong_q <= 1'b0;
+      sg_valid_q  <= 1'b0;
+      sg_log2_q   <= 4'd0;
+      sg_index_q  <= 32'd0;
+      adopt_q     <= 1'b0;
+      adopt_any_q <= 1'b0;
+      bank_tag_q  <= 1'b0;
+    end else if (sw_rst) begin
+      sg_done_q   <= 1'b0;
+      adopt_q     <= 1'b0;
+      adopt_any_q <= 1'b0;
+      bank_tag_q  <= 1'b0;
+    end else begin
+      sg_done_q <= sig_done;
+      if (sig_done) begin
+        sg_strong_q <= sig_strong;
+        sg_valid_q  <= sig_mapped;
+        sg_log2_q   <= sig_size_log2;
+        sg_index_q  <= sig_index;
+      end
+      adopt_q <= sig_done & sig_strong & sig_mapped;
+      if (adopt_q) begin
+        adopt_any_q <= 1'b1;
+        if (adopt_any_q) begin
+          bank_tag_q <= ~bank_tag_q;
+        end
+      end
+    end
+  end
+
+  // ACQUISITION AND TRACKING CONTROL
+  wire trk_lose = trk_on_q & ((pa_miss) | sg_conflict | gi_param_change);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_on_q        <= 1'b0;
+      trk_mode_q      <= DLN_ST_TRACK;
+      trk_end_q       <= 1'b0;
+      acq_fresh_q     <= 1'b0;
+      acq_pre_index_q <= 32'd0;
+    end else if (sw_rst) begin
+      trk_on_q    <= 1'b0;
+      trk_mode_q  <= DLN_ST_TRACK;
+      trk_end_q   <= 1'b0;
+      acq_fresh_q <= 1'b0;
+    end else begin
+      trk_end_q <= trk_lose;
+      if (sg_accept) begin
+        acq_fresh_q     <= 1'b1;
+        acq_pre_index_q <= sg_index_q;
+      end
+      if (trk_lose) begin
+        trk_on_q    <= 1'b0;
+        acq_fresh_q <= 1'b0;
+      end else if (lk_event) begin
+        trk_on_q   <= 1'b1;
+        trk_mode_q <= cfg_search_en ? DLN_ST_OFFSET : DLN_ST_TRACK;
+      end else if (trk_on_q && trk_search_done && (trk_mode_q == DLN_ST_OFFSET)) begin
+        trk_mode_q <= DLN_ST_TRACK;
+      end
+    end
+  end
+
+  // GRID UPDATE
+  // A decode that finds no measurement run in progress restarts the grid
+  // from its preamble, so a grid started from a poor detection recovers.
+  wire grd_retry = grd_run_q & sg_accept & (lk_run_q == 8'd0);
+  wire grd_stop = trk_lose | (~trk_on_q & (gi_param_change | grd_retry |
+      (geo_known_q != KNOWN_ALL)));
+  wire [31:0] step_ext = {{(32 - LEN_W) {1'b0}}, geo_step_q};
+  wire [31:0] frame_step_ext = {{(32 - LEN_W) {1'b0}}, geo_frame_step_q};
+  wire [31:0] pre_to_win_ext = {{(32 - LEN_W) {1'b0}}, geo_pre_to_win_q};
+  wire [31:0] end_ext = {{(32 - LEN_W) {1'b0}}, geo_end_q};
+  wire [31:0] win_base = grd_advance ? (grd_win_q + (sym_last ? frame_step_ext : step_ext)) :
+      grd_win_q;
+  wire [31:0] pre_base = grd_new_frame ? (grd_win_q + end_ext) : grd_pre_q;
+  wire [31:0] pre_prev_base = grd_new_frame ? grd_pre_q : grd_pre_prev_q;
+  wire [31:0] useful_prev_base = grd_advance ? (grd_win_q + b_ext) : grd_useful_prev_q;
+
+  // Corrections come only in acquisition and moves only in tracking, so one
+  // adder serves both.
+  wire [31:0] shift_ext = trk_on_q ? move_ext : corr_ext;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grd_run_q         <= 1'b0;
+      grd_win_q         <= 32'd0;
+      grd_pre_q         <= 32'd0;
+      grd_pre_prev_q    <= 32'd0;
+      grd_useful_prev_q <= 32'd0;
+      grd_sym_q         <= 12'd0;
+    end else if (sw_rst || grd_stop) begin
+      grd_run_q <= 1'b0;
+    end else if (grd_start) begin
+      grd_run_q         <= 1'b1;
+      grd_pre_q         <= acq_pre_index_q;
+      grd_pre_prev_q    <= acq_pre_index_q;
+      grd_win_q         <= acq_pre_index_q + pre_to_win_ext;
+      grd_useful_prev_q <= acq_pre_index_q - n_ext;
+      grd_sym_q         <= 12'd0;
+    end else if (grd_run_q) begin
+      grd_win_q         <= win_base + shift_ext;
+      grd_pre_q         <= pre_base + shift_ext;
+      grd_pre_prev_q    <= pre_prev_base + corr_ext;
+      grd_useful_prev_q <= useful_prev_base + corr_ext;
+      if (grd_advance) begin
+        grd_sym_q <= sym_last ? 12'd0 : (grd_sym_q + 12'd1);
+      end
+    end
+  end
+
+  // FILL AND DESCRIPTORS
+  reg         fl_enable_q;  // windows are written
+  reg         fl_out_q;  // output has started
+  reg         fl_pair_q;  // the previous window was written
+  reg         fl_valid_q;
+  reg  [14:0] fl_addr_q;
+  reg  [23:0] fl_data_q;
+  reg         fl_last_q;  // last sample of the window on the fill port
+  reg         fl_done_q;
+  reg  [31:0] fl_desc_q;
+  reg  [11:0] ds_sym_q;
+  reg         ds_p2_q;
+  reg         ds_first_q;
+  reg         ds_last_q;
+  reg  [ 3:0] ds_log2_q;
+  reg         ds_discard_q;
+  reg         ds_pair_q;
+  reg         upd_pending_q;  // window done, update due at the next guard
+  reg         upd_q;
+
+  wire        fl_write = smp_valid_q & fl_enable_q & trk_on_q & grd_run_q & win_inside;
+  wire        fl_begin = fl_write & (win_offset == 32'd0);
+  wire        fl_end = fl_write & win_last;
+  wire        out_next = fl_out_q | ((grd_sym_q == 12'd0) & (trk_mode_q == DLN_ST_TRACK));
+  wire        sym_p2 = {8'd0, grd_sym_q} < {16'd0, geo_np2_q};
+  wire        sym_pair = ({8'd0, grd_sym_q} > {16'd0, geo_np2_q}) & fl_pair_q;
+  wire        fl_arm = trk_on_q & rate_ready_q & grd_advance & ~fl_enable_q;
+
+  // update strobe at the first sample of the next guard interval
+  wire [31:0] lead_ext = {{(32 - LEN_W) {1'b0}}, geo_lead_q};
+  wire        guard_reached = $signed(win_offset) >= $signed(32'd0 - lead_ext);
+  wire        upd_due = upd_pending_q & smp_valid_q & ~grd_advance & guard_reached;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_enable_q   <= 1'b0;
+      fl_out_q      <= 1'b0;
+      fl_pair_q     <= 1'b0;
+      fl_valid_q    <= 1'b0;
+      fl_addr_q     <= 15'd0;
+      fl_data_q     <= 24'd0;
+      fl_last_q     <= 1'b0;
+      fl_done_q     <= 1'b0;
+      fl_desc_q     <= 32'd0;
+      ds_sym_q      <= 12'd0;
+      ds_p2_q       <= 1'b0;
+      ds_first_q    <= 1'b0;
+      ds_last_q     <= 1'b0;
+      ds_log2_q     <= 4'd0;
+      ds_discard_q  <= 1'b0;
+      ds_pair_q     <= 1'b0;
+      upd_pending_q <= 1'b0;
+      upd_q         <= 1'b0;
+    end else if (sw_rst || trk_lose || !trk_on_q) begin
+      fl_enable_q   <= 1'b0;
+      fl_out_q      <= 1'b0;
+      fl_pair_q     <= 1'b0;
+      fl_valid_q    <= 1'b0;
+      fl_last_q     <= 1'b0;
+      fl_done_q     <= 1'b0;
+      upd_pending_q <= 1'b0;
+      upd_q         <= 1'b0;
+    end else begin
+      upd_q <= upd_due;
+      if (grd_advance) begin
+        upd_pending_q <= 1'b1;
+      end else if (upd_due) begin
+        upd_pending_q <= 1'b0;
+      end
+      fl_valid_q <= fl_write;
+      if (fl_write) begin
+        fl_addr_q <= win_offset[14:0];
+        fl_data_q <= smp_data_q;
+      end
+      if (fl_arm) begin
+        fl_enable_q <= 1'b1;
+      end
+      if (fl_begin) begin
+        fl_out_q     <= out_next;
+        ds_sym_q     <= grd_sym_q;
+        ds_p2_q      <= sym_p2;
+        ds_first_q   <= grd_sym_q == 12'd0;
+        ds_last_q    <= sym_last;
+        ds_log2_q    <= geo_log2_q;
+        ds_discard_q <= ~out_next;
+        ds_pair_q    <= sym_pair;
+      end
+      fl_last_q <= fl_end;
+      fl_done_q <= fl_last_q;
+      if (fl_last_q) begin
+        fl_pair_q <= 1'b1;
+        fl_desc_q <= {
+          5'd0,
+          ds_pair_q,
+          ds_discard_q,
+          5'd0,
+          ds_log2_q,
+          bank_tag_q,
+          ds_last_q,
+          ds_first_q,
+          ds_p2_q,
+          ds_sym_q
+        };
+      end
+    end
+  end
+
+  // STATE
+  // After tracking ends the state reads GUARD until the controller has
+  // dropped its symbol count or the grid starts again, so it never shows
+  // SYNC for the cycles in which the controller still reports the old count.
+  reg [2:0] st_state_q;
+  reg       st_restart_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_restart_q <= 1'b0;
+    end else if (sw_rst || !gi_known[2] || grd_start) begin
+      st_restart_q <= 1'b0;
+    end else if (trk_lose) begin
+      st_restart_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_state_q <= DLN_ST_IDLE;
+    end else if (sw_rst) begin
+      st_state_q <= DLN_ST_IDLE;
+    end else if (trk_on_q && !trk_lose) begin
+      st_state_q <= trk_mode_q;
+    end else if (trk_lose || st_restart_q) begin
+      st_state_q <= DLN_ST_GUARD;
+    end else if (gi_known[2]) begin
+      st_state_q <= DLN_ST_SYNC;
+    end else if (gi_known[1]) begin
+      st_state_q <= DLN_ST_FRAME;
+    end else if (gi_known[0]) begin
+      st_state_q <= DLN_ST_GUARD;
+    end else begin
+      st_state_q <= DLN_ST_SEARCH;
+    end
+  end
+
+  // OUTPUTS
+  assign sync_fill_valid = fl_valid_q;
+  assign sync_fill_addr  = fl_addr_q;
+  assign sync_fill_data  = fl_data_q;
+  assign sync_fill_done  = fl_done_q;
+  assign sync_fill_desc  = fl_desc_q;
+  assign sync_tracking   = trk_on_q;
+  assign sync_fe_update  = upd_q;
+  assign sync_rate_valid = rate_done & trk_on_q;
+  assign sync_rate_est   = rate_word;
+  assign sync_adopt      = adopt_q;
+  assign sync_state      = st_state_q;
+  assign sync_lock       = trk_on_q;
+  assign sync_lock_lost  = trk_end_q;
+  assign sync_stop       = trk_end_q;
+
+  // The fft reports its own drops downstream; sync keeps no state on them.
+  wire unused_ok = &{1'b0, fft_drop, cfg_acq, 1'b0};
+
+endmodule

@@ -1,0 +1,150 @@
+/* Register map of the dln_ demodulator core, APB byte addresses */
+#ifndef DLN_REGS_H
+#define DLN_REGS_H
+
+/* CONTROL */
+#define DLN_REG_ID 0x0000u
+#define DLN_REG_CTRL 0x0004u
+#define DLN_REG_IRQ_STATUS 0x0008u
+#define DLN_REG_IRQ_ENABLE 0x000Cu
+#define DLN_REG_CFG_ERR 0x0010u
+
+/* ID is this value with the build's largest FFT log2 in the low byte */
+#define DLN_ID_VALUE 0x444C4E00u
+#define DLN_CTRL_ENABLE 0
+#define DLN_CTRL_SOFT_RESET 1
+
+/* INTERRUPT AND STATUS BITS */
+#define DLN_IRQ_W 10
+#define DLN_IRQ_IN_OVF 0
+#define DLN_IRQ_DECODED 1
+#define DLN_IRQ_DECODE_ERR 2
+#define DLN_IRQ_LOCK 3
+#define DLN_IRQ_LOCK_LOST 4
+#define DLN_IRQ_CFG_ERR 5
+#define DLN_IRQ_MISMATCH 6
+#define DLN_IRQ_OUT_DROP 7
+#define DLN_IRQ_PRE_BUSY 8
+#define DLN_IRQ_WEAK 9
+
+/* CONFIGURATION ERROR CAUSES, BITS OF CFG_ERR */
+#define DLN_CFGERR_CELLS 0
+#define DLN_CFGERR_GRID 1
+#define DLN_CFGERR_TABLE 2
+#define DLN_CFGERR_PILOT 3
+#define DLN_CFGERR_SIZE 4
+#define DLN_CFGERR_FDI 5
+
+/* ACQUISITION REGISTERS, WORD W AT DLN_ACQ_BASE + 4W */
+#define DLN_ACQ_BASE 0x0040u
+#define DLN_ACQ_WORDS 16
+#define DLN_ACQ_W 512
+#define DLN_A_INIT 0
+#define DLN_A_INIT_LOG2_LSB 0
+#define DLN_A_INIT_GI_LSB 4
+#define DLN_A_INIT_GICNT_LSB 8
+#define DLN_A_GI01 1
+#define DLN_A_GI23 2
+#define DLN_A_GI45 3
+#define DLN_A_GI67 4
+#define DLN_A_PRE_LEN 5
+#define DLN_A_PRE_THR 6
+#define DLN_A_SIG 7
+#define DLN_A_SIG_SCR 8
+#define DLN_A_SIZE_MAP0 9
+#define DLN_A_SIZE_MAP1 10
+#define DLN_A_NP2 11
+#define DLN_A_SYNC 12
+#define DLN_A_TRACK 13
+#define DLN_A_TRK 14
+#define DLN_A_SPARE 15
+
+#define DLN_REG_INIT 0x0040u
+#define DLN_REG_GI01 0x0044u
+#define DLN_REG_GI23 0x0048u
+#define DLN_REG_GI45 0x004Cu
+#define DLN_REG_GI67 0x0050u
+#define DLN_REG_PRE_LEN 0x0054u
+#define DLN_REG_PRE_THR 0x0058u
+#define DLN_REG_SIG 0x005Cu
+#define DLN_REG_SIG_SCR 0x0060u
+#define DLN_REG_SIZE_MAP0 0x0064u
+#define DLN_REG_SIZE_MAP1 0x0068u
+#define DLN_REG_NP2 0x006Cu
+#define DLN_REG_SYNC 0x0070u
+#define DLN_REG_TRACK 0x0074u
+#define DLN_REG_TRK 0x0078u
+
+/* SYMBOL-PATH REGISTERS, LIVE COPY AT DLN_SYM_BASE + 4W, ADOPTED AT A PREAMBLE */
+#define DLN_SYM_BASE 0x0100u
+#define DLN_SYM_WORDS 18
+#define DLN_SYM_W 576
+#define DLN_S_PILOT 0
+#define DLN_S_CARRIERS 1
+#define DLN_S_SPOFF 2
+#define DLN_S_CELLS 3
+#define DLN_S_TABLES 4
+#define DLN_S_PRBS 5
+#define DLN_S_PN 6
+#define DLN_S_LFSR_LEN 7
+#define DLN_S_BOOST01 8
+#define DLN_S_BOOST23 9
+#define DLN_S_CHEST 10
+#define DLN_S_FDI 11
+#define DLN_S_FDI_TAPS 12
+#define DLN_S_PERM_E0 13
+#define DLN_S_PERM_E1 14
+#define DLN_S_PERM_O0 15
+#define DLN_S_PERM_O1 16
+#define DLN_S_SPARE 17
+
+#define DLN_REG_PILOT 0x0100u
+#define DLN_REG_CARRIERS 0x0104u
+#define DLN_REG_SPOFF 0x0108u
+#define DLN_REG_CELLS 0x010Cu
+#define DLN_REG_TABLES 0x0110u
+#define DLN_REG_PRBS 0x0114u
+#define DLN_REG_PN 0x0118u
+#define DLN_REG_LFSR_LEN 0x011Cu
+#define DLN_REG_BOOST01 0x0120u
+#define DLN_REG_BOOST23 0x0124u
+#define DLN_REG_CHEST 0x0128u
+#define DLN_REG_FDI 0x012Cu
+#define DLN_REG_FDI_TAPS 0x0130u
+#define DLN_REG_PERM_E0 0x0134u
+#define DLN_REG_PERM_E1 0x0138u
+#define DLN_REG_PERM_O0 0x013Cu
+#define DLN_REG_PERM_O1 0x0140u
+
+/* STATUS AND READBACK */
+#define DLN_REG_STATE 0x0200u
+#define DLN_REG_GUARD_LEN 0x0204u
+#define DLN_REG_FREQ_WORD 0x0208u
+#define DLN_REG_PHASE_WORD 0x020Cu
+#define DLN_REG_RATE_WORD 0x0210u
+#define DLN_REG_PRE_FRAC 0x0214u
+#define DLN_REG_SIG_RESULT 0x0218u
+#define DLN_REG_SIG_OFFSET 0x021Cu
+#define DLN_REG_GI_FRAC 0x0220u
+#define DLN_REG_TRK_OFFSET 0x0224u
+#define DLN_REG_PRE_INDEX 0x0228u
+
+/* COUNTERS, A WRITE CLEARS */
+#define DLN_REG_CNT_IN_OVF 0x0240u
+#define DLN_REG_CNT_PRE_BUSY 0x0244u
+#define DLN_REG_CNT_WEAK 0x0248u
+#define DLN_REG_CNT_DECODE_ERR 0x024Cu
+#define DLN_REG_CNT_MISMATCH 0x0250u
+#define DLN_REG_CNT_DROP_SYM 0x0254u
+#define DLN_REG_CNT_DROP_CELL 0x0258u
+#define DLN_REG_CNT_LOCK_LOST 0x025Cu
+
+/* TABLE APERTURES, ONE 32-BIT WORD PER ENTRY */
+#define DLN_TBL_CP_BASE 0x2000u
+#define DLN_TBL_TR_BASE 0x4000u
+#define DLN_TBL_SIG_BASE 0x5000u
+#define DLN_TBL_PMAP_BASE 0x5400u
+#define DLN_TBL_PMAP_WORDS 32
+#define DLN_TBL_SIG_WORDS 256
+
+#endif
