@@ -111,6 +111,7 @@ module dln_top #(
   wire [            15:0] gi_dl_addr;
   wire [            23:0] gi_dl_wdata;
   wire [            23:0] fft_dl_rdata;
+  wire                    fft_dl_ready;
 
   // SYMBOL TIMING
   wire                    sync_fill_valid;
@@ -238,7 +239,7 @@ module dln_top #(
       .tbl_sig_ack     (tbl_sig_ack),
       .tbl_sig_rdata   (tbl_sig_rdata),
       .fe_ovf          (fe_ovf),
-      .pre_peak_index  (pre_peak_index),
+      .sig_index       (sig_index),
       .pre_cap_frac    (pre_cap_frac),
       .pre_busy_miss   (pre_busy_miss),
       .sig_done        (sig_done),
@@ -379,6 +380,7 @@ module dln_top #(
       .gi_dl_addr     (gi_dl_addr),
       .gi_dl_wdata    (gi_dl_wdata),
       .fft_dl_rdata   (fft_dl_rdata),
+      .fft_dl_ready   (fft_dl_ready),
       .gi_peak        (gi_peak),
       .gi_peak_index  (gi_peak_index),
       .gi_frac_valid  (gi_frac_valid),
@@ -451,6 +453,7 @@ module dln_top #(
       .gi_dl_addr     (gi_dl_addr),
       .gi_dl_wdata    (gi_dl_wdata),
       .fft_dl_rdata   (fft_dl_rdata),
+      .fft_dl_ready   (fft_dl_ready),
       .sig_fft_req    (sig_fft_req),
       .fft_pre_active (fft_pre_active),
       .fft_pre_done   (fft_pre_done),
@@ -557,6 +560,8 @@ module dln_top #(
       .rst_n            (rst_sync_n),
       .sw_rst           (sw_rst),
       .cfg_acq          (cfg_acq),
+      .cfg_sym0         (cfg_sym0),
+      .cfg_sym1         (cfg_sym1),
       .sig_done         (sig_done),
       .sig_strong       (sig_strong),
       .sig_size_ok      (sig_size_ok),
