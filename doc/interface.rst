@@ -745,8 +745,11 @@ Resets
 ``rst_n`` clears every register, counter, table-free state and in-flight
 symbol. Table contents are undefined after power-up and kept across
 ``rst_n``. While ``rst_n`` is low, ``m_axis_tvalid``, ``pready``, ``pslverr``
-and ``irq`` are low, and input samples are ignored. The first APB access after
-deassertion may start in the next cycle.
+and ``irq`` are low, and input samples are ignored. The release of ``rst_n``
+passes a two-stage synchronizer, so the core leaves reset at the second rising
+edge of ``clk`` after ``rst_n`` rises. An APB access may start in the cycle
+after ``rst_n`` rises. If its setup phase falls in one of the first two cycles,
+it completes with one wait state; later register accesses have none.
 
 A software reset (CTRL.SOFT_RESET written with 1) lasts one cycle. It clears
 acquisition, tracking, the offset words, every in-flight symbol and the

@@ -198,6 +198,11 @@ module dln_csr #(
   reg [31:0] csr_tbl_wdata_q;
   reg [31:0] csr_read_value;
 
+  // An access whose setup phase fell inside reset starts in its access phase
+  // and so completes with one wait state.
+  reg  csr_started_q;
+  wire apb_start = (apb_setup | (apb_access & ~csr_started_q)) & ~csr_pmap_req_q & ~csr_sig_req_q;
+
   wire tbl_done = (csr_pmap_req_q & tbl_pmap_ack) | (csr_sig_req_q & tbl_sig_ack);
   wire [31:0] tbl_rdata = csr_pmap_req_q ? tbl_pmap_rdata : tbl_sig_rdata;
 
@@ -207,6 +212,7 @@ module dln_csr #(
       csr_pslverr_q    <= 1'b0;
       csr_prdata_q     <= 32'h0;
       csr_reg_access_q <= 1'b0;
+      csr_started_q    <= 1'b0;
       csr_pmap_req_q   <= 1'b0;
       csr_sig_req_q    <= 1'b0;
       csr_tbl_we_q     <= 1'b0;
@@ -215,7 +221,11 @@ module dln_csr #(
     end else begin
       csr_pready_q  <= 1'b0;
       csr_pslverr_q <= 1'b0;
-      if (apb_setup && !csr_pmap_req_q && !csr_sig_req_q) begin
+      if (csr_pready_q) begin
+        csr_started_q <= 1'b0;
+      end
+      if (apb_start) begin
+        csr_started_q    <= 1'b1;
         csr_reg_access_q <= dec_now;
         if (dec_now) begin
           csr_pready_q  <= 1'b1;
