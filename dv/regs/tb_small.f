@@ -1,0 +1,4 @@
+-f rtl/dln_small.f
++define+TB_FFT_MAX_LOG2=13
+dv/sva/dln_apb_checker.sv
+dv/regs/tb_regs.sv
