@@ -58,7 +58,7 @@ def passed(code, log):
 
 
 def verilator_build(flist, top, build, timeout):
-    key = f"{pathlib.Path(flist).parent.as_posix().replace('/', '_')}_{top}"
+    key = f"{pathlib.Path(flist).with_suffix('').as_posix().replace('/', '_')}_{top}"
     obj = build / f"{key}.vobj"
     log = build / f"{key}.build.log"
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
