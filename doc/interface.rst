@@ -751,14 +751,16 @@ edge of ``clk`` after ``rst_n`` rises. An APB access may start in the cycle
 after ``rst_n`` rises. If its setup phase falls in one of the first two cycles,
 it completes with one wait state; later register accesses have none.
 
-A software reset (CTRL.SOFT_RESET written with 1) lasts one cycle. It clears
+A software reset (CTRL.SOFT_RESET written with 1) acts in the access cycle of
+that write, so an access that starts in the next cycle sees its result. It clears
 acquisition, tracking, the offset words, every in-flight symbol and the
 output buffer, and returns the state to SEARCH (or IDLE when ENABLE is 0). It
 keeps every register, counter, status bit and table. The APB port keeps
 working. An output beat already offered stays offered until taken.
 
-Clearing CTRL.ENABLE has the same effect on the data path as a software reset
-and holds it there until ENABLE is set again.
+Clearing CTRL.ENABLE has the same effect on the data path as a software reset,
+from the access cycle of that write, and holds it there until ENABLE is set
+again.
 
 Build limits
 ------------

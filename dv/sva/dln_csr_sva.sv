@@ -23,7 +23,8 @@ module dln_csr_sva (
     input logic [ 9:0] csr_irq_status_q,
     input logic [ 9:0] csr_irq_enable_q,
     input logic        csr_enable_q,
-    input logic        csr_soft_reset_q,
+    input logic        ctrl_soft_reset,
+    input logic        ctrl_disable,
     input logic        csr_bank_next_q
 );
 
@@ -91,11 +92,11 @@ module dln_csr_sva (
   else $error("csr: irq differs from status and enable");
 
   csr_sw_rst_source :
-  assert property (@(posedge clk) disable iff (!rst_n) sw_rst == (!csr_enable_q || csr_soft_reset_q))
+  assert property (@(posedge clk) disable iff (!rst_n) sw_rst == (!csr_enable_q || ctrl_soft_reset || ctrl_disable))
   else $error("csr: sw_rst differs from its sources");
 
   csr_soft_reset_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_soft_reset_q |=> !csr_soft_reset_q)
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_soft_reset |=> !ctrl_soft_reset)
   else $error("csr: software reset longer than one cycle");
 
   // SHADOW BANKS
@@ -146,6 +147,7 @@ bind dln_csr dln_csr_sva u_csr_sva (
     .csr_irq_status_q(csr_irq_status_q),
     .csr_irq_enable_q(csr_irq_enable_q),
     .csr_enable_q    (csr_enable_q),
-    .csr_soft_reset_q(csr_soft_reset_q),
+    .ctrl_soft_reset (ctrl_soft_reset),
+    .ctrl_disable    (ctrl_disable),
     .csr_bank_next_q (csr_bank_next_q)
 );

@@ -272,21 +272,21 @@ module dln_csr #(
 
   // CONTROL
   reg         csr_enable_q;
-  reg         csr_soft_reset_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_enable_q     <= 1'b0;
-      csr_soft_reset_q <= 1'b0;
-    end else begin
-      csr_soft_reset_q <= wr_ctrl & pstrb[0] & pwdata[DLN_CTRL_SOFT_RESET];
-      if (wr_ctrl && pstrb[0]) begin
-        csr_enable_q <= pwdata[DLN_CTRL_ENABLE];
-      end
+      csr_enable_q <= 1'b0;
+    end else if (wr_ctrl && pstrb[0]) begin
+      csr_enable_q <= pwdata[DLN_CTRL_ENABLE];
     end
   end
 
-  assign sw_rst = ~csr_enable_q | csr_soft_reset_q;
+  // The reset acts in the write's own access cycle, so that an access in the
+  // next cycle already reads the state after it.
+  wire ctrl_soft_reset = wr_ctrl & pstrb[0] & pwdata[DLN_CTRL_SOFT_RESET];
+  wire ctrl_disable = wr_ctrl & pstrb[0] & ~pwdata[DLN_CTRL_ENABLE];
+
+  assign sw_rst = ~csr_enable_q | ctrl_soft_reset | ctrl_disable;
 
   // ACQUISITION REGISTERS
   reg [32*ACQ_REGS-1:0] csr_acq_q;

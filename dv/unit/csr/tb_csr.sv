@@ -854,9 +854,11 @@ module tb_csr;
     psel    = 1'b0;
     penable = 1'b0;
     table_delay_max = 3;
-    // release and put a setup phase on the bus in the same cycle
+    // release, then a setup phase in the next cycle, the first one the
+    // specification allows
     @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
     apb_setup(1'b0, 16'h070, 32'h0, 4'h0);
     apb_finish(data, err);
     check(!err && data == 32'h0000_0804, $sformatf("first access after reset: %h", data));
@@ -867,6 +869,7 @@ module tb_csr;
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
     apb_setup(1'b1, 16'h5404, 32'h5555_AAAA, 4'hF);
     apb_finish(data, err);
     check(!err && sig_mem[16'h5404] == 32'h5555_AAAA, "table write in the first cycle after reset");
