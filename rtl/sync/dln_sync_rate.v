@@ -15,10 +15,10 @@ module dln_sync_rate (
   localparam integer NUM_W = MAG_W + FRAC_W;
   localparam integer RATE_W = 24;
   localparam [5:0] STEPS = NUM_W[5:0];
-  // Clamp at about 122 ppm, beyond the front end's range with margin, since a
-  // short span can make the estimate far coarser than the offset itself.
+  // An estimate beyond about 122 ppm, or from a drift within the few samples of
+  // peak jitter, says more about the noise than the offset and is given as 0.
   localparam integer LIMIT_LOG2 = 19;
-  localparam [RATE_W-1:0] RATE_MAX = {{(RATE_W - LIMIT_LOG2) {1'b0}}, {LIMIT_LOG2{1'b1}}};
+  localparam [MAG_W-1:0] DRIFT_MIN = 4;
 
   // MAGNITUDE AND SIGN
   wire drift_neg = drift[19];
@@ -41,7 +41,7 @@ module dln_sync_rate (
   wire [31:0] rem_diff = rem_shift[31:0] - rate_span_q;
   wire [NUM_W-1:0] quo_next = {rate_quo_q, rem_ge};
   wire quo_over = |quo_next[NUM_W-1:LIMIT_LOG2];
-  wire [RATE_W-1:0] mag_sat = quo_over ? RATE_MAX :
+  wire [RATE_W-1:0] mag_sat = quo_over ? {RATE_W{1'b0}} :
       {{(RATE_W - LIMIT_LOG2) {1'b0}}, quo_next[LIMIT_LOG2-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -63,7 +63,7 @@ module dln_sync_rate (
     end else begin
       rate_done_q <= 1'b0;
       if (start) begin
-        if (span == 32'd0) begin
+        if (span == 32'd0 || drift_mag < DRIFT_MIN) begin
           rate_done_q <= 1'b1;
           rate_word_q <= {RATE_W{1'b0}};
         end else begin
