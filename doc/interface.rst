@@ -625,7 +625,8 @@ Register map
 
 The counters are CNT_IN_OVF (0x240), CNT_PRE_BUSY (0x244), CNT_WEAK (0x248),
 CNT_DECODE_ERR (0x24C), CNT_MISMATCH (0x250), CNT_DROP_SYM (0x254),
-CNT_DROP_CELL (0x258) and CNT_LOCK_LOST (0x25C).
+CNT_DROP_CELL (0x258) and CNT_LOCK_LOST (0x25C). Each event is counted once,
+so a mismatched symbol adds one to CNT_MISMATCH.
 
 Table lengths are 2,048 CP entries and 512 TR entries in the large build, 512
 and 256 in the small one.

@@ -469,14 +469,14 @@ module dln_csr #(
       .count    (cnt_value[CNT_DECODE_ERR])
   );
 
-  // both reporters counted when they meet in one cycle
+  // pmap and fdi both see a mismatched symbol; fdi, which drops it, counts it
   dln_csr_counter #(
-      .INC_W(2)
+      .INC_W(1)
   ) u_cnt_mismatch (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (cnt_clear[CNT_MISMATCH]),
-      .increment({1'b0, pmap_count_err} + {1'b0, fdi_count_err}),
+      .increment(fdi_count_err),
       .count    (cnt_value[CNT_MISMATCH])
   );
 

@@ -572,7 +572,7 @@ module tb_csr;
     read_expect(16'h008, 32'h010, "LOCK_LOST");
     read_expect(16'h25C, 32'd1, "CNT_LOCK_LOST");
     write_ok(16'h008, 32'h3FF);
-    // two mismatch reporters in one cycle count twice
+    // one mismatched symbol is reported by both pmap and fdi and counted once
     @(negedge clk);
     pmap_count_err = 1;
     fdi_count_err  = 1;
@@ -580,7 +580,7 @@ module tb_csr;
     pmap_count_err = 0;
     @(negedge clk);
     fdi_count_err = 0;
-    read_expect(16'h250, 32'd3, "CNT_MISMATCH");
+    read_expect(16'h250, 32'd2, "CNT_MISMATCH");
     // drops count symbols and cells
     @(negedge clk);
     fdi_drop_sym   = 1;
@@ -949,7 +949,7 @@ module tb_csr;
       model_count[1] = saturate(model_count[1], pre_busy_miss);
       model_count[2] = saturate(model_count[2], sig_done && !sig_strong);
       model_count[3] = saturate(model_count[3], sig_done && sig_strong && !sig_size_ok);
-      model_count[4] = saturate(model_count[4], int'(pmap_count_err) + int'(fdi_count_err));
+      model_count[4] = saturate(model_count[4], int'(fdi_count_err));
       model_count[5] = saturate(model_count[5], fdi_drop_sym);
       model_count[6] = saturate(model_count[6], fdi_drop_sym ? int'(fdi_drop_cells) : 0);
       model_count[7] = saturate(model_count[7], sync_lock_lost);
