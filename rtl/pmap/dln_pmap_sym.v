@@ -156,6 +156,10 @@ module dln_pmap_sym #(
   wire [OUT_COUNT_W-1:0] out_count;
   wire out_valid;
   reg abort_push;
+  reg abort_pending_q;  // taken back before the first carrier
+  wire abort_early = (sym_state_q == ST_LOAD) || (sym_state_q == ST_MUL) ||
+                     (sym_state_q == ST_CHECK) || (sym_state_q == ST_KSP) || (sym_state_q == ST_LMOD) ||
+                     (sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN);
   reg buffer_gone_q;  // the symbol's buffer has left since it started
 
   // BANK SELECT
@@ -334,6 +338,7 @@ module dln_pmap_sym #(
       cfg_err          <= 1'b0;
       cfg_cause        <= 6'd0;
       abort_push       <= 1'b0;
+      abort_pending_q  <= 1'b0;
       buffer_gone_q    <= 1'b0;
     end else if (sw_rst) begin
       sym_state_q <= ST_IDLE;
@@ -345,6 +350,7 @@ module dln_pmap_sym #(
       cfg_err     <= 1'b0;
       cfg_cause   <= 6'd0;
       abort_push  <= 1'b0;
+      abort_pending_q <= 1'b0;
     end else begin
       work_done  <= 1'b0;
       count_err  <= 1'b0;
@@ -479,7 +485,10 @@ module dln_pmap_sym #(
           car_pushed_q     <= 1'b0;
           if (pipe_empty && !out_valid) begin
             pm_desc <= sym_desc_q;
-            if (sym_c_q == 15'd0) begin
+            if (abort_pending_q) begin
+              abort_pending_q <= 1'b0;
+              sym_state_q     <= ST_ABORT;
+            end else if (sym_c_q == 15'd0) begin
               count_err   <= (sym_cells_q != 15'd0);
               sym_state_q <= ST_DRAIN;
             end else begin
@@ -534,10 +543,19 @@ module dln_pmap_sym #(
       end
 
       // ABORT
+      // A symbol taken back before its first carrier still ends with an abort
+      // beat, so that fdi counts every dropped output symbol.
       if (fft_work_abort && !work_done) begin
-        if (((sym_state_q == ST_RUN) && (car_k_q != 15'd0)) ||
-            ((sym_state_q == ST_DRAIN) && !pipe_empty)) begin
+        if ((sym_state_q == ST_RUN) || ((sym_state_q == ST_DRAIN) && !pipe_empty)) begin
           sym_state_q <= ST_ABORT;
+        end else if (abort_early && !sym_desc_q[DLN_DESC_DISCARD]) begin
+          abort_pending_q <= 1'b1;
+          sym_state_q     <= ST_ALIGN;
+        end else if ((sym_state_q == ST_IDLE) && fft_work_valid &&
+                     !fft_work_desc[DLN_DESC_DISCARD]) begin
+          sym_desc_q      <= fft_work_desc;
+          abort_pending_q <= 1'b1;
+          sym_state_q     <= ST_ALIGN;
         end else if ((sym_state_q != ST_IDLE) && (sym_state_q != ST_ABORT) &&
                      (sym_state_q != ST_RELEASE)) begin
           sym_state_q <= ST_RELEASE;

@@ -621,13 +621,11 @@ module tb_pmap;
         fft_work_abort = 1'b1;
         fft_work_valid = 1'b0;
         aborted = 1'b1;
-        // an abort beat follows only once the readout has started
-        if (started == 0) begin
-          void'(exp_q.pop_back());
-        end else begin
-          exp_q[exp_q.size()-1].aborted = 1'b1;
-          exp_q[exp_q.size()-1].complete_ok = (started == c.c);
-        end
+        // every symbol taken back ends with an abort beat, also one whose
+        // readout has not started, so that the drop is counted downstream
+        if (c.c == 0) exp_q.push_back(e);
+        exp_q[exp_q.size()-1].aborted = 1'b1;
+        exp_q[exp_q.size()-1].complete_ok = (started == c.c);
         @(negedge clk);
         fft_work_abort = 1'b0;
         break;
