@@ -116,8 +116,9 @@ Carrier stream
 ``k = 0`` to ``C-1``: ``pm_cell`` (FFT word), ``pm_type`` (DLN_CT_*),
 ``pm_ref`` (the reference bit ``w_k ^ pn_l``), ``pm_boost`` (DLN_BOOST_*),
 ``pm_carrier`` (``k``), ``pm_first``, ``pm_last`` and ``pm_desc``, constant over
-the symbol. A symbol cut short by ``fft_work_abort`` ends with one beat that
-has ``pm_abort`` and ``pm_last`` high and no carrier. ``pmap_count_err`` pulses
+the symbol. A symbol taken back by ``fft_work_abort``, whether or not its
+readout had started, ends with one beat that has ``pm_abort`` and ``pm_last``
+high and no carrier. A symbol marked DISCARD gives no beat at all. ``pmap_count_err`` pulses
 when a symbol's data-cell count differs from its programmed count.
 
 Cell stream and taps
