@@ -4,9 +4,9 @@ include tools/tools.mk
 
 BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
-export SIM_CMD
+export SIM_CMD SIM_ELAB_CMD
 
-.PHONY: all lint test elab synth pnr mutants clean
+.PHONY: all lint test elab synth mutants mutants-ci clean
 
 all: lint test elab
 
@@ -28,6 +28,9 @@ synth:
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+mutants-ci:
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --units dv/mutants/ci_units.list
 
 clean:
 	rm -rf $(BUILD)

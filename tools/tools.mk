@@ -2,7 +2,7 @@
 # Simulator: poppy. Synthesis and elaboration checks: gatesyn. Router: laypnr. Equivalence: eqcheck.
 
 SIM_CMD ?= poppy sim -f {flist} --top {top} --seed {seed} {plusargs}
-SIM_CMD_RANDOM_STATE ?= --two-state=random:{seed} --two-state-module dln_top
+SIM_ELAB_CMD ?= poppy elab -f {flist} --top {top}
 
 ELAB_CMD = gatesyn lint --rules chip --no-latches --check-all
 SRAM_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
