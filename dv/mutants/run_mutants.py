@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Applies each mutant of mutants.tsv to a copy of the tree and runs its test there."""
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import shutil
 import subprocess
@@ -32,9 +34,12 @@ def run_one(row, build, timeout):
         shutil.copytree(ROOT / part, copy / part)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    # the line may have moved since the draw; take the nearest line with the same text
+    drawn = int(row["line"]) - 1
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return "line-gone"
+    number = min(matches, key=lambda i: abs(i - drawn))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -43,18 +48,16 @@ def run_one(row, build, timeout):
     if entry is None:
         return "no-test"
     flist, top, plusargs = entry[2], entry[3], entry[4:]
-    obj = copy / "obj"
-    build_cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                 "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
-                 "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
-    if subprocess.run(build_cmd, cwd=copy, capture_output=True).returncode != 0:
+    fields = {"flist": flist, "top": top, "seed": 1, "plusargs": " ".join(plusargs)}
+    elab = os.environ["SIM_ELAB_CMD"].format(**fields)
+    if subprocess.run(elab, shell=True, cwd=copy, capture_output=True).returncode != 0:
         return "no-build"
     try:
-        run = subprocess.run([str(obj / "sim")] + plusargs, cwd=copy, capture_output=True, text=True,
-                             timeout=timeout)
+        run = subprocess.run(os.environ["SIM_CMD"].format(**fields), shell=True, cwd=copy,
+                             capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
-    out = [l.strip() for l in run.stdout.splitlines() if l.strip() and not l.startswith("- ")]
+    out = [l.strip() for l in run.stdout.splitlines() if l.strip()]
     survived = run.returncode == 0 and out and out[-1] == "TEST PASSED"
     return "survived" if survived else "killed"
 
@@ -65,7 +68,11 @@ def main():
     parser.add_argument("--units", default="", help="file listing the units whose rows run")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
+    for name in ("SIM_CMD", "SIM_ELAB_CMD"):
+        if not os.environ.get(name):
+            sys.exit(f"{name} is not set; run through make")
     rows = load(ROOT / args.table)
     if args.units:
         units = set((ROOT / args.units).read_text().split())
@@ -73,9 +80,10 @@ def main():
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     killed = other = 0
-    for row in rows:
-        result = run_one(row, build, args.timeout)
-        print(f"{row['id']} {row['unit']:6s} {result}")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, build, args.timeout), rows))
+    for row, result in zip(rows, results):
+        print(f"{row['id']} {row['unit']:6s} {result:9s} {row['file']}:{row['line']}")
         if result == "killed":
             killed += 1
         else:
