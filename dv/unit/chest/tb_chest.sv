@@ -1,0 +1,800 @@
+`timescale 1ns / 1ps
+
+// Unit testbench of dln_chest: carrier stream from a real-arithmetic
+// transmitter and channel, checked against a real-arithmetic receiver model.
+module tb_chest;
+
+  localparam integer FFT_MAX_LOG2 = 13;
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+  `include "dln_limits.vh"
+
+  localparam integer WATCHDOG_CYCLES = 20_000_000;
+  localparam real PI = 3.14159265358979;
+
+  // DUT SIGNALS
+  logic                  clk = 1'b0;
+  logic                  rst_n;
+  logic                  sw_rst = 1'b0;
+  logic [ DLN_SYM_W-1:0] cfg_sym0 = '0;
+  logic [ DLN_SYM_W-1:0] cfg_sym1 = '0;
+  logic                  pm_valid = 1'b0;
+  wire                   pm_ready;
+  logic [          23:0] pm_cell = '0;
+  logic [           2:0] pm_type = '0;
+  logic                  pm_ref = 1'b0;
+  logic [           1:0] pm_boost = '0;
+  logic [          14:0] pm_carrier = '0;
+  logic                  pm_first = 1'b0;
+  logic                  pm_last = 1'b0;
+  logic                  pm_abort = 1'b0;
+  logic [DLN_DESC_W-1:0] pm_desc = '0;
+  wire                   ch_valid;
+  logic                  ch_ready = 1'b0;
+  wire  [          11:0] ch_i;
+  wire  [          11:0] ch_q;
+  wire  [           7:0] ch_csi;
+  wire                   ch_first;
+  wire                   ch_last;
+  wire                   ch_abort;
+  wire  [DLN_DESC_W-1:0] ch_desc;
+  wire                   ch_tap_valid;
+  wire  [          14:0] ch_tap_carrier;
+  wire  [          23:0] ch_tap_est;
+  wire                   ch_tap_first;
+  wire                   ch_tap_last;
+  wire  [DLN_DESC_W-1:0] ch_tap_desc;
+  wire                   chest_cfg_err;
+
+  always #5 clk = ~clk;
+
+  dln_chest #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sw_rst        (sw_rst),
+      .cfg_sym0      (cfg_sym0),
+      .cfg_sym1      (cfg_sym1),
+      .pm_valid      (pm_valid),
+      .pm_ready      (pm_ready),
+      .pm_cell       (pm_cell),
+      .pm_type       (pm_type),
+      .pm_ref        (pm_ref),
+      .pm_boost      (pm_boost),
+      .pm_carrier    (pm_carrier),
+      .pm_first      (pm_first),
+      .pm_last       (pm_last),
+      .pm_abort      (pm_abort),
+      .pm_desc       (pm_desc),
+      .ch_valid      (ch_valid),
+      .ch_ready      (ch_ready),
+      .ch_i          (ch_i),
+      .ch_q          (ch_q),
+      .ch_csi        (ch_csi),
+      .ch_first      (ch_first),
+      .ch_last       (ch_last),
+      .ch_abort      (ch_abort),
+      .ch_desc       (ch_desc),
+      .ch_tap_valid  (ch_tap_valid),
+      .ch_tap_carrier(ch_tap_carrier),
+      .ch_tap_est    (ch_tap_est),
+      .ch_tap_first  (ch_tap_first),
+      .ch_tap_last   (ch_tap_last),
+      .ch_tap_desc   (ch_tap_desc),
+      .chest_cfg_err (chest_cfg_err)
+  );
+
+  // CONFIGURATION
+  typedef struct {
+    int dx;
+    int dy;
+    int dp2;
+    int c;
+    int ksp;
+    int boost[4];   // 1/A x 65536, by DLN_BOOST_*
+    int csi_shift;
+    bit tr_enable;
+    int cp[$];
+    int tr[$];
+  } chest_cfg_t;
+
+  chest_cfg_t cfg[2];
+
+  function automatic logic [DLN_SYM_W-1:0] pack_cfg(chest_cfg_t c);
+    logic [DLN_SYM_W-1:0] v = '0;
+    v[32*DLN_S_PILOT+:32] = {7'd0, c.tr_enable, 2'd0, c.dp2[5:0], 3'd0, c.dy[4:0], 2'd0, c.dx[5:0]};
+    v[32*DLN_S_CARRIERS+:32] = {1'b0, c.c[14:0], 16'd0};
+    v[32*DLN_S_SPOFF+:32] = {17'd0, c.ksp[14:0]};
+    v[32*DLN_S_BOOST01+:32] = {c.boost[1][15:0], c.boost[0][15:0]};
+    v[32*DLN_S_BOOST23+:32] = {c.boost[3][15:0], c.boost[2][15:0]};
+    v[32*DLN_S_CHEST+:32] = {18'd0, c.csi_shift[5:0], 8'd0};
+    return v;
+  endfunction
+
+  function automatic void random_cfg(ref chest_cfg_t c);
+    int n;
+    int k;
+    c.dx  = $urandom_range(12, 2);
+    c.dy  = $urandom_range(64 / c.dx > 8 ? 8 : 64 / c.dx, 1);
+    c.dp2 = $urandom_range(12, 2);
+    c.c   = $urandom_range(900, 300);
+    c.ksp = $urandom_range(200, 0);
+    for (int t = 0; t < 4; t++) c.boost[t] = $urandom_range(60000, 26000);
+    c.csi_shift = $urandom_range(20, 8);
+    c.tr_enable = $urandom_range(1, 0);
+    c.cp.delete();
+    c.tr.delete();
+    n = $urandom_range(24, 4);
+    k = 0;
+    while (c.cp.size() < n) begin
+      k += $urandom_range(60, 3);
+      if (k >= c.c - 1) break;
+      c.cp.push_back(k);
+    end
+    k = 0;
+    while (c.tr.size() < 8) begin
+      k += $urandom_range(90, 5);
+      if (k >= c.c - 1) break;
+      c.tr.push_back(k);
+    end
+  endfunction
+
+  // CARRIER TYPES, by the first rule that matches
+  function automatic int carrier_type(chest_cfg_t c, int l, bit p2, int k);
+    if (p2) begin
+      if ((c.dp2 != 0 && k % c.dp2 == 0) || k == c.c - 1) return DLN_CT_P2;
+    end else begin
+      if (k == 0 || k == c.c - 1) return DLN_CT_EDGE;
+      if ((k + c.ksp) % (c.dx * c.dy) == c.dx * (l % c.dy)) return DLN_CT_SP;
+    end
+    foreach (c.cp[i]) if (c.cp[i] == k) return DLN_CT_CP;
+    if (c.tr_enable) foreach (c.tr[i]) if (c.tr[i] == k) return DLN_CT_TR;
+    return DLN_CT_DATA;
+  endfunction
+
+  function automatic int boost_index(int t);
+    case (t)
+      DLN_CT_SP: return DLN_BOOST_SP;
+      DLN_CT_CP: return DLN_BOOST_CP;
+      DLN_CT_EDGE: return DLN_BOOST_EDGE;
+      default: return DLN_BOOST_P2;
+    endcase
+  endfunction
+
+  function automatic bit is_pilot(int t);
+    return t == DLN_CT_SP || t == DLN_CT_CP || t == DLN_CT_EDGE || t == DLN_CT_P2;
+  endfunction
+
+  // CHANNEL
+  // taps in samples of a 1K symbol; a slow gain and phase drift per symbol
+  // makes estimates held on the grid differ from fresh ones
+  real chan_gain[$];
+  int chan_delay[$];
+  real chan_phase[$];
+  real noise_sigma = 0.0;
+  real base_amp = 2400.0;
+
+  function automatic void channel(int k, int l, output real hr, output real hi);
+    real drift_phase = 0.04 * l;
+    real drift_gain = 1.0 + 0.05 * $sin(0.7 * l);
+    real ang;
+    real rot_r;
+    hr = 0.0;
+    hi = 0.0;
+    foreach (chan_gain[i]) begin
+      ang = chan_phase[i] - 2.0 * PI * k * chan_delay[i] / 1024.0;
+      hr += chan_gain[i] * $cos(ang);
+      hi += chan_gain[i] * $sin(ang);
+    end
+    ang = drift_phase;
+    rot_r = hr * $cos(ang) - hi * $sin(ang);
+    hi = hr * $sin(ang) + hi * $cos(ang);
+    hr = rot_r;
+    hr *= drift_gain;
+    hi *= drift_gain;
+  endfunction
+
+  function automatic real gauss();
+    real u1 = ($urandom_range(1_000_000, 1)) / 1_000_001.0;
+    real u2 = ($urandom_range(1_000_000, 0)) / 1_000_001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // SYMBOL
+  typedef struct {
+    int l;
+    bit p2;
+    int bank;
+    int exp;
+    int nbeats;  // carriers sent before an abort, or C
+    bit abort;
+    bit unchecked;  // values outside the model's reach, framing still checked
+    int ctype[$];
+    bit ref_bit[$];
+    int mant_i[$];
+    int mant_q[$];
+    real x_i[$];  // transmitted data value
+    real x_q[$];
+  } symbol_t;
+
+  function automatic int clamp12(real v);
+    int r = $rtoi(v >= 0.0 ? v + 0.5 : v - 0.5);
+    if (r > 2047) r = 2047;
+    if (r < -2047) r = -2047;
+    return r;
+  endfunction
+
+  function automatic void make_symbol(ref symbol_t s);
+    chest_cfg_t c = cfg[s.bank];
+    real xr, xi, hr, hi, yr, yi, a;
+    int t;
+    s.ctype.delete();
+    s.ref_bit.delete();
+    s.mant_i.delete();
+    s.mant_q.delete();
+    s.x_i.delete();
+    s.x_q.delete();
+    for (int k = 0; k < c.c; k++) begin
+      t = carrier_type(c, s.l, s.p2, k);
+      s.ctype.push_back(t);
+      s.ref_bit.push_back($urandom_range(1, 0));
+      if (is_pilot(t)) begin
+        a  = 65536.0 / c.boost[boost_index(t)];
+        xr = a * (s.ref_bit[k] ? -1.0 : 1.0);
+        xi = 0.0;
+      end else begin
+        // 16-QAM of unit mean power
+        xr = (2.0 * $urandom_range(3, 0) - 3.0) / $sqrt(10.0);
+        xi = (2.0 * $urandom_range(3, 0) - 3.0) / $sqrt(10.0);
+      end
+      s.x_i.push_back(xr);
+      s.x_q.push_back(xi);
+      channel(k, s.l, hr, hi);
+      yr = base_amp * (xr * hr - xi * hi) + noise_sigma * gauss();
+      yi = base_amp * (xr * hi + xi * hr) + noise_sigma * gauss();
+      s.mant_i.push_back(clamp12(yr / (2.0 ** s.exp)));
+      s.mant_q.push_back(clamp12(yi / (2.0 ** s.exp)));
+    end
+  endfunction
+
+  // RECEIVER MODEL
+  // grid store per carrier in input units; the latest scattered pilot there,
+  // or the P2 estimate of the frame
+  real grid_r  [int];
+  real grid_i  [int];
+  // pilot phases of the grid that a symbol cut short left half rewritten
+  bit  phase_ok[int];
+
+  typedef struct {
+    real eq_i;
+    real eq_q;
+    real csi;
+    bit  valid;
+  } cell_exp_t;
+
+  typedef struct {
+    int  carrier;
+    real est_i;
+    real est_q;
+  } tap_exp_t;
+
+  cell_exp_t exp_cells[$];
+  tap_exp_t  exp_taps [$];
+
+  task automatic model_symbol(symbol_t s);
+    chest_cfg_t c = cfg[s.bank];
+    real scale = 2.0 ** s.exp;
+    real hr[$], hi[$];
+    bit anchor[$];
+    int last_anchor;
+    int next_anchor;
+    real w, den, yr, yi;
+    cell_exp_t ce;
+    tap_exp_t  te;
+    exp_cells.delete();
+    exp_taps.delete();
+
+    // anchors
+    for (int k = 0; k < c.c; k++) begin
+      real er = 0.0, ei = 0.0;
+      bit a = 0;
+      bit on_grid = ((k + c.ksp) % c.dx) == 0;
+      if (is_pilot(s.ctype[k])) begin
+        real g = (s.ref_bit[k] ? -1.0 : 1.0) * c.boost[boost_index(s.ctype[k])] / 65536.0;
+        er = s.mant_i[k] * scale * g;
+        ei = s.mant_q[k] * scale * g;
+        a  = 1;
+        if (k < s.nbeats) begin
+          te.carrier = k;
+          te.est_i   = er / scale;
+          te.est_q   = ei / scale;
+          exp_taps.push_back(te);
+        end
+      end else if (!s.p2 && on_grid && phase_ok[((k+c.ksp)/c.dx)%c.dy]) begin
+        er = grid_r[k];
+        ei = grid_i[k];
+        a  = 1;
+      end
+      hr.push_back(er);
+      hi.push_back(ei);
+      anchor.push_back(a);
+    end
+
+    // linear interpolation between anchors
+    last_anchor = 0;
+    for (int k = 0; k < c.c; k++) begin
+      if (anchor[k]) begin
+        last_anchor = k;
+        continue;
+      end
+      next_anchor = k + 1;
+      while (!anchor[next_anchor]) next_anchor++;
+      w = real'(k - last_anchor) / real'(next_anchor - last_anchor);
+      hr[k] = hr[last_anchor] + w * (hr[next_anchor] - hr[last_anchor]);
+      hi[k] = hi[last_anchor] + w * (hi[next_anchor] - hi[last_anchor]);
+    end
+
+    // grid update
+    if (s.p2) begin
+      for (int p = 0; p < c.dy; p++) phase_ok[p] = 1;
+    end else begin
+      bit sp_sent = 0;
+      for (int k = 0; k < s.nbeats; k++) if (s.ctype[k] == DLN_CT_SP) sp_sent = 1;
+      if (sp_sent) phase_ok[s.l%c.dy] = !s.abort;
+    end
+    for (int k = 0; k < s.nbeats; k++) begin
+      bit on_grid = ((k + c.ksp) % c.dx) == 0;
+      if (on_grid && (s.p2 || s.ctype[k] == DLN_CT_SP)) begin
+        grid_r[k] = hr[k];
+        grid_i[k] = hi[k];
+      end
+    end
+
+    // equalized data cells
+    for (int k = 0; k < c.c; k++) begin
+      if (s.ctype[k] != DLN_CT_DATA) continue;
+      yr = s.mant_i[k] * scale;
+      yi = s.mant_q[k] * scale;
+      den = hr[k] * hr[k] + hi[k] * hi[k];
+      ce.eq_i = (yr * hr[k] + yi * hi[k]) / den;
+      ce.eq_q = (yi * hr[k] - yr * hi[k]) / den;
+      ce.csi = den / (2.0 ** c.csi_shift);
+      ce.valid = (k < s.nbeats);
+      exp_cells.push_back(ce);
+    end
+  endtask
+
+  // SCOREBOARD
+  typedef struct {
+    symbol_t   sym;
+    cell_exp_t cells[$];
+    tap_exp_t  taps[$];
+    int        data_idx[$];
+  } expected_t;
+
+  expected_t expected_q                                          [$];
+  expected_t tap_q                                               [$];
+  int        errors = 0;
+  int        cycle = 0;
+  int        symbols_seen = 0;
+  int        cells_checked = 0;
+  int        taps_checked = 0;
+  int        cfg_errs_seen = 0;
+  real       err_power = 0.0;  // RTL against the model
+  real       sig_power = 0.0;
+  real       mer_err_rtl = 0.0;  // against the transmitted cells
+  real       mer_err_model = 0.0;
+  real       mer_sig = 0.0;
+  int        ready_pct = 100;
+  int        gap_pct = 0;
+  bit        stop_drive = 0;
+
+  // output collection
+  int        out_cell = 0;
+  expected_t cur;
+  bit        cur_open = 0;
+
+  function automatic int sext12(logic [11:0] v);
+    return $signed(v);
+  endfunction
+
+  task automatic check_cell();
+    cell_exp_t e;
+    real mi, mq, ri, rq, d, tol;
+    int csi_lo, csi_hi;
+    if (!cur_open) begin
+      if (expected_q.size() == 0) begin
+        $error("cell with no symbol expected");
+        errors++;
+        return;
+      end
+      cur = expected_q.pop_front();
+      cur_open = 1;
+      out_cell = 0;
+      if (!ch_abort && !ch_first) begin
+        $error("symbol %0d: first cell not flagged", cur.sym.l);
+        errors++;
+      end
+    end
+    if (ch_desc[11:0] != cur.sym.l[11:0]) begin
+      $error("descriptor of symbol %0d on a cell of symbol %0d", ch_desc[11:0], cur.sym.l);
+      errors++;
+    end
+    if (ch_abort) begin
+      if (!cur.sym.abort || !ch_last) begin
+        $error("symbol %0d: unexpected abort beat", cur.sym.l);
+        errors++;
+      end
+      cur_open = 0;
+      symbols_seen++;
+      return;
+    end
+    if (out_cell >= cur.cells.size()) begin
+      $error("symbol %0d: more cells than data carriers", cur.sym.l);
+      errors++;
+      return;
+    end
+    e = cur.cells[out_cell];
+    if (cur.sym.unchecked) begin
+      if (ch_last != (out_cell == cur.cells.size() - 1) || ch_first != (out_cell == 0)) begin
+        $error("symbol %0d cell %0d: first %b last %b", cur.sym.l, out_cell, ch_first, ch_last);
+        errors++;
+      end
+    end else if (!cur.sym.abort) begin
+      mi = 512.0 * e.eq_i;
+      mq = 512.0 * e.eq_q;
+      if (mi > 2047.0) mi = 2047.0;
+      if (mi < -2048.0) mi = -2048.0;
+      if (mq > 2047.0) mq = 2047.0;
+      if (mq < -2048.0) mq = -2048.0;
+      ri  = sext12(ch_i);
+      rq  = sext12(ch_q);
+      d   = (ri - mi) * (ri - mi) + (rq - mq) * (rq - mq);
+      tol = 4.0 + 0.03 * $sqrt(mi * mi + mq * mq);
+      if (d > tol * tol) begin
+        $error("symbol %0d cell %0d (carrier %0d, exp %0d): got %0d,%0d model %0.1f,%0.1f",
+               cur.sym.l, out_cell, cur.data_idx[out_cell], cur.sym.exp, $rtoi(ri), $rtoi(rq), mi,
+               mq);
+        errors++;
+      end
+      err_power += d;
+      sig_power += mi * mi + mq * mq;
+      begin
+        int  k = cur.data_idx[out_cell];
+        real ti = 512.0 * cur.sym.x_i[k];
+        real tq = 512.0 * cur.sym.x_q[k];
+        mer_err_rtl += (ri - ti) * (ri - ti) + (rq - tq) * (rq - tq);
+        mer_err_model += (mi - ti) * (mi - ti) + (mq - tq) * (mq - tq);
+        mer_sig += ti * ti + tq * tq;
+      end
+      csi_lo = $rtoi(e.csi * 0.98) - 1;
+      csi_hi = $rtoi(e.csi * 1.02) + 1;
+      if (csi_lo > 255) csi_lo = 255;
+      if (csi_hi > 255) csi_hi = 255;
+      if (ch_csi < csi_lo || ch_csi > csi_hi) begin
+        $error("symbol %0d cell %0d: CSI %0d, model %0.2f", cur.sym.l, out_cell, ch_csi, e.csi);
+        errors++;
+      end
+      if (ch_last != (out_cell == cur.cells.size() - 1)) begin
+        $error("symbol %0d cell %0d: last is %b", cur.sym.l, out_cell, ch_last);
+        errors++;
+      end
+      if (ch_first != (out_cell == 0)) begin
+        $error("symbol %0d cell %0d: first is %b", cur.sym.l, out_cell, ch_first);
+        errors++;
+      end
+      cells_checked++;
+    end
+    out_cell++;
+    if (ch_last) begin
+      cur_open = 0;
+      symbols_seen++;
+    end
+  endtask
+
+  // taps
+  expected_t tap_cur;
+  bit        tap_open = 0;
+  int        tap_n = 0;
+
+  task automatic check_tap();
+    tap_exp_t e;
+    int ti, tq;
+    if (!tap_open) begin
+      if (tap_q.size() == 0) begin
+        $error("tap with no symbol expected");
+        errors++;
+        return;
+      end
+      tap_cur = tap_q.pop_front();
+      tap_open = 1;
+      tap_n = 0;
+    end
+    if (tap_n >= tap_cur.taps.size()) begin
+      $error("symbol %0d: too many taps", tap_cur.sym.l);
+      errors++;
+      return;
+    end
+    e  = tap_cur.taps[tap_n];
+    ti = sext12(ch_tap_est[11:0]);
+    tq = sext12(ch_tap_est[23:12]);
+    if (ch_tap_carrier != e.carrier || ch_tap_first != (tap_n == 0) ||
+        ch_tap_desc[11:0] != tap_cur.sym.l[11:0] ||
+        ti < $rtoi(
+            e.est_i
+        ) - 2 || ti > $rtoi(
+            e.est_i
+        ) + 2 || tq < $rtoi(
+            e.est_q
+        ) - 2 || tq > $rtoi(
+            e.est_q
+        ) + 2) begin
+      $error(
+          "symbol %0d tap %0d: first %b desc %h carrier %0d est %0d,%0d, model carrier %0d est %0.1f,%0.1f",
+          tap_cur.sym.l, tap_n, ch_tap_first, ch_tap_desc, ch_tap_carrier, ti, tq, e.carrier,
+          e.est_i, e.est_q);
+      errors++;
+    end
+    taps_checked++;
+    tap_n++;
+    if (tap_n == tap_cur.taps.size()) begin
+      if (!tap_cur.sym.abort && !ch_tap_last) begin
+        $error("symbol %0d: last tap not flagged", tap_cur.sym.l);
+        errors++;
+      end
+      tap_open = 0;
+    end
+  endtask
+
+  // monitor and sink
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
+    if (rst_n === 1'b1) begin
+      if (chest_cfg_err) cfg_errs_seen++;
+      if (ch_tap_valid) check_tap();
+      ch_ready = ($urandom_range(99, 0) < ready_pct);
+      if (ch_valid && ch_ready) check_cell();
+    end
+  end
+
+  // DRIVER
+  task automatic put_carrier(symbol_t s, int k, bit abort_beat);
+    logic [31:0] desc = '0;
+    while ($urandom_range(
+        99, 0
+    ) < gap_pct) begin
+      pm_valid = 1'b0;
+      @(negedge clk);
+    end
+    desc[DLN_DESC_SYM_LSB+:12] = s.l[11:0];
+    desc[DLN_DESC_P2] = s.p2;
+    desc[DLN_DESC_FIRST] = (s.l == 0);
+    desc[DLN_DESC_BANK] = s.bank[0];
+    desc[DLN_DESC_EXP_LSB+:5] = s.exp[4:0];
+    pm_valid = 1'b1;
+    pm_desc = desc;
+    pm_abort = abort_beat;
+    pm_first = (k == 0);
+    if (abort_beat) begin
+      pm_last = 1'b1;
+      pm_cell = '0;
+      pm_type = DLN_CT_DATA;
+      pm_ref = 1'b0;
+      pm_boost = '0;
+      pm_carrier = '0;
+    end else begin
+      pm_last = (k == cfg[s.bank].c - 1);
+      pm_cell = {s.mant_q[k][11:0], s.mant_i[k][11:0]};
+      pm_type = s.ctype[k][2:0];
+      pm_ref = s.ref_bit[k];
+      pm_boost = is_pilot(s.ctype[k]) ? boost_index(s.ctype[k]) : 0;
+      pm_carrier = k[14:0];
+    end
+    while (!pm_ready && !stop_drive) @(negedge clk);
+    if (!stop_drive) @(negedge clk);
+    pm_valid = 1'b0;
+  endtask
+
+  bit unchecked_next = 0;
+
+  task automatic send_symbol(int l, bit p2, int bank, int abort_at);
+    symbol_t   s;
+    expected_t e;
+    s.l = l;
+    s.p2 = p2;
+    s.bank = bank;
+    s.exp = $urandom_range(4, 2);
+    s.abort = (abort_at >= 0);
+    s.nbeats = s.abort ? abort_at : cfg[bank].c;
+    s.unchecked = unchecked_next;
+    make_symbol(s);
+    e.sym = s;
+    model_symbol(s);
+    e.cells = exp_cells;
+    e.taps  = exp_taps;
+    for (int k = 0; k < cfg[bank].c; k++) if (s.ctype[k] == DLN_CT_DATA) e.data_idx.push_back(k);
+    expected_q.push_back(e);
+    if (e.taps.size() != 0) tap_q.push_back(e);
+    if ($test$plusargs("TRACE")) begin
+      $display("symbol %0d bank %0d exp %0d p2 %b abort at %0d dx %0d dy %0d ksp %0d c %0d", l,
+               bank, s.exp, p2, abort_at, cfg[bank].dx, cfg[bank].dy, cfg[bank].ksp, cfg[bank].c);
+    end
+    for (int k = 0; k < s.nbeats && !stop_drive; k++) put_carrier(s, k, 1'b0);
+    if (s.abort && !stop_drive) put_carrier(s, 0, 1'b1);
+  endtask
+
+  task automatic send_frame(int nsym, int np2, int bank, int abort_pct);
+    for (int l = 0; l < nsym; l++) begin
+      int abort_at = -1;
+      if (l >= np2 && $urandom_range(99, 0) < abort_pct)
+        abort_at = $urandom_range(cfg[bank].c - 1, 1);
+      if (stop_drive) return;
+      send_symbol(l, l < np2, bank, abort_at);
+    end
+  endtask
+
+  task automatic drain(string what);
+    int n = 0;
+    while ((expected_q.size() != 0 || cur_open) && n < 200_000) begin
+      @(negedge clk);
+      n++;
+    end
+    repeat (100) @(negedge clk);
+    if (expected_q.size() != 0 || cur_open || tap_q.size() != 0 || tap_open) begin
+      $error("%s: output missing (%0d symbols, %0d tap symbols)", what, expected_q.size(),
+             tap_q.size());
+      errors++;
+      expected_q.delete();
+      tap_q.delete();
+      cur_open = 0;
+      tap_open = 0;
+    end
+    $display("[%0d] %s: %0d symbols, %0d cells, %0d taps", cycle, what, symbols_seen,
+             cells_checked, taps_checked);
+  endtask
+
+  task automatic set_channel(bit two_tap);
+    chan_gain.delete();
+    chan_delay.delete();
+    chan_phase.delete();
+    chan_gain.push_back(1.0);
+    chan_delay.push_back(0);
+    chan_phase.push_back(2.0 * PI * $urandom_range(999, 0) / 1000.0);
+    if (two_tap) begin
+      chan_gain.push_back(0.45);
+      chan_delay.push_back($urandom_range(9, 3));
+      chan_phase.push_back(2.0 * PI * $urandom_range(999, 0) / 1000.0);
+    end
+  endtask
+
+  function automatic real db(real num, real den);
+    return 10.0 * $log10(num / den);
+  endfunction
+
+  initial begin
+    real mer_rtl, mer_model, model_err;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // flat channel, no noise
+    random_cfg(cfg[0]);
+    random_cfg(cfg[1]);
+    cfg_sym0 = pack_cfg(cfg[0]);
+    cfg_sym1 = pack_cfg(cfg[1]);
+    set_channel(0);
+    send_frame(6, 1, 0, 0);
+    drain("flat");
+
+    // two taps with backpressure, stalls and aborts, both banks
+    set_channel(1);
+    gap_pct   = 30;
+    ready_pct = 60;
+    send_frame(8, 2, 1, 20);
+    send_frame(7, 1, 0, 20);
+    drain("two taps");
+
+    // software reset in mid-symbol, then a long output stall
+    fork
+      send_frame(5, 1, 0, 0);
+    join_none
+    repeat ($urandom_range(4000, 1500)) @(negedge clk);
+    stop_drive = 1;
+    sw_rst = 1'b1;
+    @(negedge clk);
+    sw_rst = 1'b0;
+    wait fork;
+    stop_drive = 0;
+    pm_valid   = 1'b0;
+    expected_q.delete();
+    tap_q.delete();
+    cur_open = 0;
+    tap_open = 0;
+    phase_ok.delete();
+    repeat (40) @(negedge clk);
+    if (ch_valid || ch_tap_valid) begin
+      $error("output after the software reset without new carriers");
+      errors++;
+    end
+    fork
+      send_frame(4, 1, 0, 10);
+      begin
+        repeat (2000) @(negedge clk);
+        ready_pct = 0;
+        repeat (6000) @(negedge clk);
+        ready_pct = 60;
+      end
+    join
+    drain("software reset and stall");
+
+    // refused grid
+    cfg[1].dx = 1;
+    cfg[1].c = DLN_GRID_MAX + 10;
+    cfg_sym1 = pack_cfg(cfg[1]);
+    pm_valid = 1'b1;
+    pm_desc = '0;
+    pm_desc[DLN_DESC_BANK] = 1'b1;
+    pm_last = 1'b1;
+    pm_abort = 1'b0;
+    while (!pm_ready) @(negedge clk);
+    @(negedge clk);
+    pm_valid = 1'b0;
+    repeat (10) @(negedge clk);
+    if (cfg_errs_seen != 1) begin
+      $error("grid above the store not refused (%0d errors seen)", cfg_errs_seen);
+      errors++;
+    end
+
+    // MER at 30 dB SNR against the model, random settings
+    err_power = 0.0;
+    sig_power = 0.0;
+    mer_err_rtl = 0.0;
+    mer_err_model = 0.0;
+    mer_sig = 0.0;
+    noise_sigma = base_amp * $sqrt(0.5) * (10.0 ** (-30.0 / 20.0));
+    for (int run = 0; run < 4; run++) begin
+      random_cfg(cfg[run%2]);
+      if (run % 2) cfg_sym1 = pack_cfg(cfg[1]);
+      else cfg_sym0 = pack_cfg(cfg[0]);
+      set_channel(run >= 1);
+      gap_pct   = $urandom_range(40, 0);
+      ready_pct = $urandom_range(100, 40);
+      send_frame($urandom_range(8, 4), $urandom_range(2, 1), run % 2, 0);
+      drain($sformatf("noisy run %0d", run));
+    end
+    mer_rtl   = db(mer_sig, mer_err_rtl);
+    mer_model = db(mer_sig, mer_err_model);
+    model_err = db(sig_power, err_power);
+    $display("MER: design %0.2f dB, model %0.2f dB, design against model %0.2f dB", mer_rtl,
+             mer_model, model_err);
+    if (mer_rtl < mer_model - 0.5) begin
+      $error("MER of the design %0.2f dB is more than 0.5 dB below the model's %0.2f dB", mer_rtl,
+             mer_model);
+      errors++;
+    end
+    if (model_err < 40.0) begin
+      $error("design departs from the model at %0.2f dB", model_err);
+      errors++;
+    end
+
+    // P2 spacing of 0 and no continual pilots: a gap wider than the queue
+    noise_sigma = 0.0;
+    cfg[0].dp2  = 0;
+    cfg[0].cp.delete();
+    cfg_sym0 = pack_cfg(cfg[0]);
+    unchecked_next = 1;
+    send_symbol(0, 1, 0, -1);
+    unchecked_next = 0;
+    drain("wide gap");
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("%0d symbols, %0d cells, %0d taps checked", symbols_seen, cells_checked, taps_checked);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,687 @@
+// Channel estimator: pilot estimates, Dx-grid hold, linear interpolation
+module dln_chest #(
+    parameter integer FFT_MAX_LOG2 = 15
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             sw_rst,
+    input  wire [32*18-1:0] cfg_sym0,
+    input  wire [32*18-1:0] cfg_sym1,
+    input  wire             pm_valid,
+    output wire             pm_ready,
+    input  wire [     23:0] pm_cell,
+    input  wire [      2:0] pm_type,
+    input  wire             pm_ref,
+    input  wire [      1:0] pm_boost,
+    input  wire [     14:0] pm_carrier,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire             pm_first,        // symbols are framed by pm_last
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire             pm_last,
+    input  wire             pm_abort,
+    input  wire [     31:0] pm_desc,
+    output wire             ch_valid,
+    input  wire             ch_ready,
+    output wire [     11:0] ch_i,
+    output wire [     11:0] ch_q,
+    output wire [      7:0] ch_csi,
+    output wire             ch_first,
+    output wire             ch_last,
+    output wire             ch_abort,
+    output wire [     31:0] ch_desc,
+    output reg              ch_tap_valid,
+    output reg  [     14:0] ch_tap_carrier,
+    output reg  [     23:0] ch_tap_est,
+    output reg              ch_tap_first,
+    output reg              ch_tap_last,
+    output reg  [     31:0] ch_tap_desc,
+    output reg              chest_cfg_err
+);
+
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+  `include "dln_limits.vh"
+
+  localparam integer GRID_AW = $clog2(DLN_GRID_MAX);
+  localparam integer H_W = 16;  // estimate, two fraction bits
+  localparam integer ACC_FRAC = 12;
+  localparam integer ACC_W = H_W + ACC_FRAC + 2;
+  localparam integer QUEUE_DEPTH = 64;  // above the widest pilot gap, 63
+  localparam integer QUEUE_W = 24 + 5 + GRID_AW;
+  localparam integer ANCHOR_W = 2 * H_W + DLN_CARRIER_W;
+  localparam integer H_MAX = 32767;
+  localparam [20:0] GRID_MAX_WIDE = DLN_GRID_MAX[20:0];
+  localparam signed [47:0] ALIGN_MAX = 48'sd32767;
+  localparam signed [ACC_W-1:0] ACC_MAX = 32767;
+
+  // front states
+  localparam [2:0] FR_IDLE = 3'd0;
+  localparam [2:0] FR_DIV_SPOFF = 3'd1;  // Ksp / Dx
+  localparam [2:0] FR_DIV_PHASE = 3'd2;  // (Ksp / Dx) mod Dy
+  localparam [2:0] FR_RUN = 3'd3;
+  localparam [2:0] FR_SKIP = 3'd4;  // refused symbol
+
+  // NETS BETWEEN SECTIONS
+  wire fr_start;
+  wire f2_push;
+  wire sym_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire div_busy;  // the done pulse paces the setup
+  wire sym_valid;  // the front never starts more symbols than the queue holds
+  wire [2:0] sym_count;
+  wire [$clog2(QUEUE_DEPTH):0] queue_count;
+  wire [$clog2(QUEUE_DEPTH):0] anchor_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [16:0] interp_recip[0:127];
+
+  // PHASE
+  // Each carrier owns a two-cycle slot, so every multiplier serves two
+  // products per carrier and the grid store reads in the even cycle and
+  // writes in the odd one.
+  reg chest_phase_q;
+
+  // FRONT SYMBOL STATE
+  reg [2:0] fr_state_q;
+  reg [DLN_DESC_W-1:0] fr_desc_q;
+  reg [5:0] fr_dx_q;
+  reg [4:0] fr_dy_q;
+  reg [63:0] fr_boost_q;
+  reg fr_p2_q;
+  reg [4:0] fr_exp_q;
+  reg [5:0] fr_kx_q;  // (k + Ksp) mod Dx
+  reg [4:0] fr_phase_q;  // ((k + Ksp) / Dx) mod Dy
+  reg [GRID_AW-1:0] fr_grid_q;
+  reg [14:0] fr_carrier_q;
+  reg fr_tap_first_q;
+  reg [4:0] fr_exp_table_q[0:31];
+  reg [31:0] fr_phase_ok_q;  // pilot phases whose grid entries are whole
+  reg fr_sp_seen_q;
+  reg [4:0] fr_sp_phase_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DLN_SYM_W-1:0] pm_cfg = pm_desc[DLN_DESC_BANK] ? cfg_sym1 : cfg_sym0;  // a few fields
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [5:0] pm_dx = pm_cfg[32*DLN_S_PILOT+:6];
+  wire [4:0] pm_dy = pm_cfg[32*DLN_S_PILOT+8+:5];
+  wire [14:0] pm_carriers = pm_cfg[32*DLN_S_CARRIERS+16+:15];
+  wire [20:0] pm_grid_span = GRID_MAX_WIDE * {15'd0, pm_dx};
+  wire pm_cfg_bad = (pm_dx == 6'd0) || (pm_dy == 5'd0) || ({6'd0, pm_carriers} >= pm_grid_span);
+
+  // DIVIDER
+  wire div_start;
+  wire [14:0] div_num;
+  wire [5:0] div_den;
+  wire div_done;
+  wire [14:0] div_quot;
+  wire [5:0] div_rem;
+
+  assign div_start = (fr_start && !pm_cfg_bad) || ((fr_state_q == FR_DIV_SPOFF) && div_done);
+  assign div_num   = (fr_state_q == FR_IDLE) ? pm_cfg[32*DLN_S_SPOFF+:15] : div_quot;
+  assign div_den   = (fr_state_q == FR_IDLE) ? pm_dx : {1'b0, fr_dy_q};
+
+  dln_chest_div #(
+      .NUM_W(15),
+      .DEN_W(6)
+  ) u_div (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (sw_rst),
+      .start      (div_start),
+      .numerator  (div_num),
+      .denominator(div_den),
+      .busy       (div_busy),
+      .done       (div_done),
+      .quotient   (div_quot),
+      .remainder  (div_rem)
+  );
+
+  // F1 CARRIER
+  reg                      f1_valid_q;
+  reg        [       23:0] f1_cell_q;
+  reg        [        2:0] f1_type_q;
+  reg                      f1_ref_q;
+  reg        [        1:0] f1_boost_q;
+  reg        [       14:0] f1_carrier_q;
+  reg                      f1_last_q;
+  reg                      f1_abort_q;
+  reg                      f1_grid_q;
+  reg        [        4:0] f1_phase_q;
+  reg        [GRID_AW-1:0] f1_index_q;
+  reg signed [       28:0] f1_ls_i_p;
+
+  // F2 ANCHOR
+  reg                      f2_valid_q;
+  reg        [       23:0] f2_cell_q;
+  reg        [        2:0] f2_type_q;
+  reg                      f2_ref_q;
+  reg        [       14:0] f2_carrier_q;
+  reg                      f2_last_q;
+  reg                      f2_abort_q;
+  reg                      f2_grid_q;
+  reg        [        4:0] f2_phase_q;
+  reg        [GRID_AW-1:0] f2_index_q;
+  reg signed [       28:0] f2_ls_i_q;
+  reg signed [       28:0] f2_ls_q_q;
+  reg        [       23:0] f2_stored_q;
+  reg signed [        5:0] f2_exp_diff_q;
+  reg                      f2_phase_ok_q;
+
+  wire                     fr_drained = !f1_valid_q && !f2_valid_q;
+  // a new symbol starts once the previous one has left the front
+  assign fr_start = (fr_state_q == FR_IDLE) && pm_valid && fr_drained && sym_in_ready && !sw_rst;
+  wire queue_in_ready;
+  wire anchor_in_ready;
+  wire        f1_pilot = (f1_type_q == DLN_CT_SP) || (f1_type_q == DLN_CT_CP) ||
+      (f1_type_q == DLN_CT_EDGE) || (f1_type_q == DLN_CT_P2);
+  wire        f2_pilot = (f2_type_q == DLN_CT_SP) || (f2_type_q == DLN_CT_CP) ||
+      (f2_type_q == DLN_CT_EDGE) || (f2_type_q == DLN_CT_P2);
+  // A symbol cut short leaves its pilot phase half rewritten, so that phase
+  // is not used again until a whole symbol or a P2 symbol rewrites it.
+  wire f2_held = !fr_p2_q && f2_grid_q && !f2_pilot && !f2_abort_q && f2_phase_ok_q;
+  wire f2_sp = !fr_p2_q && f2_grid_q && (f2_type_q == DLN_CT_SP) && !f2_abort_q;
+  wire f2_sp_first = f2_push && f2_sp && !fr_sp_seen_q;
+  wire f2_sp_close = f2_push && f2_last_q && !f2_abort_q && fr_sp_seen_q;
+  // a last carrier that is no pilot still closes the interpolation
+  wire f2_anchor = f2_pilot || f2_held || f2_abort_q || f2_last_q;
+  assign f2_push = chest_phase_q && f2_valid_q && queue_in_ready && (!f2_anchor || anchor_in_ready);
+  wire f1_move = chest_phase_q && f1_valid_q && (!f2_valid_q || f2_push);
+  wire pm_take = chest_phase_q && (fr_state_q == FR_RUN) && (!f1_valid_q || f1_move) && !sw_rst;
+  wire pm_skip = (fr_state_q == FR_SKIP) && !sw_rst;
+  wire pm_beat = pm_take && pm_valid;
+
+  assign pm_ready = pm_take || pm_skip;
+
+  // LEAST-SQUARES PRODUCT
+  // cell times 1/A, real part in the even cycle and imaginary in the odd one
+  reg [15:0] f1_inv_boost;
+  always @(*) begin
+    case (f1_boost_q)
+      2'd0: f1_inv_boost = fr_boost_q[15:0];
+      2'd1: f1_inv_boost = fr_boost_q[31:16];
+      2'd2: f1_inv_boost = fr_boost_q[47:32];
+      default: f1_inv_boost = fr_boost_q[63:48];
+    endcase
+  end
+
+  wire signed [11:0] ls_operand = chest_phase_q ? f1_cell_q[23:12] : f1_cell_q[11:0];
+  wire signed [28:0] ls_product = ls_operand * $signed({1'b0, f1_inv_boost});
+
+  // GRID STORE
+  wire [23:0] grid_rdata;
+  wire grid_rd = !chest_phase_q && f1_valid_q && !fr_p2_q && f1_grid_q && !f1_pilot && !f1_abort_q;
+  wire grid_wr;
+  wire [GRID_AW-1:0] grid_wr_index;
+  wire [23:0] grid_wdata;
+
+  dln_ram_sp #(
+      .WIDTH(24),
+      .DEPTH(DLN_GRID_MAX)
+  ) u_grid (
+      .clk  (clk),
+      .en   (grid_rd || grid_wr),
+      .we   (grid_wr),
+      .addr (grid_wr ? grid_wr_index : f1_index_q),
+      .wmask({24{1'b1}}),
+      .wdata(grid_wdata),
+      .rdata(grid_rdata)
+  );
+
+  // F2 ESTIMATE
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [28:0] ls_round_i = f2_ls_i_q + 29'sd8192;  // fraction dropped
+  wire signed [28:0] ls_round_q = f2_ls_q_q + 29'sd8192;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [H_W-1:0] ls_abs_i = {ls_round_i[28], ls_round_i[28:14]};
+  wire signed [H_W-1:0] ls_abs_q = {ls_round_q[28], ls_round_q[28:14]};
+  wire signed [H_W-1:0] ls_h_i = f2_ref_q ? -ls_abs_i : ls_abs_i;
+  wire signed [H_W-1:0] ls_h_q = f2_ref_q ? -ls_abs_q : ls_abs_q;
+  wire signed [H_W-1:0] held_h_i = align(f2_stored_q[11:0], f2_exp_diff_q);
+  wire signed [H_W-1:0] held_h_q = align(f2_stored_q[23:12], f2_exp_diff_q);
+  wire signed [H_W-1:0] f2_h_i = f2_pilot ? ls_h_i : (f2_held ? held_h_i : {H_W{1'b0}});
+  wire signed [H_W-1:0] f2_h_q = f2_pilot ? ls_h_q : (f2_held ? held_h_q : {H_W{1'b0}});
+
+  // stored mantissa times 4, moved by the exponent difference, saturated
+  function automatic [H_W-1:0] align;
+    input [11:0] mantissa;
+    input signed [5:0] shift;
+    reg signed [47:0] wide;
+    reg signed [47:0] moved;
+    begin
+      wide = {{34{mantissa[11]}}, mantissa, 2'b00};
+      if (shift >= 0) begin
+        moved = (shift > 6'sd16) ? (wide <<< 16) : (wide <<< shift);
+      end else begin
+        moved = (shift < -6'sd16) ? 48'sd0 : ((wide + (48'sd1 <<< (-shift - 1))) >>> (-shift));
+      end
+      if (moved > ALIGN_MAX) align = H_MAX[H_W-1:0];
+      else if (moved < -ALIGN_MAX) align = -H_MAX[H_W-1:0];
+      else align = moved[H_W-1:0];
+    end
+  endfunction
+
+  // estimate as a 12-bit mantissa, for taps and the grid
+  function automatic [11:0] mantissa12;
+    input signed [H_W-1:0] value;
+    reg signed [H_W:0] rounded;
+    begin
+      rounded = ($signed({value[H_W-1], value}) + 17'sd2) >>> 2;
+      if (rounded > 17'sd2047) mantissa12 = 12'h7FF;
+      else if (rounded < -17'sd2047) mantissa12 = 12'h801;
+      else mantissa12 = rounded[11:0];
+    end
+  endfunction
+
+  // QUEUES
+  // carriers wait in order until the next anchor is known
+  wire [QUEUE_W-1:0] queue_in = {
+    f2_index_q,
+    f2_abort_q,
+    f2_last_q,
+    (!f2_abort_q && (fr_p2_q ? f2_grid_q : (f2_grid_q && (f2_type_q == DLN_CT_SP)))),
+    (f2_type_q == DLN_CT_DATA) && !f2_abort_q,
+    f2_anchor,
+    f2_cell_q
+  };
+  wire [ANCHOR_W-1:0] anchor_in = {f2_carrier_q, f2_h_q, f2_h_i};
+  wire queue_valid;
+  wire queue_pop;
+  wire [QUEUE_W-1:0] queue_head;
+  wire anchor_valid;
+  wire anchor_pop;
+  wire [ANCHOR_W-1:0] anchor_head;
+
+  dln_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (sw_rst),
+      .in_valid (f2_push),
+      .in_ready (queue_in_ready),
+      .in_data  (queue_in),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_head),
+      .count    (queue_count)
+  );
+
+  dln_fifo #(
+      .WIDTH(ANCHOR_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_anchors (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (sw_rst),
+      .in_valid (f2_push && f2_anchor),
+      .in_ready (anchor_in_ready),
+      .in_data  (anchor_in),
+      .out_valid(anchor_valid),
+      .out_ready(anchor_pop),
+      .out_data (anchor_head),
+      .count    (anchor_count)
+  );
+
+  // SYMBOL DESCRIPTORS FOR THE EQUALIZER
+  wire                  sym_pop;
+  wire [DLN_DESC_W-1:0] sym_head;
+
+  dln_fifo #(
+      .WIDTH(DLN_DESC_W),
+      .DEPTH(4)
+  ) u_symbols (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (sw_rst),
+      .in_valid (fr_start && !pm_cfg_bad),
+      .in_ready (sym_in_ready),
+      .in_data  (pm_desc),
+      .out_valid(sym_valid),
+      .out_ready(sym_pop),
+      .out_data (sym_head),
+      .count    (sym_count)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DLN_SYM_W-1:0] sym_cfg = sym_head[DLN_DESC_BANK] ? cfg_sym1 : cfg_sym0;  // CSI shift only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // B0 INTERPOLATION
+  wire [23:0] b0_cell = queue_head[23:0];
+  wire b0_anchor = queue_head[24];
+  wire b0_data = queue_head[25];
+  wire b0_write = queue_head[26];
+  wire b0_last = queue_head[27];
+  wire b0_abort = queue_head[28];
+  wire [GRID_AW-1:0] b0_index = queue_head[29+:GRID_AW];
+  wire signed [H_W-1:0] next_h_i = anchor_head[0+:H_W];
+  wire signed [H_W-1:0] next_h_q = anchor_head[H_W+:H_W];
+  wire [14:0] next_carrier = anchor_head[2*H_W+:15];
+
+  reg signed [H_W-1:0] b0_prev_i_q;
+  reg signed [H_W-1:0] b0_prev_q_q;
+  reg [14:0] b0_prev_carrier_q;
+  reg signed [ACC_W-1:0] b0_acc_i_q;
+  reg signed [ACC_W-1:0] b0_acc_q_q;
+  reg signed [ACC_W-1:0] b0_delta_i_q;
+  reg signed [ACC_W-1:0] b0_delta_q_q;
+  reg b0_delta_valid_q;
+  reg b0_first_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [34:0] b0_delta_i_p;  // fraction below the accumulator dropped
+  reg signed [34:0] b0_delta_q_p;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire eq_adv;
+  // A gap wider than the queue (P2 spacing of 0, say) would stall the front
+  // for good, so a full queue moves on with the last estimate held flat.
+  wire b0_stuck = queue_valid && !b0_anchor && !anchor_valid && !queue_in_ready;
+  wire b0_ready = queue_valid && (b0_anchor || anchor_valid || b0_stuck);
+  wire b0_go = eq_adv && b0_ready;
+
+  assign queue_pop  = b0_go;
+  assign anchor_pop = b0_go && b0_anchor;
+
+  // slope (next - previous) / distance
+  wire [14:0] b0_gap = next_carrier - b0_prev_carrier_q;
+  wire [6:0] b0_gap_index = (b0_gap > 15'd127) ? 7'd127 : b0_gap[6:0];
+  wire [16:0] b0_recip = interp_recip[b0_gap_index];
+  wire signed [H_W:0] b0_diff_i = $signed(
+      {next_h_i[H_W-1], next_h_i}
+  ) - $signed(
+      {b0_prev_i_q[H_W-1], b0_prev_i_q}
+  );
+  wire signed [H_W:0] b0_diff_q = $signed(
+      {next_h_q[H_W-1], next_h_q}
+  ) - $signed(
+      {b0_prev_q_q[H_W-1], b0_prev_q_q}
+  );
+  // both slopes in the even cycle, so the odd one only adds
+  wire signed [34:0] slope_product_i = b0_diff_i * $signed({1'b0, b0_recip});
+  wire signed [34:0] slope_product_q = b0_diff_q * $signed({1'b0, b0_recip});
+  wire signed [ACC_W-1:0] b0_step_i = b0_stuck ? {ACC_W{1'b0}} :
+      (b0_delta_valid_q ? b0_delta_i_q : b0_delta_i_p[5+:ACC_W]);
+  wire signed [ACC_W-1:0] b0_step_q = b0_stuck ? {ACC_W{1'b0}} :
+      (b0_delta_valid_q ? b0_delta_q_q : b0_delta_q_p[5+:ACC_W]);
+  wire signed [ACC_W-1:0] b0_next_i = b0_acc_i_q + b0_step_i;
+  wire signed [ACC_W-1:0] b0_next_q = b0_acc_q_q + b0_step_q;
+  wire signed [H_W-1:0] b0_h_i = b0_anchor ? next_h_i : unscale(b0_next_i);
+  wire signed [H_W-1:0] b0_h_q = b0_anchor ? next_h_q : unscale(b0_next_q);
+
+  // round(2^17 / d); distances of 0 and 1 leave no carrier to fill
+  genvar recip_g;
+  generate
+    for (recip_g = 0; recip_g < 128; recip_g = recip_g + 1) begin : g_recip
+      localparam integer RECIP = (recip_g < 2) ? 0 : (((1 << 18) / recip_g + 1) >> 1);
+      assign interp_recip[recip_g] = RECIP[16:0];
+    end
+  endgenerate
+
+  function automatic [H_W-1:0] unscale;
+    input signed [ACC_W-1:0] acc;
+    reg signed [ACC_W-1:0] rounded;
+    begin
+      rounded = (acc + (1 <<< (ACC_FRAC - 1))) >>> ACC_FRAC;
+      if (rounded > ACC_MAX) unscale = H_MAX[H_W-1:0];
+      else if (rounded < -ACC_MAX) unscale = -H_MAX[H_W-1:0];
+      else unscale = rounded[H_W-1:0];
+    end
+  endfunction
+
+  assign grid_wr       = b0_go && b0_write && chest_phase_q;
+  assign grid_wr_index = b0_index;
+  assign grid_wdata    = {mantissa12(b0_h_q), mantissa12(b0_h_i)};
+
+  // EQUALIZER
+  dln_chest_eq u_eq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sw_rst       (sw_rst),
+      .phase        (chest_phase_q),
+      .item_valid   (b0_ready && (b0_data || b0_last || b0_abort)),
+      .item_cell    (b0_cell),
+      .item_h_i     (b0_h_i),
+      .item_h_q     (b0_h_q),
+      .item_data    (b0_data),
+      .item_first   (b0_first_q),
+      .item_end     (b0_last),
+      .item_abort   (b0_abort),
+      .adv          (eq_adv),
+      .sym_desc     (sym_head),
+      .sym_csi_shift(sym_cfg[32*DLN_S_CHEST+8+:6]),
+      .sym_pop      (sym_pop),
+      .ch_valid     (ch_valid),
+      .ch_ready     (ch_ready),
+      .ch_i         (ch_i),
+      .ch_q         (ch_q),
+      .ch_csi       (ch_csi),
+      .ch_first     (ch_first),
+      .ch_last      (ch_last),
+      .ch_abort     (ch_abort),
+      .ch_desc      (ch_desc)
+  );
+
+  // FRONT CONTROL
+  integer entry_e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_phase_q    <= 1'b0;
+      fr_state_q       <= FR_IDLE;
+      f1_valid_q       <= 1'b0;
+      f2_valid_q       <= 1'b0;
+      fr_tap_first_q   <= 1'b0;
+      ch_tap_valid     <= 1'b0;
+      chest_cfg_err    <= 1'b0;
+      b0_delta_valid_q <= 1'b0;
+      b0_first_q       <= 1'b1;
+      fr_phase_ok_q    <= 32'd0;
+      fr_sp_seen_q     <= 1'b0;
+      fr_sp_phase_q    <= 5'd0;
+      fr_kx_q          <= 6'd0;
+      fr_phase_q       <= 5'd0;
+      fr_grid_q        <= {GRID_AW{1'b0}};
+      fr_carrier_q     <= 15'd0;
+    end else if (sw_rst) begin
+      chest_phase_q    <= 1'b0;
+      fr_state_q       <= FR_IDLE;
+      f1_valid_q       <= 1'b0;
+      f2_valid_q       <= 1'b0;
+      fr_tap_first_q   <= 1'b0;
+      ch_tap_valid     <= 1'b0;
+      chest_cfg_err    <= 1'b0;
+      b0_delta_valid_q <= 1'b0;
+      b0_first_q       <= 1'b1;
+      fr_phase_ok_q    <= 32'd0;
+      fr_sp_seen_q     <= 1'b0;
+    end else begin
+      chest_phase_q <= !chest_phase_q;
+      chest_cfg_err <= 1'b0;
+      ch_tap_valid  <= f2_push && f2_pilot && !f2_abort_q;
+
+      case (fr_state_q)
+        FR_IDLE: begin
+          if (fr_start) begin
+            if (pm_cfg_bad) begin
+              chest_cfg_err <= 1'b1;
+              fr_state_q    <= FR_SKIP;
+            end else begin
+              fr_state_q <= FR_DIV_SPOFF;
+            end
+          end
+        end
+        FR_DIV_SPOFF: begin
+          if (div_done) begin
+            fr_kx_q    <= div_rem;
+            fr_state_q <= FR_DIV_PHASE;
+          end
+        end
+        FR_DIV_PHASE: begin
+          if (div_done) begin
+            fr_phase_q <= div_rem[4:0];
+            fr_state_q <= FR_RUN;
+          end
+        end
+        FR_RUN: begin
+          if (pm_beat && pm_last) begin
+            fr_state_q <= FR_IDLE;
+          end
+        end
+        FR_SKIP: begin
+          if (pm_valid && pm_last) begin
+            fr_state_q <= FR_IDLE;
+          end
+        end
+        default: begin
+          fr_state_q <= FR_IDLE;
+        end
+      endcase
+
+      // GRID POSITION COUNTERS
+      if (fr_start) begin
+        fr_grid_q      <= {GRID_AW{1'b0}};
+        fr_carrier_q   <= 15'd0;
+        fr_tap_first_q <= 1'b1;
+      end else if (pm_beat && !pm_abort) begin
+        fr_carrier_q <= fr_carrier_q + 1'b1;
+        if (fr_kx_q == 6'd0) begin
+          fr_grid_q <= fr_grid_q + 1'b1;
+        end
+        if (fr_kx_q == fr_dx_q - 1'b1) begin
+          fr_kx_q    <= 6'd0;
+          fr_phase_q <= (fr_phase_q == fr_dy_q - 1'b1) ? 5'd0 : fr_phase_q + 1'b1;
+        end else begin
+          fr_kx_q <= fr_kx_q + 1'b1;
+        end
+      end
+      if (f2_push && f2_pilot && !f2_abort_q) begin
+        fr_tap_first_q <= 1'b0;
+      end
+
+      // PILOT PHASES
+      if (fr_start) begin
+        fr_sp_seen_q <= 1'b0;
+      end else if (f2_sp_first) begin
+        fr_sp_seen_q  <= 1'b1;
+        fr_sp_phase_q <= f2_phase_q;
+      end
+      if (fr_state_q == FR_DIV_PHASE && div_done && fr_p2_q) begin
+        fr_phase_ok_q <= 32'hFFFF_FFFF;
+      end else if (f2_sp_first) begin
+        fr_phase_ok_q[f2_phase_q] <= 1'b0;
+      end else if (f2_sp_close) begin
+        fr_phase_ok_q[fr_sp_phase_q] <= 1'b1;
+      end
+
+      // PIPELINE VALIDS
+      if (pm_beat) begin
+        f1_valid_q <= 1'b1;
+      end else if (f1_move) begin
+        f1_valid_q <= 1'b0;
+      end
+      if (f1_move) begin
+        f2_valid_q <= 1'b1;
+      end else if (f2_push) begin
+        f2_valid_q <= 1'b0;
+      end
+
+      // INTERPOLATOR STATE
+      if (b0_go) begin
+        if (b0_anchor) begin
+          b0_delta_valid_q <= 1'b0;
+        end else if (!b0_stuck) begin
+          b0_delta_valid_q <= 1'b1;
+        end
+        if (b0_last || b0_abort) begin
+          b0_first_q <= 1'b1;
+        end else if (b0_data) begin
+          b0_first_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SYMBOL SETTINGS AND DATA PATH
+  always @(posedge clk) begin
+    if (fr_start) begin
+      fr_desc_q  <= pm_desc;
+      fr_dx_q    <= pm_dx;
+      fr_dy_q    <= pm_dy;
+      fr_boost_q <= {pm_cfg[32*DLN_S_BOOST23+:32], pm_cfg[32*DLN_S_BOOST01+:32]};
+      fr_p2_q    <= pm_desc[DLN_DESC_P2];
+      fr_exp_q   <= pm_desc[DLN_DESC_EXP_LSB+:5];
+    end
+
+    // exponent of the symbol that last wrote each pilot phase of the grid
+    if (fr_state_q == FR_DIV_PHASE && div_done && fr_p2_q) begin
+      for (entry_e = 0; entry_e < 32; entry_e = entry_e + 1) begin
+        fr_exp_table_q[entry_e] <= fr_exp_q;
+      end
+    end
+    if (f2_sp_close) begin
+      fr_exp_table_q[fr_sp_phase_q] <= fr_exp_q;
+    end
+
+    if (pm_beat) begin
+      f1_cell_q    <= pm_cell;
+      f1_type_q    <= pm_type;
+      f1_ref_q     <= pm_ref;
+      f1_boost_q   <= pm_boost;
+      f1_carrier_q <= pm_abort ? fr_carrier_q : pm_carrier;
+      f1_last_q    <= pm_last;
+      f1_abort_q   <= pm_abort;
+      f1_grid_q    <= (fr_kx_q == 6'd0);
+      f1_phase_q   <= fr_phase_q;
+      f1_index_q   <= fr_grid_q;
+    end
+    if (!chest_phase_q) begin
+      f1_ls_i_p <= ls_product;
+    end
+    if (f1_move) begin
+      f2_cell_q     <= f1_cell_q;
+      f2_type_q     <= f1_type_q;
+      f2_ref_q      <= f1_ref_q;
+      f2_carrier_q  <= f1_carrier_q;
+      f2_last_q     <= f1_last_q;
+      f2_abort_q    <= f1_abort_q;
+      f2_grid_q     <= f1_grid_q;
+      f2_phase_q    <= f1_phase_q;
+      f2_index_q    <= f1_index_q;
+      f2_ls_i_q     <= f1_ls_i_p;
+      f2_ls_q_q     <= ls_product;
+      f2_stored_q   <= grid_rdata;
+      f2_exp_diff_q <= $signed({1'b0, fr_exp_table_q[f1_phase_q]}) - $signed({1'b0, fr_exp_q});
+      f2_phase_ok_q <= fr_phase_ok_q[f1_phase_q];
+    end
+
+    // TAPS
+    if (f2_push) begin
+      ch_tap_carrier <= f2_carrier_q;
+      ch_tap_est     <= {mantissa12(f2_h_q), mantissa12(f2_h_i)};
+      ch_tap_first   <= fr_tap_first_q;
+      ch_tap_last    <= f2_last_q;
+      ch_tap_desc    <= fr_desc_q;
+    end
+
+    // INTERPOLATOR DATA
+    if (!chest_phase_q) begin
+      b0_delta_i_p <= slope_product_i;
+      b0_delta_q_p <= slope_product_q;
+    end
+    if (b0_go) begin
+      if (b0_anchor) begin
+        b0_prev_i_q       <= next_h_i;
+        b0_prev_q_q       <= next_h_q;
+        b0_prev_carrier_q <= next_carrier;
+        b0_acc_i_q        <= $signed({{(ACC_W - H_W) {next_h_i[H_W-1]}}, next_h_i}) <<< ACC_FRAC;
+        b0_acc_q_q        <= $signed({{(ACC_W - H_W) {next_h_q[H_W-1]}}, next_h_q}) <<< ACC_FRAC;
+      end else if (!b0_stuck) begin
+        b0_acc_i_q   <= b0_next_i;
+        b0_acc_q_q   <= b0_next_q;
+        b0_delta_i_q <= b0_step_i;
+        b0_delta_q_q <= b0_step_q;
+      end
+    end
+  end
+
+endmodule
