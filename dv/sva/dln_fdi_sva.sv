@@ -1,0 +1,129 @@
+// Handshake, framing and buffer invariants of dln_fdi
+module dln_fdi_sva #(
+    parameter integer ADDR_W = 15,
+    parameter integer LEVEL_W = 11,
+    parameter integer ELASTIC_DEPTH = 1024
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               sw_rst,
+    input wire               ch_valid,
+    input wire               ch_ready,
+    input wire               m_axis_tvalid,
+    input wire               m_axis_tready,
+    input wire [       31:0] m_axis_tdata,
+    input wire [       13:0] m_axis_tuser,
+    input wire               m_axis_tlast,
+    input wire               fdi_drop_sym,
+    input wire               fdi_count_err,
+    input wire [LEVEL_W-1:0] out_level,
+    input wire [       14:0] pass_step_q,
+    input wire [       14:0] old_cells_q,
+    input wire               pass_rd_q,
+    input wire               cell_en,
+    input wire               step_rd,
+    input wire               fdi_phase_q
+);
+
+  // OUTPUT STREAM TRACKING
+  // A software reset cuts the symbol short after the beat it leaves offered.
+  logic        out_in_symbol_q;
+  logic        out_cut_q;
+  logic [11:0] out_symidx_q;
+  wire         out_beat = m_axis_tvalid && m_axis_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_in_symbol_q <= 1'b0;
+      out_cut_q       <= 1'b0;
+      out_symidx_q    <= '0;
+    end else begin
+      if (out_beat) begin
+        out_in_symbol_q <= !m_axis_tlast && !out_cut_q && !sw_rst;
+        out_symidx_q    <= m_axis_tuser[11:0];
+        out_cut_q       <= 1'b0;
+      end else if (sw_rst) begin
+        if (m_axis_tvalid) begin
+          out_cut_q <= 1'b1;
+        end else begin
+          out_in_symbol_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // AXI4-STREAM
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ));
+
+  a_no_beat_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
+  // FRAMING
+  a_first_opens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_beat && !out_in_symbol_q |-> m_axis_tuser[12]);
+
+  a_no_first_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_beat && out_in_symbol_q |-> !m_axis_tuser[12] &&
+      (m_axis_tuser[11:0] == out_symidx_q));
+
+  // INPUT
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_rst |-> !ch_ready);
+
+  // BUFFERS
+  a_elastic_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) out_level <= ELASTIC_DEPTH);
+
+  a_step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_rd_q |-> pass_step_q <= old_cells_q);
+
+  a_read_even_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) step_rd |-> !fdi_phase_q && cell_en);
+
+  // EVENTS
+  a_count_err_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) fdi_count_err |-> fdi_drop_sym);
+
+  c_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) ch_valid && !ch_ready && !sw_rst);
+
+  c_elastic_full :
+  cover property (@(posedge clk) disable iff (!rst_n) out_level == ELASTIC_DEPTH);
+
+endmodule
+
+bind dln_fdi dln_fdi_sva #(
+    .ADDR_W       (ADDR_W),
+    .LEVEL_W      (LEVEL_W),
+    .ELASTIC_DEPTH(ELASTIC_MAX)
+) u_fdi_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .sw_rst       (sw_rst),
+    .ch_valid     (ch_valid),
+    .ch_ready     (ch_ready),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tuser (m_axis_tuser),
+    .m_axis_tlast (m_axis_tlast),
+    .fdi_drop_sym (fdi_drop_sym),
+    .fdi_count_err(fdi_count_err),
+    .out_level    (out_level),
+    .pass_step_q  (pass_step_q),
+    .old_cells_q  (old_cells_q),
+    .pass_rd_q    (pass_rd_q),
+    .cell_en      (cell_en),
+    .step_rd      (step_rd),
+    .fdi_phase_q  (fdi_phase_q)
+);

@@ -1,0 +1,616 @@
+`timescale 1ns / 1ps
+
+// Unit testbench of dln_fdi against a de-interleaver model written from the
+// generator in the specification.
+module tb_fdi;
+
+  localparam integer FFT_MAX_LOG2 = 13;
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+  `include "dln_limits.vh"
+
+  localparam integer WATCHDOG_CYCLES = 40_000_000;
+  localparam integer DRAIN_CYCLES = 400_000;
+
+  // DUT SIGNALS
+  logic                  clk = 1'b0;
+  logic                  rst_n;
+  logic                  sw_rst = 1'b0;
+  logic [ DLN_SYM_W-1:0] cfg_sym0 = '0;
+  logic [ DLN_SYM_W-1:0] cfg_sym1 = '0;
+  logic                  ch_valid = 1'b0;
+  wire                   ch_ready;
+  logic [          11:0] ch_i = '0;
+  logic [          11:0] ch_q = '0;
+  logic [           7:0] ch_csi = '0;
+  logic                  ch_first = 1'b0;
+  logic                  ch_last = 1'b0;
+  logic                  ch_abort = 1'b0;
+  logic [DLN_DESC_W-1:0] ch_desc = '0;
+  logic                  sync_stop = 1'b0;
+  wire                   m_axis_tvalid;
+  logic                  m_axis_tready = 1'b0;
+  wire  [          31:0] m_axis_tdata;
+  wire  [          13:0] m_axis_tuser;
+  wire                   m_axis_tlast;
+  wire                   fdi_drop_sym;
+  wire  [          15:0] fdi_drop_cells;
+  wire                   fdi_count_err;
+  wire                   fdi_cfg_err;
+
+  always #5 clk = ~clk;
+
+  dln_fdi #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sw_rst        (sw_rst),
+      .cfg_sym0      (cfg_sym0),
+      .cfg_sym1      (cfg_sym1),
+      .ch_valid      (ch_valid),
+      .ch_ready      (ch_ready),
+      .ch_i          (ch_i),
+      .ch_q          (ch_q),
+      .ch_csi        (ch_csi),
+      .ch_first      (ch_first),
+      .ch_last       (ch_last),
+      .ch_abort      (ch_abort),
+      .ch_desc       (ch_desc),
+      .sync_stop     (sync_stop),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tlast  (m_axis_tlast),
+      .fdi_drop_sym  (fdi_drop_sym),
+      .fdi_drop_cells(fdi_drop_cells),
+      .fdi_count_err (fdi_count_err),
+      .fdi_cfg_err   (fdi_cfg_err)
+  );
+
+  // REFERENCE MODEL
+  // Sequences follow the specification's generator literally: R' of Nr-1
+  // bits, bit permutation, parity bit on top, candidates of Cd or more skipped.
+  typedef int seq_t[$];
+
+  function automatic seq_t spec_sequence(int nr, int taps, int perm[14], int cd);
+    seq_t h;
+    int   w = nr - 1;
+    int   r = 0;
+    int   rp;
+    int   cand;
+    for (int i = 0; i < (1 << nr) && h.size() < cd; i++) begin
+      if (i < 2) r = 0;
+      else if (i == 2) r = 1;
+      else r = (r >> 1) | (($countones(r & taps) & 1) << (w - 1));
+      rp = 0;
+      for (int j = 0; j < w; j++) if ((r >> j) & 1) rp |= 1 << perm[j];
+      cand = ((i % 2) << w) + rp;
+      if (cand < cd) h.push_back(cand);
+    end
+    return h;
+  endfunction
+
+  function automatic bit is_permutation(seq_t h, int cd);
+    bit seen[int];
+    if (h.size() != cd) return 0;
+    foreach (h[i]) begin
+      if (h[i] < 0 || h[i] >= cd || seen.exists(h[i])) return 0;
+      seen[h[i]] = 1;
+    end
+    return 1;
+  endfunction
+
+  function automatic seq_t inverse(seq_t h);
+    seq_t g;
+    g = h;
+    foreach (h[i]) g[h[i]] = i;
+    return g;
+  endfunction
+
+  // maximal-length taps for the Nr-1 bit register, found by trying random ones
+  function automatic int maximal_taps(int nr);
+    int w = nr - 1;
+    int taps;
+    int r;
+    int n;
+    forever begin
+      taps = ($urandom & ((1 << w) - 1)) | 1;
+      r = 1;
+      n = 0;
+      do begin
+        r = (r >> 1) | (($countones(r & taps) & 1) << (w - 1));
+        n++;
+      end while (r != 1 && n < (1 << w));
+      if (n == (1 << w) - 1) return taps;
+    end
+  endfunction
+
+  typedef struct {
+    int nr;
+    bit indep;
+    int taps_even;
+    int taps_odd;
+    int perm_even[14];
+    int perm_odd[14];
+    int cells_data;
+    int cells_p2;
+    seq_t seq[2][2];  // [p2][parity]
+  } bank_cfg_t;
+
+  bank_cfg_t bank_cfg[2];
+
+  function automatic void random_perm(ref int perm[14], input int w);
+    int tmp;
+    int k;
+    for (int j = 0; j < 14; j++) perm[j] = (j < w) ? j : 0;
+    for (int j = w - 1; j > 0; j--) begin
+      k = $urandom_range(j, 0);
+      tmp = perm[j];
+      perm[j] = perm[k];
+      perm[k] = tmp;
+    end
+  endfunction
+
+  function automatic void build_sequences(ref bank_cfg_t c);
+    int cds[2];
+    cds[0] = c.cells_data;
+    cds[1] = c.cells_p2;
+    for (int p2 = 0; p2 < 2; p2++) begin
+      c.seq[p2][0] = spec_sequence(c.nr, c.taps_even, c.perm_even, cds[p2]);
+      if (c.indep) c.seq[p2][1] = spec_sequence(c.nr, c.taps_odd, c.perm_odd, cds[p2]);
+      else c.seq[p2][1] = inverse(c.seq[p2][0]);
+      for (int par = 0; par < 2; par++) begin
+        if (!is_permutation(c.seq[p2][par], cds[p2])) begin
+          $fatal(1, "model sequence is not a permutation (nr %0d cd %0d)", c.nr, cds[p2]);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void random_bank(ref bank_cfg_t c, input int nr, input bit indep);
+    int top = (1 << nr) < DLN_CMAX ? (1 << nr) : DLN_CMAX;
+    int low = (1 << (nr - 1)) + 1;
+    c.nr = nr;
+    c.indep = indep;
+    c.taps_even = maximal_taps(nr);
+    c.taps_odd = maximal_taps(nr);
+    random_perm(c.perm_even, nr - 1);
+    random_perm(c.perm_odd, nr - 1);
+    c.cells_data = $urandom_range(top, low);
+    c.cells_p2   = ($urandom_range(2, 0) == 0) ? c.cells_data : $urandom_range(top, low);
+    build_sequences(c);
+  endfunction
+
+  function automatic logic [DLN_SYM_W-1:0] pack_bank(bank_cfg_t c);
+    logic [DLN_SYM_W-1:0] v = '0;
+    logic [63:0] pe = '0;
+    logic [63:0] po = '0;
+    for (int j = 0; j < 14; j++) begin
+      pe[4*j+:4] = c.perm_even[j][3:0];
+      po[4*j+:4] = c.perm_odd[j][3:0];
+    end
+    v[32*DLN_S_CELLS+:32] = {1'b0, c.cells_p2[14:0], 1'b0, c.cells_data[14:0]};
+    v[32*DLN_S_FDI+:32] = {27'd0, c.indep, c.nr[3:0]};
+    v[32*DLN_S_FDI_TAPS+:32] = {2'd0, c.taps_odd[13:0], 2'd0, c.taps_even[13:0]};
+    v[32*DLN_S_PERM_E0+:32] = pe[31:0];
+    v[32*DLN_S_PERM_E1+:32] = pe[63:32];
+    v[32*DLN_S_PERM_O0+:32] = po[31:0];
+    v[32*DLN_S_PERM_O1+:32] = po[63:32];
+    return v;
+  endfunction
+
+  task automatic load_bank(int b);
+    if (b == 0) cfg_sym0 = pack_bank(bank_cfg[0]);
+    else cfg_sym1 = pack_bank(bank_cfg[1]);
+  endtask
+
+  // SCOREBOARD
+  typedef struct {
+    logic [31:0] tdata;
+    logic [13:0] tuser;
+    logic        tlast;
+  } beat_t;
+
+  beat_t expected_q[$];
+  int    expected_drops[$];
+  int    expected_count_errs = 0;
+  int    expected_cfg_errs = 0;
+  int    seen_drops[$];
+  int    seen_count_errs = 0;
+  int    seen_cfg_errs = 0;
+  int    beats_seen = 0;
+  int    symbols_seen = 0;
+  int    errors = 0;
+  int    cycle = 0;
+
+  // symbol kinds
+  localparam integer GOOD = 0;
+  localparam integer EXCESS = 1;
+  localparam integer SHORT = 2;
+  localparam integer ABORT = 3;
+  localparam integer BADCFG = 4;
+  localparam integer EMPTY = 5;  // aborted before its first cell
+
+  // SINK
+  int ready_pct = 100;
+  bit ready_hold_low = 0;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
+    if (rst_n) begin
+      if (fdi_drop_sym) seen_drops.push_back(fdi_drop_cells);
+      if (fdi_count_err) seen_count_errs++;
+      if (fdi_cfg_err) seen_cfg_errs++;
+      // the ready set here is the one the next rising edge sees
+      m_axis_tready = !ready_hold_low && ($urandom_range(99, 0) < ready_pct);
+      if (m_axis_tvalid && m_axis_tready) check_beat();
+    end
+  end
+
+  task automatic check_beat();
+    beat_t e;
+    if (expected_q.size() == 0) begin
+      $error("unexpected beat %h user %h last %b", m_axis_tdata, m_axis_tuser, m_axis_tlast);
+      errors++;
+      return;
+    end
+    e = expected_q.pop_front();
+    if (m_axis_tdata !== e.tdata || m_axis_tuser !== e.tuser || m_axis_tlast !== e.tlast) begin
+      $error("beat %0d: got %h/%h/%b expected %h/%h/%b", beats_seen, m_axis_tdata, m_axis_tuser,
+             m_axis_tlast, e.tdata, e.tuser, e.tlast);
+      errors++;
+    end
+    beats_seen++;
+    if (m_axis_tlast) symbols_seen++;
+  endtask
+
+  // DRIVER
+  int gap_pct = 0;
+  bit stop_drive = 0;
+
+  task automatic put_beat(logic abort, logic last, logic first, logic [31:0] desc,
+                          logic [31:0] cell_word);
+    while ($urandom_range(
+        99, 0
+    ) < gap_pct) begin
+      ch_valid = 1'b0;
+      @(negedge clk);
+    end
+    ch_valid = 1'b1;
+    {ch_abort, ch_last, ch_first} = {abort, last, first};
+    ch_desc = desc;
+    {ch_csi, ch_q, ch_i} = cell_word;
+    // a software reset ends the stream upstream as well
+    while (!ch_ready && !stop_drive) @(negedge clk);
+    if (!stop_drive) @(negedge clk);
+    ch_valid = 1'b0;
+  endtask
+
+  task automatic send_symbol(int l, bit p2, bit first, bit last, int bank, int kind);
+    logic  [31:0] desc = '0;
+    logic  [31:0] cells                                                         [$];
+    int           cd = p2 ? bank_cfg[bank].cells_p2 : bank_cfg[bank].cells_data;
+    int           n = cd;
+    seq_t         h;
+    beat_t        e;
+    desc[DLN_DESC_SYM_LSB+:12] = l[11:0];
+    desc[DLN_DESC_P2] = p2;
+    desc[DLN_DESC_FIRST] = first;
+    desc[DLN_DESC_LAST] = last;
+    desc[DLN_DESC_BANK] = bank[0];
+    case (kind)
+      EXCESS:  n = cd + $urandom_range(3, 1);
+      SHORT:   n = cd - $urandom_range(cd > 40 ? 40 : cd - 1, 1);
+      ABORT:   n = $urandom_range(cd, 0);
+      EMPTY:   n = 0;
+      default: n = cd;
+    endcase
+    for (int p = 0; p < n; p++) cells.push_back($urandom);
+
+    // expectations
+    if (kind == GOOD) begin
+      h = bank_cfg[bank].seq[p2][l%2];
+      for (int q = 0; q < cd; q++) begin
+        e.tdata = cells[h[q]];
+        e.tuser = {p2, (q == 0), l[11:0]};
+        e.tlast = (q == cd - 1);
+        expected_q.push_back(e);
+      end
+    end else if (kind == BADCFG) begin
+      expected_cfg_errs++;
+    end else begin
+      expected_drops.push_back(cd);
+      if (kind != ABORT && kind != EMPTY) expected_count_errs++;
+    end
+
+    for (int p = 0; p < n; p++) begin
+      if (stop_drive) return;
+      put_beat(1'b0, (p == n - 1) && (kind != ABORT), (p == 0), desc, cells[p]);
+    end
+    if ((kind == ABORT || kind == EMPTY) && !stop_drive)
+      put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
+  endtask
+
+  // frame of symbols, P2 first; errors drawn with probability err_pct
+  task automatic send_frame(int nsym, int np2, int bank, int err_pct, bit mark_last);
+    int kind;
+    for (int l = 0; l < nsym; l++) begin
+      kind = GOOD;
+      if ($urandom_range(99, 0) < err_pct) kind = $urandom_range(ABORT, EXCESS);
+      send_symbol(l, (l < np2), (l == 0), mark_last && (l == nsym - 1), bank, kind);
+      if (stop_drive) return;
+    end
+  endtask
+
+  // wait until every expected beat is out, then compare the events
+  task automatic drain(string what);
+    int n = 0;
+    while (expected_q.size() != 0 && n < DRAIN_CYCLES) begin
+      @(negedge clk);
+      n++;
+    end
+    repeat (50) @(negedge clk);
+    if (expected_q.size() != 0) begin
+      $error("%s: %0d beats never came out", what, expected_q.size());
+      errors++;
+      expected_q.delete();
+    end
+    if (seen_drops.size() != expected_drops.size()) begin
+      $error("%s: %0d dropped symbols reported, %0d expected", what, seen_drops.size(),
+             expected_drops.size());
+      errors++;
+    end else begin
+      foreach (seen_drops[i]) begin
+        if (seen_drops[i] != expected_drops[i]) begin
+          $error("%s: drop %0d reports %0d cells, expected %0d", what, i, seen_drops[i],
+                 expected_drops[i]);
+          errors++;
+        end
+      end
+    end
+    if (seen_count_errs != expected_count_errs || seen_cfg_errs != expected_cfg_errs) begin
+      $error("%s: count errors %0d/%0d, config errors %0d/%0d", what, seen_count_errs,
+             expected_count_errs, seen_cfg_errs, expected_cfg_errs);
+      errors++;
+    end
+    seen_drops.delete();
+    expected_drops.delete();
+    seen_count_errs = 0;
+    expected_count_errs = 0;
+    seen_cfg_errs = 0;
+    expected_cfg_errs = 0;
+    $display("[%0d] %s: %0d beats, %0d symbols so far", cycle, what, beats_seen, symbols_seen);
+  endtask
+
+  task automatic new_banks(int nr, bit indep);
+    random_bank(bank_cfg[0], nr, indep);
+    random_bank(bank_cfg[1], nr, indep);
+    load_bank(0);
+    load_bank(1);
+  endtask
+
+  function automatic int random_nr();
+    int r = $urandom_range(9, 0);
+    if (r < 6) return 10;
+    if (r < 8) return 11;
+    if (r < 9) return 12;
+    return 13;
+  endfunction
+
+  // SCENARIOS
+  task automatic software_reset_with_beat();
+    beat_t held;
+    int    wait_cycles = 0;
+    // fill the output and then hold it
+    wait_cycles = 0;
+    ready_pct   = 100;
+    fork
+      send_frame(4, 1, 0, 0, 1);
+    join_none
+    while (!(m_axis_tvalid && expected_q.size() > 10) && wait_cycles < 200_000) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    ready_hold_low = 1;
+    repeat (20) @(negedge clk);
+    if (!m_axis_tvalid) begin
+      $error("no beat offered before the software reset");
+      errors++;
+    end
+    held = expected_q[0];
+    stop_drive = 1;
+    sw_rst = 1'b1;
+    @(negedge clk);
+    sw_rst = 1'b0;
+    wait fork;
+    stop_drive = 0;
+    ch_valid   = 1'b0;
+    expected_q.delete();
+    expected_q.push_back(held);
+    expected_drops.delete();
+    expected_count_errs = 0;
+    expected_cfg_errs   = 0;
+    seen_drops.delete();
+    seen_count_errs = 0;
+    seen_cfg_errs   = 0;
+    repeat (30) @(negedge clk);
+    if (!m_axis_tvalid || m_axis_tdata !== held.tdata) begin
+      $error("offered beat lost or changed across the software reset");
+      errors++;
+    end
+    ready_hold_low = 0;
+    drain("software reset");
+    repeat (2000) @(negedge clk);
+    if (m_axis_tvalid) begin
+      $error("beat offered after the software reset without new symbols");
+      errors++;
+    end
+  endtask
+
+  // software reset while the output streams; only a beat already offered
+  // and not taken may follow
+  task automatic software_reset_streaming();
+    beat_t held;
+    bit    keep;
+    ready_pct = 80;
+    fork
+      send_frame(4, 1, 0, 0, 1);
+    join_none
+    repeat ($urandom_range(6000, 2500)) @(negedge clk);
+    #1;
+    keep = m_axis_tvalid && !m_axis_tready;
+    if (keep) held = expected_q[0];
+    stop_drive = 1;
+    sw_rst = 1'b1;
+    // expectations are cut before the sink can take the offered beat
+    expected_q.delete();
+    if (keep) expected_q.push_back(held);
+    expected_drops.delete();
+    expected_count_errs = 0;
+    expected_cfg_errs   = 0;
+    @(negedge clk);
+    #1;
+    sw_rst = 1'b0;
+    wait fork;
+    stop_drive = 0;
+    ch_valid   = 1'b0;
+    seen_drops.delete();
+    seen_count_errs = 0;
+    seen_cfg_errs   = 0;
+    drain("software reset while streaming");
+    ready_pct = 100;
+  endtask
+
+  initial begin
+    int nseg;
+    if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
+    // a falling edge, so the asynchronous reset takes hold at once
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // in-place exchange, steady stream
+    new_banks(10, 0);
+    send_frame(5, 1, 0, 0, 1);
+    drain("exchange frame");
+
+    // linear write and read-out pass
+    new_banks(10, 1);
+    send_frame(5, 2, 1, 0, 1);
+    drain("independent frame");
+
+    // errors inside a frame, both modes
+    for (int mode = 0; mode < 2; mode++) begin
+      new_banks(10, mode[0]);
+      gap_pct   = 20;
+      ready_pct = 70;
+      send_frame(8, 1, 0, 0, 0);
+      send_symbol(8, 0, 0, 0, 0, EXCESS);
+      send_symbol(9, 0, 0, 0, 0, GOOD);
+      send_symbol(10, 0, 0, 0, 0, SHORT);
+      send_symbol(11, 0, 0, 0, 0, GOOD);
+      send_symbol(12, 0, 0, 0, 0, ABORT);
+      send_symbol(13, 0, 0, 0, 0, GOOD);
+      send_symbol(14, 0, 0, 1, 0, GOOD);
+      drain(mode ? "independent errors" : "exchange errors");
+    end
+
+    // parity repeats: a symbol aborted before its first cell, then a gap in l
+    new_banks(10, 0);
+    send_symbol(0, 0, 1, 0, 0, GOOD);
+    send_symbol(1, 0, 0, 0, 0, GOOD);
+    send_symbol(2, 0, 0, 0, 0, GOOD);
+    send_symbol(3, 0, 0, 0, 0, EMPTY);
+    send_symbol(4, 0, 0, 0, 0, GOOD);
+    send_symbol(6, 0, 0, 0, 0, GOOD);
+    send_symbol(7, 0, 0, 0, 0, GOOD);
+    send_symbol(8, 0, 0, 1, 0, GOOD);
+    drain("parity repeats");
+
+    // bank change inside a frame, same cell count, other sequence
+    new_banks(10, 0);
+    bank_cfg[1].cells_data = bank_cfg[0].cells_data;
+    build_sequences(bank_cfg[1]);
+    load_bank(1);
+    send_symbol(0, 0, 1, 0, 0, GOOD);
+    send_symbol(1, 0, 0, 0, 0, GOOD);
+    send_symbol(2, 0, 0, 0, 1, GOOD);
+    send_symbol(3, 0, 0, 0, 1, GOOD);
+    send_symbol(4, 0, 0, 0, 0, GOOD);
+    send_symbol(5, 0, 0, 0, 1, GOOD);
+    send_symbol(6, 0, 0, 1, 1, GOOD);
+    drain("bank change");
+
+    // stop without a frame end
+    new_banks(11, 0);
+    send_frame(3, 1, 1, 0, 0);
+    repeat (100) @(negedge clk);
+    sync_stop = 1'b1;
+    @(negedge clk);
+    sync_stop = 1'b0;
+    drain("stop flush");
+
+    // configuration refused
+    new_banks(10, 0);
+    bank_cfg[1] = bank_cfg[0];
+    bank_cfg[1].nr = 9;
+    load_bank(1);
+    send_symbol(0, 1, 1, 0, 1, BADCFG);
+    send_frame(3, 1, 0, 0, 1);
+    drain("configuration error");
+
+    // random segments with bank changes, errors and backpressure
+    for (int seg = 0; seg < nseg; seg++) begin
+      automatic int b = seg % 2;
+      random_bank(bank_cfg[b], random_nr(), $urandom_range(1, 0));
+      load_bank(b);
+      gap_pct   = $urandom_range(60, 0);
+      ready_pct = $urandom_range(100, 25);
+      fork
+        send_frame($urandom_range(6, 2), $urandom_range(2, 1), b, 15, $urandom_range(3, 0) != 0);
+        begin
+          // long stall, fills the elastic buffer
+          if ($urandom_range(2, 0) == 0) begin
+            repeat ($urandom_range(3000, 500)) @(negedge clk);
+            ready_hold_low = 1;
+            repeat ($urandom_range(6000, 2000)) @(negedge clk);
+            ready_hold_low = 0;
+          end
+        end
+      join
+      if ($urandom_range(1, 0) == 0) begin
+        sync_stop = 1'b1;
+        @(negedge clk);
+        sync_stop = 1'b0;
+        drain($sformatf("segment %0d", seg));
+      end
+    end
+    sync_stop = 1'b1;
+    @(negedge clk);
+    sync_stop = 1'b0;
+    gap_pct   = 0;
+    drain("random segments");
+
+    // software reset while a beat waits
+    new_banks(10, 0);
+    software_reset_with_beat();
+    send_frame(3, 1, 0, 0, 1);
+    drain("after software reset");
+    for (int n = 0; n < 4; n++) begin
+      software_reset_streaming();
+      send_frame(3, 1, 0, 0, 1);
+      drain("after software reset while streaming");
+    end
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("%0d symbols, %0d beats checked", symbols_seen, beats_seen);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,534 @@
+// Frequency de-interleaver with in-place cell buffer and output elastic buffer
+module dln_fdi #(
+    parameter integer FFT_MAX_LOG2 = 15,
+    // reduced sizes for the formal proof, 0 keeps the build's limits
+    parameter integer CELLS_SMALL = 0,
+    parameter integer ELASTIC_SMALL = 0,
+    parameter integer NR_LOW = 10
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             sw_rst,
+    input  wire [32*18-1:0] cfg_sym0,
+    input  wire [32*18-1:0] cfg_sym1,
+    input  wire             ch_valid,
+    output wire             ch_ready,
+    input  wire [     11:0] ch_i,
+    input  wire [     11:0] ch_q,
+    input  wire [      7:0] ch_csi,
+    input  wire             ch_first,
+    input  wire             ch_last,
+    input  wire             ch_abort,
+    input  wire [     31:0] ch_desc,
+    input  wire             sync_stop,
+    output wire             m_axis_tvalid,
+    input  wire             m_axis_tready,
+    output wire [     31:0] m_axis_tdata,
+    output wire [     13:0] m_axis_tuser,
+    output wire             m_axis_tlast,
+    output reg              fdi_drop_sym,
+    output reg  [     15:0] fdi_drop_cells,
+    output reg              fdi_count_err,
+    output reg              fdi_cfg_err
+);
+
+  `include "dln_defs.vh"
+  `include "dln_regs.vh"
+  `include "dln_limits.vh"
+
+  localparam integer CELL_W = 32;  // {CSI, Q, I}
+  localparam integer CELLS_MAX = (CELLS_SMALL != 0) ? CELLS_SMALL : DLN_CMAX;
+  localparam integer ELASTIC_MAX = (ELASTIC_SMALL != 0) ? ELASTIC_SMALL : DLN_ELASTIC_DEPTH;
+  localparam integer ADDR_W = $clog2(CELLS_MAX);
+  localparam integer LEVEL_W = $clog2(ELASTIC_MAX) + 1;
+  localparam integer BEAT_W = 3 + DLN_DESC_W + CELL_W;
+  localparam [3:0] NR_MIN = NR_LOW[3:0];  // the field tops out at 15
+  localparam [14:0] CMAX_CELLS = CELLS_MAX[14:0];
+  localparam [LEVEL_W-1:0] ELASTIC_FULL = ELASTIC_MAX[LEVEL_W-1:0];
+
+  // states
+  localparam [2:0] ST_IDLE = 3'd0;  // buffer empty
+  localparam [2:0] ST_STORED = 3'd1;  // one complete symbol in the buffer
+  localparam [2:0] ST_LATCH = 3'd2;  // take the next symbol's settings
+  localparam [2:0] ST_DECIDE = 3'd3;
+  localparam [2:0] ST_PASS = 3'd4;
+  localparam [2:0] ST_DISCARD = 3'd5;
+
+  // address sources
+  localparam [1:0] SRC_LINEAR = 2'd0;
+  localparam [1:0] SRC_EVEN = 2'd1;
+  localparam [1:0] SRC_ODD = 2'd2;
+
+  // INPUT BEATS
+  wire                  in_ready;
+  wire                  head_valid;
+  wire                  head_pop;
+  wire [    BEAT_W-1:0] head_beat;
+  wire                  head_abort = head_beat[BEAT_W-1];
+  wire                  head_last = head_beat[BEAT_W-2];
+  wire [DLN_DESC_W-1:0] head_desc = head_beat[CELL_W+:DLN_DESC_W];
+  wire [    CELL_W-1:0] head_cell = head_beat[CELL_W-1:0];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           1:0] in_fifo_count;  // the handshake alone is used
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ch_ready = in_ready && !sw_rst;
+
+  dln_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2)
+  ) u_in_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (sw_rst),
+      .in_valid (ch_valid && !sw_rst),
+      .in_ready (in_ready),
+      .in_data  ({ch_abort, ch_last, ch_first, ch_desc, ch_csi, ch_q, ch_i}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head_beat),
+      .count    (in_fifo_count)
+  );
+
+  // SETTINGS OF THE ARRIVING SYMBOL
+  wire [DLN_SYM_W-1:0] head_cfg = head_desc[DLN_DESC_BANK] ? cfg_sym1 : cfg_sym0;
+  wire [14:0] head_cells_data = head_cfg[32*DLN_S_CELLS+:15];
+  wire [14:0] head_cells_p2 = head_cfg[32*DLN_S_CELLS+16+:15];
+  wire [3:0] head_nr = head_cfg[32*DLN_S_FDI+:4];
+  wire head_indep = head_cfg[32*DLN_S_FDI+4];
+  wire [13:0] head_taps_even = head_cfg[32*DLN_S_FDI_TAPS+:14];
+  wire [13:0] head_taps_odd = head_cfg[32*DLN_S_FDI_TAPS+16+:14];
+  wire [55:0] head_perm_even = {head_cfg[32*DLN_S_PERM_E1+:24], head_cfg[32*DLN_S_PERM_E0+:32]};
+  wire [55:0] head_perm_odd = {head_cfg[32*DLN_S_PERM_O1+:24], head_cfg[32*DLN_S_PERM_O0+:32]};
+  wire head_parity = head_desc[DLN_DESC_SYM_LSB];
+  wire head_p2 = head_desc[DLN_DESC_P2];
+  wire [14:0] head_cells = head_p2 ? head_cells_p2 : head_cells_data;
+  wire head_use_odd = head_indep && head_parity;
+  reg head_perm_bad;
+  integer entry_j;
+
+  // PERMUTATION RANGE CHECK
+  always @(*) begin
+    head_perm_bad = 1'b0;
+    for (entry_j = 0; entry_j < 14; entry_j = entry_j + 1) begin
+      if ((entry_j < {28'd0, head_nr} - 1) &&
+          ((head_perm_even[4*entry_j+:4] >= head_nr - 4'd1) ||
+           (head_perm_odd[4*entry_j+:4] >= head_nr - 4'd1))) begin
+        head_perm_bad = 1'b1;
+      end
+    end
+  end
+
+  wire head_cfg_bad = (head_nr < NR_MIN) || head_perm_bad || (head_cells > CMAX_CELLS);
+
+  // CONTROL STATE
+  reg [2:0] fdi_state_q;
+  reg fdi_phase_q;
+  reg fdi_flush_stop_q;
+
+  // next symbol
+  reg [14:0] new_cells_q;
+  reg new_parity_q;
+  reg new_bank_q;
+  reg new_indep_q;
+  reg new_first_q;
+  reg new_last_q;
+  reg new_p2_q;
+  reg [DLN_SYMIDX_W-1:0] new_symidx_q;
+  reg [3:0] new_nr_q;
+  reg [13:0] new_taps_q;
+  reg [55:0] new_perm_q;
+  reg new_bad_q;
+
+  // stored symbol
+  reg old_stored_q;
+  reg [14:0] old_cells_q;
+  reg old_parity_q;
+  reg old_bank_q;
+  reg old_indep_q;
+  reg old_last_q;
+  reg old_p2_q;
+  reg [DLN_SYMIDX_W-1:0] old_symidx_q;
+  reg [3:0] old_nr_q;
+  reg [13:0] old_taps_q;
+  reg [55:0] old_perm_q;
+
+  // pass
+  reg pass_rd_q;
+  reg pass_wr_q;
+  reg [1:0] pass_src_q;
+  reg [14:0] pass_step_q;
+  reg pass_new_ok_q;
+  reg pass_discard_q;
+
+  // step registers, read in the even cycle and written in the odd one
+  reg step_rd_s1;
+  reg step_wr_s1;
+  reg [ADDR_W-1:0] step_addr_s1;
+  reg [CELL_W-1:0] step_wdata_s1;
+  reg [13:0] step_tuser_s1;
+  reg step_tlast_s1;
+
+  // ADDRESS GENERATORS
+  reg gen_start_even;
+  reg gen_start_odd;
+  reg [3:0] gen_nr;
+  reg [13:0] gen_taps;
+  reg [55:0] gen_perm;
+  reg [14:0] gen_cells;
+  wire gen_even_valid;
+  wire gen_odd_valid;
+  wire [ADDR_W-1:0] gen_even_addr;
+  wire [ADDR_W-1:0] gen_odd_addr;
+  wire gen_even_pop;
+  wire gen_odd_pop;
+
+  dln_fdi_gen #(
+      .ADDR_W(ADDR_W)
+  ) u_gen_even (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .start     (gen_start_even),
+      .cfg_nr    (gen_nr),
+      .cfg_taps  (gen_taps),
+      .cfg_perm  (gen_perm),
+      .cfg_cells (gen_cells),
+      .addr_valid(gen_even_valid),
+      .addr_ready(gen_even_pop),
+      .addr      (gen_even_addr)
+  );
+
+  dln_fdi_gen #(
+      .ADDR_W(ADDR_W)
+  ) u_gen_odd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .start     (gen_start_odd),
+      .cfg_nr    (gen_nr),
+      .cfg_taps  (gen_taps),
+      .cfg_perm  (gen_perm),
+      .cfg_cells (gen_cells),
+      .addr_valid(gen_odd_valid),
+      .addr_ready(gen_odd_pop),
+      .addr      (gen_odd_addr)
+  );
+
+  // OUTPUT ELASTIC BUFFER
+  wire [LEVEL_W-1:0] out_level;
+  wire               out_space = (out_level < ELASTIC_FULL);
+  wire [ CELL_W-1:0] cell_rdata;
+
+  dln_fdi_out #(
+      .DEPTH(ELASTIC_MAX)
+  ) u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sw_rst       (sw_rst),
+      .phase        (fdi_phase_q),
+      .wr_en        (fdi_phase_q && step_rd_s1),
+      .wr_data      ({step_tlast_s1, step_tuser_s1, cell_rdata}),
+      .level        (out_level),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+  // STEP DECISION
+  wire              pass_rd_left = pass_rd_q && (pass_step_q < old_cells_q);
+  wire              pass_over = pass_wr_q && (pass_step_q >= new_cells_q);
+  reg               step_addr_ok;
+  reg  [ADDR_W-1:0] step_addr;
+
+  always @(*) begin
+    case (pass_src_q)
+      SRC_EVEN: begin
+        step_addr_ok = gen_even_valid;
+        step_addr    = gen_even_addr;
+      end
+      SRC_ODD: begin
+        step_addr_ok = gen_odd_valid;
+        step_addr    = gen_odd_addr;
+      end
+      default: begin
+        step_addr_ok = 1'b1;
+        step_addr    = pass_step_q[ADDR_W-1:0];
+      end
+    endcase
+  end
+
+  wire in_pass = (fdi_state_q == ST_PASS) && !fdi_phase_q;
+  wire step_go = in_pass && step_addr_ok && (!pass_rd_left || out_space) &&
+      (pass_wr_q ? (head_valid && !head_abort && !pass_over) : pass_rd_left);
+  wire step_wr = step_go && pass_wr_q;
+  wire step_rd = step_go && pass_rd_left;
+  wire wr_abort = in_pass && pass_wr_q && head_valid && head_abort;
+  wire wr_excess = in_pass && pass_wr_q && head_valid && !head_abort && pass_over;
+  wire wr_short = step_wr && head_last && (pass_step_q != new_cells_q - 1'b1);
+  wire wr_done_ok = step_wr && head_last && (pass_step_q == new_cells_q - 1'b1);
+  wire pass_end = in_pass && !pass_wr_q && !pass_rd_left;
+
+  assign gen_even_pop = step_go && (pass_src_q == SRC_EVEN);
+  assign gen_odd_pop  = step_go && (pass_src_q == SRC_ODD);
+
+  // EXCHANGE RULE
+  // An exchange needs the same sequence and cell count on both sides and
+  // alternating parity, so that every stored layout is linear or H0.
+  wire exchange_ok = !old_indep_q && !new_indep_q && (old_bank_q == new_bank_q) &&
+      (old_cells_q == new_cells_q) && (old_parity_q != new_parity_q) && !new_first_q;
+  wire old_flush = old_indep_q || old_last_q || fdi_flush_stop_q;
+
+  wire discard_pop = (fdi_state_q == ST_DISCARD) && head_valid;
+  wire abort_only = (fdi_state_q == ST_DECIDE) && !new_bad_q && head_valid && head_abort;
+  wire bad_start = (fdi_state_q == ST_DECIDE) && new_bad_q;
+
+  assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only;
+
+  // GENERATOR START
+  // read pass of the stored symbol, exchange, or write pass of the next one
+  // With dependent sequences H1 is the inverse of H0, so an odd symbol is
+  // stored through H0 and read linearly, and the odd taps go unused.
+  wire start_read = (fdi_state_q == ST_STORED) && old_flush;
+  wire start_exchange = (fdi_state_q == ST_DECIDE) && !new_bad_q && !abort_only &&
+      old_stored_q && exchange_ok;
+  wire start_flush = (fdi_state_q == ST_DECIDE) && !new_bad_q && !abort_only &&
+      old_stored_q && !exchange_ok;
+  wire start_write = (fdi_state_q == ST_DECIDE) && !new_bad_q && !abort_only && !old_stored_q;
+  wire start_old = start_read || start_flush || start_exchange;
+  reg [1:0] start_src;
+
+  always @(*) begin
+    if (start_old) begin
+      if (old_indep_q) begin
+        start_src = old_parity_q ? SRC_ODD : SRC_EVEN;
+      end else begin
+        start_src = old_parity_q ? SRC_LINEAR : SRC_EVEN;
+      end
+      gen_nr    = old_nr_q;
+      gen_taps  = old_taps_q;
+      gen_perm  = old_perm_q;
+      gen_cells = old_cells_q;
+    end else begin
+      start_src = (!new_indep_q && new_parity_q) ? SRC_EVEN : SRC_LINEAR;
+      gen_nr    = new_nr_q;
+      gen_taps  = new_taps_q;
+      gen_perm  = new_perm_q;
+      gen_cells = new_cells_q;
+    end
+    gen_start_even = (start_old || start_write) && (start_src == SRC_EVEN);
+    gen_start_odd  = (start_old || start_write) && (start_src == SRC_ODD);
+  end
+
+  // CONTROL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fdi_state_q      <= ST_IDLE;
+      fdi_phase_q      <= 1'b0;
+      fdi_flush_stop_q <= 1'b0;
+      old_stored_q     <= 1'b0;
+      pass_rd_q        <= 1'b0;
+      pass_wr_q        <= 1'b0;
+      pass_src_q       <= SRC_LINEAR;
+      pass_step_q      <= 15'd0;
+      pass_new_ok_q    <= 1'b0;
+      pass_discard_q   <= 1'b0;
+      step_rd_s1       <= 1'b0;
+      step_wr_s1       <= 1'b0;
+      fdi_drop_sym     <= 1'b0;
+      fdi_drop_cells   <= 16'd0;
+      fdi_count_err    <= 1'b0;
+      fdi_cfg_err      <= 1'b0;
+    end else if (sw_rst) begin
+      fdi_state_q      <= ST_IDLE;
+      fdi_phase_q      <= 1'b0;
+      fdi_flush_stop_q <= 1'b0;
+      old_stored_q     <= 1'b0;
+      pass_rd_q        <= 1'b0;
+      pass_wr_q        <= 1'b0;
+      pass_new_ok_q    <= 1'b0;
+      pass_discard_q   <= 1'b0;
+      step_rd_s1       <= 1'b0;
+      step_wr_s1       <= 1'b0;
+      fdi_drop_sym     <= 1'b0;
+      fdi_count_err    <= 1'b0;
+      fdi_cfg_err      <= 1'b0;
+    end else begin
+      fdi_phase_q   <= !fdi_phase_q;
+      fdi_drop_sym  <= 1'b0;
+      fdi_count_err <= 1'b0;
+      fdi_cfg_err   <= 1'b0;
+      if (sync_stop) begin
+        fdi_flush_stop_q <= 1'b1;
+      end
+
+      // step registers
+      if (!fdi_phase_q) begin
+        step_rd_s1 <= step_rd;
+        step_wr_s1 <= step_wr;
+      end else begin
+        step_rd_s1 <= 1'b0;
+        step_wr_s1 <= 1'b0;
+      end
+
+      case (fdi_state_q)
+        ST_IDLE: begin
+          if (head_valid) begin
+            fdi_state_q <= ST_LATCH;
+          end
+        end
+
+        ST_STORED: begin
+          if (old_flush) begin
+            fdi_state_q <= ST_PASS;
+          end else if (head_valid) begin
+            fdi_state_q <= ST_LATCH;
+          end
+        end
+
+        ST_LATCH: begin
+          fdi_state_q <= ST_DECIDE;
+        end
+
+        ST_DECIDE: begin
+          if (new_first_q && !new_bad_q && !abort_only) begin
+            fdi_flush_stop_q <= 1'b0;
+          end
+          if (bad_start) begin
+            fdi_cfg_err <= 1'b1;
+            fdi_state_q <= ST_DISCARD;
+          end else if (abort_only) begin
+            fdi_drop_sym   <= 1'b1;
+            fdi_drop_cells <= {1'b0, new_cells_q};
+            fdi_state_q    <= old_stored_q ? ST_STORED : ST_IDLE;
+          end else begin
+            fdi_state_q <= ST_PASS;
+          end
+        end
+
+        ST_PASS: begin
+          if (wr_abort) begin
+            pass_wr_q      <= 1'b0;
+            fdi_drop_sym   <= 1'b1;
+            fdi_drop_cells <= {1'b0, new_cells_q};
+          end else if (wr_excess) begin
+            pass_wr_q      <= 1'b0;
+            pass_discard_q <= !head_last;
+            fdi_drop_sym   <= 1'b1;
+            fdi_drop_cells <= {1'b0, new_cells_q};
+            fdi_count_err  <= 1'b1;
+          end else if (step_go) begin
+            pass_step_q <= pass_step_q + 1'b1;
+            if (wr_done_ok) begin
+              pass_wr_q     <= 1'b0;
+              pass_new_ok_q <= 1'b1;
+            end else if (wr_short) begin
+              pass_wr_q      <= 1'b0;
+              fdi_drop_sym   <= 1'b1;
+              fdi_drop_cells <= {1'b0, new_cells_q};
+              fdi_count_err  <= 1'b1;
+            end
+          end else if (pass_end) begin
+            old_stored_q   <= pass_new_ok_q;
+            pass_rd_q      <= 1'b0;
+            pass_new_ok_q  <= 1'b0;
+            pass_discard_q <= 1'b0;
+            if (pass_discard_q) begin
+              fdi_state_q <= ST_DISCARD;
+            end else begin
+              fdi_state_q <= pass_new_ok_q ? ST_STORED : ST_IDLE;
+            end
+          end
+        end
+
+        ST_DISCARD: begin
+          if (discard_pop && (head_last || head_abort)) begin
+            fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
+          end
+        end
+
+        default: begin
+          fdi_state_q <= ST_IDLE;
+        end
+      endcase
+
+      // PASS START
+      if (start_read || start_flush) begin
+        pass_rd_q   <= 1'b1;
+        pass_wr_q   <= 1'b0;
+        pass_src_q  <= start_src;
+        pass_step_q <= 15'd0;
+      end else if (start_exchange) begin
+        pass_rd_q   <= 1'b1;
+        pass_wr_q   <= 1'b1;
+        pass_src_q  <= start_src;
+        pass_step_q <= 15'd0;
+      end else if (start_write) begin
+        pass_rd_q   <= 1'b0;
+        pass_wr_q   <= 1'b1;
+        pass_src_q  <= start_src;
+        pass_step_q <= 15'd0;
+      end
+      if (start_flush) begin
+        // the next symbol is written after the flush, from ST_IDLE
+        pass_new_ok_q <= 1'b0;
+      end
+    end
+  end
+
+  // SYMBOL SETTINGS
+  always @(posedge clk) begin
+    if (fdi_state_q == ST_LATCH) begin
+      new_cells_q  <= head_cells;
+      new_parity_q <= head_parity;
+      new_bank_q   <= head_desc[DLN_DESC_BANK];
+      new_indep_q  <= head_indep;
+      new_first_q  <= head_desc[DLN_DESC_FIRST];
+      new_last_q   <= head_desc[DLN_DESC_LAST];
+      new_p2_q     <= head_p2;
+      new_symidx_q <= head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W];
+      new_nr_q     <= head_nr;
+      new_taps_q   <= head_use_odd ? head_taps_odd : head_taps_even;
+      new_perm_q   <= head_use_odd ? head_perm_odd : head_perm_even;
+      new_bad_q    <= head_cfg_bad;
+    end
+    if (pass_end && pass_new_ok_q) begin
+      old_cells_q  <= new_cells_q;
+      old_parity_q <= new_parity_q;
+      old_bank_q   <= new_bank_q;
+      old_indep_q  <= new_indep_q;
+      old_last_q   <= new_last_q;
+      old_p2_q     <= new_p2_q;
+      old_symidx_q <= new_symidx_q;
+      old_nr_q     <= new_nr_q;
+      old_taps_q   <= new_taps_q;
+      old_perm_q   <= new_perm_q;
+    end
+    if (!fdi_phase_q) begin
+      step_addr_s1  <= step_addr;
+      step_wdata_s1 <= head_cell;
+      step_tuser_s1 <= {old_p2_q, (pass_step_q == 15'd0), old_symidx_q};
+      step_tlast_s1 <= (pass_step_q == old_cells_q - 1'b1);
+    end
+  end
+
+  // CELL BUFFER
+  wire cell_en = step_rd || (fdi_phase_q && step_wr_s1);
+  wire [ADDR_W-1:0] cell_addr = fdi_phase_q ? step_addr_s1 : step_addr;
+
+  dln_ram_sp #(
+      .WIDTH(CELL_W),
+      .DEPTH(CELLS_MAX)
+  ) u_cells (
+      .clk  (clk),
+      .en   (cell_en),
+      .we   (fdi_phase_q),
+      .addr (cell_addr),
+      .wmask({CELL_W{1'b1}}),
+      .wdata(step_wdata_s1),
+      .rdata(cell_rdata)
+  );
+
+endmodule
