@@ -209,10 +209,12 @@ bit ``perm[j]`` equal to bit ``j`` of ``R'_i``. The candidate is
 the kept ones in order of ``i`` are ``H(0), H(1), ...``. The firmware must give
 sequences that are permutations of ``0 .. Cd-1``.
 
-With FDI.INDEPENDENT = 0 the odd sequence must be the inverse of the even one.
-The core then uses one in-place exchange per symbol. With FDI.INDEPENDENT = 1
-the two sequences are free and each symbol is written linearly and read out in
-a separate pass. The output is the same in both modes.
+With FDI.INDEPENDENT = 0 the odd sequence is taken to be the inverse of the
+even one, and the odd taps and permutation are not used. The core then uses
+one in-place exchange per symbol. With FDI.INDEPENDENT = 1 the two sequences
+are free and each symbol is written linearly and read out in a separate pass.
+For sequences that are inverse of each other the output is the same in both
+modes.
 
 Offsets and the words sent to the front end
 -------------------------------------------
@@ -339,7 +341,9 @@ Channel estimation uses the pilots of the current symbol and the scattered
 pilots of earlier symbols of the same frame held on the ``Dx`` grid. The
 estimate on the grid comes from the latest symbol that carried a pilot there,
 and frequency interpolation is linear. P2 pilots initialize the grid at the
-start of each frame.
+start of each frame. A dropped symbol leaves its grid positions unusable
+until a later symbol or the next P2 refreshes them, and cells there are
+interpolated from their neighbours in the meantime.
 
 The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high, the beat
 stays unchanged until ``m_axis_tready`` is high in a rising edge. Backpressure
