@@ -753,8 +753,9 @@ symbol. Table contents are undefined after power-up and kept across
 and ``irq`` are low, and input samples are ignored. The release of ``rst_n``
 passes a two-stage synchronizer, so the core leaves reset at the second rising
 edge of ``clk`` after ``rst_n`` rises. An APB access may start in the cycle
-after ``rst_n`` rises. If its setup phase falls in one of the first two cycles,
-it completes with one wait state; later register accesses have none.
+that begins with the first rising edge of ``clk`` after ``rst_n`` rises. If
+its setup phase falls in that cycle, it completes with one wait state; later
+register accesses have none.
 
 A software reset (CTRL.SOFT_RESET written with 1) acts in the access cycle of
 that write, so an access that starts in the next cycle sees its result. It clears

@@ -46,6 +46,7 @@ module tb_regs;
   localparam logic [15:0] AddrPreFrac = 16'h214;
   localparam logic [15:0] AddrSigResult = 16'h218;
   localparam logic [15:0] AddrSigOffset = 16'h21C;
+  localparam logic [15:0] AddrPreIndex = 16'h228;
   localparam logic [15:0] AddrCntInOvf = 16'h240;
   localparam logic [15:0] AddrCp = 16'h2000;
   localparam logic [15:0] AddrTr = 16'h4000;
@@ -236,8 +237,10 @@ module tb_regs;
     add_reg("PERM_E1", 16'h138, KindRw, 32'h0, 32'hFFFFFFFF, 32'h00FFFFFF);
     add_reg("PERM_O0", 16'h13C, KindRw, 32'h0, 32'hFFFFFFFF, 32'hFFFFFFFF);
     add_reg("PERM_O1", 16'h140, KindRw, 32'h0, 32'hFFFFFFFF, 32'h00FFFFFF);
-    add_reg("STATE", 16'h200, KindRo, 32'h0, 32'h0, 32'hFFFFFFFF);
-    add_reg("GUARD_LEN", 16'h204, KindRo, 32'h0, 32'h0, 32'hFFFFFFFF);
+    // The controller's initial values: 4,095 symbols, size and guard entry of INIT's reset, and
+    // the guard of GI01 entry 0 at 2K.
+    add_reg("STATE", 16'h200, KindRo, 32'hFFF00B00, 32'h0, 32'hFFFFFFFF);
+    add_reg("GUARD_LEN", 16'h204, KindRo, 32'h10, 32'h0, 32'hFFFFFFFF);
     add_reg("FREQ_WORD", 16'h208, KindRo, 32'h0, 32'h0, 32'hFFFFFFFF);
     add_reg("PHASE_WORD", 16'h20C, KindRo, 32'h0, 32'h0, 32'hFFFFFFFF);
     add_reg("RATE_WORD", 16'h210, KindRo, 32'h0, 32'h0, 32'hFFFFFFFF);
@@ -283,6 +286,13 @@ module tb_regs;
   // not at all, because both show the controller's initial parameters once it runs.
   function automatic void model_settle();
     reg_cmask[word_of(AddrState)] = 32'h0003_8017;
+    reg_known[word_of(AddrGuardLen)] = 1'b0;
+  endfunction
+
+  // After an INIT write nothing says when the idle controller takes the new initial size and
+  // guard, so STATE is then compared without them and GUARD_LEN not at all.
+  function automatic void model_init_written();
+    reg_cmask[word_of(AddrState)] = reg_cmask[word_of(AddrState)] & 32'hFFFF_80FF;
     reg_known[word_of(AddrGuardLen)] = 1'b0;
   endfunction
 
@@ -634,16 +644,18 @@ module tb_regs;
   task automatic test_power_on();
     logic [31:0] data;
     logic        err;
+    int          waits;
+    bit          aborted;
     rst_n = 1'b0;
     idle(12);
-    // Release on a falling edge; the setup phase starts in the next cycle, so the second rising
-    // edge with rst_n high samples it.
+    // Release on a falling edge; the setup phase is in the next cycle, the first after the
+    // release, so the access completes with exactly one wait state.
     rst_n = 1'b1;
     @(negedge clk);
-    apb_read(AddrId, data, err);
-    check(err === 1'b0 && data === IdValue, $sformatf(
-          "first access after power-on reset: ID 0x%08h pslverr %b, expected 0x%08h", data, err,
-          IdValue));
+    apb_access(1'b0, AddrId, '0, 4'h0, data, err, waits, aborted);
+    check(!aborted && err === 1'b0 && data === IdValue && waits == 1, $sformatf(
+          "first access after power-on reset: ID 0x%08h pslverr %b, %0d wait states, expected 0x%08h, 1",
+          data, err, waits, IdValue));
     done("power_on");
   endtask
 
@@ -1081,6 +1093,7 @@ module tb_regs;
               "first access after hardware reset: ID 0x%08h pslverr %b", data, err));
       end else if (choice == 1) begin
         reg_write(AddrInit, 32'($urandom));
+        model_init_written();
         reg_check(AddrInit, "write in the first access after hardware reset");
       end else begin
         reg_check(AddrCtrl, "first access after hardware reset");
@@ -1097,12 +1110,97 @@ module tb_regs;
     done("hard_reset");
   endtask
 
+  // ACCESS IN THE CYCLES AFTER A HARDWARE RESET
+  // The setup phase is placed in cycle 1, 2 or 3 after rst_n rises, cycle k lying between rising
+  // edges k and k+1 after the release. Cycle 1 takes exactly one wait state, cycle 2 at most one
+  // and cycle 3 none. rst_n rises anywhere in the clock period except on a rising edge.
+  task automatic test_reset_window(input int trials);
+    logic [31:0] data;
+    logic [31:0] value;
+    logic        err;
+    int          waits;
+    bit          aborted;
+    int          setup_cycle;
+    int          kind;
+    int          release_delay;
+    string       what;
+    for (int trial = 0; trial < trials; trial++) begin
+      setup_cycle = 1 + trial % 3;
+      kind = (trial / 3) % 3;
+      if ($urandom_range(0, 1) == 1) begin
+        set_enable(1'b1);
+        sample_random = 1'b1;
+        sample_mode   = 1;
+        idle($urandom_range(20, 120));
+      end
+      release_delay = $urandom_range(0, 1) ? $urandom_range(1, 4) : $urandom_range(6, 9);
+      #($urandom_range(1, 9)) rst_n = 1'b0;
+      sample_mode = 0;
+      in_valid <= 1'b0;
+      idle($urandom_range(2, 8));
+      model_reset();
+      #(release_delay) rst_n = 1'b1;
+      repeat (setup_cycle) @(posedge clk);
+      @(negedge clk);
+      case (kind)
+        0: begin
+          what = "ID read";
+          apb_access(1'b0, AddrId, '0, 4'h0, data, err, waits, aborted);
+          check(err === 1'b0 && data === IdValue, $sformatf(
+                "ID read with its setup phase in cycle %0d after reset: 0x%08h pslverr %b",
+                setup_cycle, data, err));
+        end
+        1: begin
+          what = "INIT write";
+          value = 32'($urandom);
+          apb_access(1'b1, AddrInit, value, 4'hF, data, err, waits, aborted);
+          check(err === 1'b0, $sformatf(
+                "INIT write with its setup phase in cycle %0d after reset: pslverr %b", setup_cycle,
+                err));
+          void'(model_write(AddrInit, value, 4'hF));
+          model_init_written();
+          reg_check(AddrInit, "INIT written in the reset window");
+        end
+        default: begin
+          what = "STATE read";
+          apb_access(1'b0, AddrState, '0, 4'h0, data, err, waits, aborted);
+          check(err === 1'b0 && data === reg_reset[word_of(AddrState)], $sformatf(
+                "STATE read with its setup phase in cycle %0d after reset: 0x%08h pslverr %b",
+                setup_cycle, data, err));
+        end
+      endcase
+      $display("INFO %s, setup phase in cycle %0d after reset (release %0d after a falling edge): %0d waits",
+               what, setup_cycle, release_delay, waits);
+      check(!aborted, "access in the reset window aborted");
+      if (setup_cycle == 1) begin
+        check(waits == 1, $sformatf("%s, setup phase in cycle 1 after reset: %0d wait states, expected 1",
+                                    what, waits));
+      end else if (setup_cycle == 2) begin
+        check(waits <= 1, $sformatf("%s, setup phase in cycle 2 after reset: %0d wait states, expected 0 or 1",
+                                    what, waits));
+      end else begin
+        check(waits == 0, $sformatf("%s, setup phase in cycle 3 after reset: %0d wait states, expected 0",
+                                    what, waits));
+      end
+      check_all_registers("after the reset-window access");
+      model_settle();
+    end
+    done("reset_window");
+  endtask
+
   // PREAMBLE
   // Built as the specification's Preamble section gives it, with the default PRE_LEN (Lc 542,
   // Lb 482), no scrambler, and a carrier map and signatures drawn here.
   localparam int PreCells = 384;
   localparam int PreLc = 542;
   localparam int PreRms = 300;
+  // +preamble_lead_in=N and +preamble_quiet (no noise at all) reproduce a failing preamble in other
+  // forms; the checks stay the same.
+  int           PreLeadIn = 6144;
+  bit           PreQuiet = 1'b0;
+  int           pre_bins[$];
+  logic [ 63:0] pre_sig1[8];
+  logic [255:0] pre_sig2[16];
 
   task automatic build_preamble(input int s1, input int s2);
     logic [ 31:0] map_word [32];
@@ -1205,10 +1303,48 @@ module tb_regs;
       if (sample_im < -2048) sample_im = -2048;
       sample_queue.push_back({12'(sample_im), 12'(sample_re)});
     end
+    pre_bins = active_bins;
+    for (int i = 0; i < 8; i++) pre_sig1[i] = sig1[i];
+    for (int j = 0; j < 16; j++) pre_sig2[j] = sig2[j];
+  endtask
+
+  // With +preamble_dump=FILE the preamble's parameters and the samples around it are written for
+  // an independent decode (dv/py/preamble_decode.py).
+  task automatic dump_preamble(input int s1, input int s2);
+    string              path;
+    int                 fd;
+    int                 first;
+    logic signed [11:0] sample_re;
+    logic signed [11:0] sample_im;
+    if (!$value$plusargs("preamble_dump=%s", path)) return;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      check(1'b0, $sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(fd, "# Generated by dv/regs/tb_regs.sv (+preamble_dump), read by dv/py/preamble_decode.py");
+    $fdisplay(fd, "build %0d", BuildLog2);
+    $fdisplay(fd, "lc %0d", PreLc);
+    $fdisplay(fd, "start %0d", PreLeadIn);
+    $fdisplay(fd, "s1 %0d", s1);
+    $fdisplay(fd, "s2 %0d", s2);
+    foreach (pre_bins[k]) $fdisplay(fd, "bin %0d", pre_bins[k]);
+    for (int i = 0; i < 8; i++) $fdisplay(fd, "sig1 %0d %016h", i, pre_sig1[i]);
+    for (int j = 0; j < 16; j++) $fdisplay(fd, "sig2 %0d %064h", j, pre_sig2[j]);
+    // The samples around the preamble, from sample index "first" after ENABLE.
+    first = (PreLeadIn > 256) ? PreLeadIn - 256 : 0;
+    $fdisplay(fd, "first %0d", first);
+    for (int k = first; k < PreLeadIn + 2048 + 256 && k < sample_queue.size(); k++) begin
+      sample_re = sample_queue[k][11:0];
+      sample_im = sample_queue[k][23:12];
+      $fdisplay(fd, "sample %0d %0d", sample_re, sample_im);
+    end
+    $fclose(fd);
   endtask
 
   function automatic int noise_value();
     int sum = 0;
+    if (PreQuiet) return 0;
     for (int k = 0; k < 12; k++) sum += $urandom_range(0, 20);
     return sum - 120;
   endfunction
@@ -1302,17 +1438,20 @@ module tb_regs;
     reg_write(AddrSigScr, 32'h0);
     reg_write(AddrSizeMap0, 32'hBBBB_BBBB);
     reg_write(AddrSizeMap1, 32'hBBBB_BBBB);
-    // Low noise around the preamble, about 20 dB below it.
-    for (int k = 0; k < 2048; k++) sample_queue.push_front(noise_sample());
+    // Low noise around the preamble, about 20 dB below it. Setting ENABLE starts the data path as
+    // a software reset does, and detection is armed about 3,072 samples later, so the preamble
+    // waits twice that long.
+    for (int k = 0; k < PreLeadIn; k++) sample_queue.push_front(noise_sample());
     for (int k = 0; k < 6000; k++) sample_queue.push_back(noise_sample());
     foreach (sample_queue[k]) begin
-      if (k >= 2048 && k < 2048 + 2048) sample_queue[k] = add_noise(sample_queue[k]);
+      if (k >= PreLeadIn && k < PreLeadIn + 2048) sample_queue[k] = add_noise(sample_queue[k]);
     end
+    dump_preamble(s1, s2);
     set_enable(1'b1);
     reg_write(AddrIrqStatus, IrqAll);
     for (int c = 1; c < 8; c++) reg_write(16'(AddrCntInOvf + 4 * c), 32'h0);
     sample_mode = 3;
-    stop = cyc + 7 * (2048 + 2048) + 40000;
+    stop = cyc + 7 * (PreLeadIn + 2048) + 40000;
     while (cyc < stop) busy_traffic(50, 1'b0);
     samples_stop();
     reg_read(AddrIrqStatus, data);
@@ -1323,6 +1462,9 @@ module tb_regs;
     counters_match_status(data, "after the preamble");
     reg_read(AddrPreFrac, data);
     $display("INFO PRE_FRAC 0x%08h (%0.3f preamble carriers)", data, $itor($signed(data)) / 4194304.0);
+    reg_read(AddrPreIndex, data);
+    $display("INFO PRE_INDEX %0d, preamble sent as samples %0d to %0d after ENABLE", data,
+             PreLeadIn, PreLeadIn + 2047);
     reg_read(AddrSigResult, data);
     check(data[2:0] == 3'(s1) && data[7:4] == 4'(s2) && data[14:8] == 0 && data[24:16] == 0,
           $sformatf("SIG_RESULT 0x%08h, expected S1 %0d S2 %0d and distances 0", data, s1, s2));
@@ -1353,12 +1495,15 @@ module tb_regs;
       "same_cycle",
       "soft_reset",
       "hard_reset",
+      "reset_window",
       "busy_tables",
       "final"
   };
 
   initial begin
     int unsigned assert_fail;
+    void'($value$plusargs("preamble_lead_in=%d", PreLeadIn));
+    PreQuiet = $test$plusargs("preamble_quiet");
     // A falling edge on rst_n before the first clock edge, whatever the initial state.
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -1377,6 +1522,7 @@ module tb_regs;
     test_same_cycle();
     test_soft_reset();
     test_hard_reset(4);
+    test_reset_window(18);
     test_busy_tables();
     test_hard_reset(1);
     check_all_tables("final");

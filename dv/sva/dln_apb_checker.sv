@@ -38,6 +38,9 @@ module dln_apb_checker #(
   logic [31:0] pwdata_q;
   logic [ 3:0] pstrb_q;
   logic [ 2:0] pprot_q;
+  logic [ 1:0] release_edges_q;  // rising edges since rst_n rose, saturating
+  logic        window_setup_q;  // previous cycle was a setup phase in the reset window
+  logic        window_stall_q;  // previous cycle stalled a register access of the reset window
 
   // The first rising edge of a run is left out of the reset check, because a simulation that
   // starts from random state applies the reset on that edge.
@@ -50,27 +53,38 @@ module dln_apb_checker #(
   wire stall = access && !pready;
   wire complete = access && pready;
   wire first_access = access && setup_q;
+
+  // The setup phases sampled on the second and third rising edges after rst_n rises lie in the
+  // first two cycles after the release, where a register access may take one wait state.
+  wire reset_window = (release_edges_q == 2'd1) || (release_edges_q == 2'd2);
+  wire window_first_stall = first_access && window_setup_q && is_register(paddr) && !pready;
   wire request_stable = (paddr == paddr_q) && (pwrite == pwrite_q) && (pwdata == pwdata_q) &&
       (pstrb == pstrb_q) && (pprot == pprot_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      setup_q      <= 1'b0;
-      stall_q      <= 1'b0;
-      wait_count_q <= '0;
-      paddr_q      <= '0;
-      pwrite_q     <= 1'b0;
-      pwdata_q     <= '0;
-      pstrb_q      <= '0;
-      pprot_q      <= '0;
+      setup_q         <= 1'b0;
+      stall_q         <= 1'b0;
+      wait_count_q    <= '0;
+      release_edges_q <= '0;
+      window_setup_q  <= 1'b0;
+      window_stall_q  <= 1'b0;
+      paddr_q         <= '0;
+      pwrite_q        <= 1'b0;
+      pwdata_q        <= '0;
+      pstrb_q         <= '0;
+      pprot_q         <= '0;
     end else begin
-      setup_q  <= setup;
-      stall_q  <= stall;
-      paddr_q  <= paddr;
-      pwrite_q <= pwrite;
-      pwdata_q <= pwdata;
-      pstrb_q  <= pstrb;
-      pprot_q  <= pprot;
+      setup_q        <= setup;
+      stall_q        <= stall;
+      window_setup_q <= setup && reset_window;
+      window_stall_q <= window_first_stall;
+      paddr_q        <= paddr;
+      pwrite_q       <= pwrite;
+      pwdata_q       <= pwdata;
+      pstrb_q        <= pstrb;
+      pprot_q        <= pprot;
+      if (release_edges_q != 2'd3) release_edges_q <= release_edges_q + 2'd1;
       if (stall) begin
         if (wait_count_q != 5'h1F) wait_count_q <= wait_count_q + 5'd1;
       end else begin
@@ -88,17 +102,18 @@ module dln_apb_checker #(
   assume property (@(posedge clk) formal_started || !rst_n);
 
 `ifdef DLN_APB_RESET_GAP
-  // The first setup phase is sampled no earlier than rising edge DLN_APB_RESET_GAP+1 after the
-  // release: 1 is the first access in the cycle after the release, 2 looks one cycle further.
-  logic [1:0] formal_edges = 2'd0;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) formal_edges <= 2'd0;
-    else if (formal_edges != 2'd3) formal_edges <= formal_edges + 2'd1;
-  end
-
+  // The first setup phase falls no earlier than cycle DLN_APB_RESET_GAP after the release: 1 and
+  // 2 start inside the reset window, 3 starts just after it.
   req_reset_gap :
-  assume property (@(posedge clk) (formal_edges >= 2'(`DLN_APB_RESET_GAP)) || !psel);
+  assume property (@(posedge clk) (release_edges_q >= 2'(`DLN_APB_RESET_GAP)) || !psel);
 `endif
+
+  // Both a wait state inside the reset window and a completed access after it are reachable.
+  reach_window_wait :
+  cover property (@(posedge clk) rst_n && window_stall_q && pready);
+
+  reach_access_after_window :
+  cover property (@(posedge clk) rst_n && (release_edges_q == 2'd3) && setup_q && access && pready);
 `endif
 
   // ONE-EXPRESSION FORM
@@ -108,7 +123,9 @@ module dln_apb_checker #(
   wire rule_stable_while_stalled = !stall_q || (access && request_stable);
   wire rule_access_after_setup = !access || setup_q || stall_q;
   wire rule_no_strobe_on_read = !psel || pwrite || (pstrb == 4'h0);
-  wire rule_register_no_wait = !first_access || !is_register(paddr) || pready;
+  wire rule_no_setup_at_release = !setup || (release_edges_q != 2'd0);
+  wire rule_register_no_wait = !first_access || !is_register(paddr) || pready || window_setup_q;
+  wire rule_window_one_wait = !window_stall_q || pready;
   wire rule_wait_bound = !stall || (wait_count_q != 5'(MAX_WAIT));
   wire rule_error_read_zero = !complete || pwrite || !pslverr || (prdata == 32'h0);
   wire rule_quiet_in_reset = !first_edge_q || (!pready && !pslverr && !irq && !m_axis_tvalid);
@@ -129,8 +146,14 @@ module dln_apb_checker #(
   req_no_strobe_on_read :
   assume property (@(posedge clk) !rst_n || rule_no_strobe_on_read);
 
+  req_no_setup_at_release :
+  assume property (@(posedge clk) !rst_n || rule_no_setup_at_release);
+
   resp_register_no_wait :
   assert property (@(posedge clk) !rst_n || rule_register_no_wait);
+
+  resp_window_one_wait :
+  assert property (@(posedge clk) !rst_n || rule_window_one_wait);
 
   resp_wait_bound :
   assert property (@(posedge clk) !rst_n || rule_wait_bound);
@@ -178,11 +201,25 @@ module dln_apb_checker #(
     $error("APB: pstrb not zero on a read");
   end
 
+  req_no_setup_at_release :
+  assert property (@(posedge clk) !rst_n || rule_no_setup_at_release)
+  else begin
+    fail_count++;
+    $error("APB: setup phase in the cycle in which rst_n rises");
+  end
+
   resp_register_no_wait :
   assert property (@(posedge clk) !rst_n || rule_register_no_wait)
   else begin
     fail_count++;
     $error("APB: wait state on a register access");
+  end
+
+  resp_window_one_wait :
+  assert property (@(posedge clk) !rst_n || rule_window_one_wait)
+  else begin
+    fail_count++;
+    $error("APB: more than one wait state on a register access in the reset window");
   end
 
   resp_wait_bound :
@@ -249,6 +286,14 @@ module dln_apb_checker #(
     $error("APB SVA: pstrb not zero on a read");
   end
 
+  sva_no_setup_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && !penable) |-> (release_edges_q != 2'd0))
+  else begin
+    seq_fail_count++;
+    $error("APB SVA: setup phase in the cycle in which rst_n rises");
+  end
+
   sva_request_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel |-> !$isunknown({penable, pwrite, paddr}))
   else begin
@@ -274,10 +319,20 @@ module dln_apb_checker #(
 
   sva_register_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((psel && !penable) ##1 (psel && penable && is_register(paddr))) |-> pready)
+      ((psel && !penable && !reset_window) ##1 (psel && penable && is_register(paddr)))
+      |-> pready)
   else begin
     seq_fail_count++;
     $error("APB SVA: wait state on a register access");
+  end
+
+  sva_window_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((psel && !penable && reset_window) ##1 (psel && penable && is_register(paddr))) |->
+      ##[0:1] pready)
+  else begin
+    seq_fail_count++;
+    $error("APB SVA: more than one wait state on a register access in the reset window");
   end
 
   sva_wait_bound :
@@ -316,6 +371,9 @@ module dln_apb_checker #(
 
   cover_error :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);
+
+  cover_window_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) window_first_stall);
 `endif
 
 endmodule
