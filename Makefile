@@ -6,7 +6,7 @@ BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
 export SIM_CMD SIM_ELAB_CMD
 
-.PHONY: all lint test elab synth mutants mutants-ci clean
+.PHONY: all lint test crosscheck elab synth formal mutants mutants-ci clean
 
 all: lint test elab
 
@@ -16,9 +16,21 @@ lint:
 	slang -q --top dln_top -f rtl/dln_large.f
 	slang -q --top dln_top -f rtl/dln_small.f
 
-test:
+test: crosscheck
 	python3 dv/py/check_header.py
 	python3 dv/run_tests.py --build $(BUILD)/test
+
+# the reference model's vectors, made afresh and checked against NumPy
+CROSSCHECK_SEEDS = 1 2 3 4 5 6 7 8
+
+crosscheck:
+	rm -rf $(BUILD)/crosscheck
+	set -e; for seed in $(CROSSCHECK_SEEDS); do \
+	  mkdir -p $(BUILD)/crosscheck/$$seed; \
+	  $(subst {plusargs},+SEED=$$seed +EXPORT_DIR=$(BUILD)/crosscheck/$$seed,$(subst {seed},$$seed,$(subst {top},tb_model,$(subst {flist},dv/top/model.f,$(SIM_CMD))))) \
+	    > $(BUILD)/crosscheck/$$seed.log 2>&1 || { tail -5 $(BUILD)/crosscheck/$$seed.log; exit 1; }; \
+	done
+	python3 dv/py/crosscheck.py $(addprefix $(BUILD)/crosscheck/,$(CROSSCHECK_SEEDS))
 
 elab:
 	$(MAKE) -f tools/elab.mk BUILD=$(BUILD)
@@ -34,3 +46,14 @@ mutants-ci:
 
 clean:
 	rm -rf $(BUILD)
+
+# proofs at small sizes; each sby task writes its folder under $(BUILD)/formal
+FORMAL_JOBS = fft/fft_banks.sby:prove fdi/fdi_out.sby:prove fdi/fdi_noloss.sby:ready
+
+formal:
+	mkdir -p $(BUILD)/formal
+	set -e; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$${job##*:}; \
+	  (cd dv/formal/$$(dirname $$file) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$(basename $$file .sby)_$$task \
+	    $$(basename $$file) $$task); \
+	done
