@@ -546,8 +546,12 @@ module dln_csr #(
   // zero words pad the indexed reads to whole powers of two
   wire [32*16-1:0] acq_read = {{(32 * (16 - ACQ_REGS)) {1'b0}}, csr_acq_q};
   wire [32*32-1:0] sym_read = {{(32 * (32 - SYM_REGS)) {1'b0}}, csr_live_q};
+  // sync passes through IDLE for one cycle after a software reset; while
+  // enabled that cycle already reads as SEARCH
+  wire [ 2:0] state_shown = !csr_enable_q ? DLN_ST_IDLE :
+                            (sync_state == DLN_ST_IDLE) ? DLN_ST_SEARCH : sync_state;
   wire [31:0] state_word = {
-    gi_nsym, 2'b00, gi_known, gi_guard_entry, gi_fft_log2, 3'b000, sync_lock, 1'b0, sync_state
+    gi_nsym, 2'b00, gi_known, gi_guard_entry, gi_fft_log2, 3'b000, sync_lock, 1'b0, state_shown
   };
 
   always @(*) begin
