@@ -1,0 +1,1194 @@
+// Input driver, AXI4-Stream sink, APB firmware model, state monitor and scoreboard
+
+// REGISTER MAP
+localparam int A_ID = 'h000;
+localparam int A_CTRL = 'h004;
+localparam int A_IRQ_STATUS = 'h008;
+localparam int A_IRQ_ENABLE = 'h00C;
+localparam int A_CFG_ERR = 'h010;
+localparam int A_INIT = 'h040;
+localparam int A_GI01 = 'h044;
+localparam int A_PRE_LEN = 'h054;
+localparam int A_PRE_THR = 'h058;
+localparam int A_SIG = 'h05C;
+localparam int A_SIG_SCR = 'h060;
+localparam int A_SIZE_MAP0 = 'h064;
+localparam int A_SIZE_MAP1 = 'h068;
+localparam int A_NP2 = 'h06C;
+localparam int A_SYNC = 'h070;
+localparam int A_TRACK = 'h074;
+localparam int A_TRK = 'h078;
+localparam int A_PILOT = 'h100;
+localparam int A_CARRIERS = 'h104;
+localparam int A_SPOFF = 'h108;
+localparam int A_CELLS = 'h10C;
+localparam int A_TABLES = 'h110;
+localparam int A_PRBS = 'h114;
+localparam int A_PN = 'h118;
+localparam int A_LFSR_LEN = 'h11C;
+localparam int A_BOOST01 = 'h120;
+localparam int A_BOOST23 = 'h124;
+localparam int A_CHEST = 'h128;
+localparam int A_FDI = 'h12C;
+localparam int A_FDI_TAPS = 'h130;
+localparam int A_PERM_E0 = 'h134;
+localparam int A_PERM_E1 = 'h138;
+localparam int A_PERM_O0 = 'h13C;
+localparam int A_PERM_O1 = 'h140;
+localparam int A_STATE = 'h200;
+localparam int A_GUARD_LEN = 'h204;
+localparam int A_FREQ_WORD = 'h208;
+localparam int A_PHASE_WORD = 'h20C;
+localparam int A_RATE_WORD = 'h210;
+localparam int A_PRE_FRAC = 'h214;
+localparam int A_SIG_RESULT = 'h218;
+localparam int A_SIG_OFFSET = 'h21C;
+localparam int A_GI_FRAC = 'h220;
+localparam int A_TRK_OFFSET = 'h224;
+localparam int A_PRE_INDEX = 'h228;
+localparam int A_CNT_IN_OVF = 'h240;
+localparam int A_CNT_PRE_BUSY = 'h244;
+localparam int A_CNT_WEAK = 'h248;
+localparam int A_CNT_DECODE_ERR = 'h24C;
+localparam int A_CNT_MISMATCH = 'h250;
+localparam int A_CNT_DROP_SYM = 'h254;
+localparam int A_CNT_DROP_CELL = 'h258;
+localparam int A_CNT_LOCK_LOST = 'h25C;
+localparam int A_CP_LIST = 'h2000;
+localparam int A_TR_LIST = 'h4000;
+localparam int A_SIGNATURES = 'h5000;
+localparam int A_PREMAP = 'h5400;
+
+// interrupt bits
+localparam int IRQ_IN_OVF = 0;
+localparam int IRQ_DECODED = 1;
+localparam int IRQ_DECODE_ERR = 2;
+localparam int IRQ_LOCK = 3;
+localparam int IRQ_LOCK_LOST = 4;
+localparam int IRQ_CFG_ERR = 5;
+localparam int IRQ_MISMATCH = 6;
+localparam int IRQ_OUT_DROP = 7;
+localparam int IRQ_PRE_BUSY = 8;
+localparam int IRQ_WEAK = 9;
+
+// states
+localparam int ST_IDLE = 0;
+localparam int ST_SEARCH = 1;
+localparam int ST_GUARD = 2;
+localparam int ST_FRAME = 3;
+localparam int ST_SYNC = 4;
+localparam int ST_OFFSET = 5;
+localparam int ST_TRACK = 6;
+
+// APB FIRMWARE MODEL
+class dln_apb;
+  virtual dln_tb_if vif;
+  bit busy;
+  bit in_reset;
+
+  function new(virtual dln_tb_if v);
+    vif = v;
+    busy = 0;
+    in_reset = 0;
+  endfunction
+
+  task idle_bus();
+    vif.psel = 0;
+    vif.penable = 0;
+    vif.pwrite = 0;
+    vif.paddr = 0;
+    vif.pwdata = 0;
+    vif.pstrb = 0;
+    vif.pprot = 0;
+  endtask
+
+  task acquire();
+    while (busy || in_reset) @(negedge vif.clk);
+    busy = 1;
+  endtask
+
+  // one transfer; the setup phase starts at the next falling edge unless now is set
+  task transfer(input bit wr, input int addr, input int unsigned wdata, input bit [3:0] strb,
+                output int unsigned rdata, output bit err, input bit now = 0);
+    int waits = 0;
+    if (!now) @(negedge vif.clk);
+    vif.psel = 1;
+    vif.penable = 0;
+    vif.pwrite = wr;
+    vif.paddr = addr[15:0];
+    vif.pwdata = wdata;
+    vif.pstrb = wr ? strb : 4'h0;
+    vif.pprot = 3'b000;
+    @(negedge vif.clk);
+    vif.penable = 1;
+    forever begin
+      #4;
+      if (vif.pready === 1'b1) break;
+      waits++;
+      if (waits > 64) begin
+        tb_error($sformatf("APB %s 0x%04x: no pready after 64 wait states", wr ? "write" : "read",
+                           addr));
+        break;
+      end
+      @(negedge vif.clk);
+    end
+    rdata = vif.prdata;
+    err = vif.pslverr;
+    if (addr < 'h2000) tb_check(waits == 0, $sformatf("APB register 0x%04x took %0d wait states", addr, waits));
+    else tb_check(waits <= 16, $sformatf("APB table 0x%04x took %0d wait states", addr, waits));
+    @(negedge vif.clk);
+    idle_bus();
+  endtask
+
+  task write(int addr, int unsigned data, bit exp_err = 0, bit [3:0] strb = 4'hF);
+    int unsigned rd;
+    bit err;
+    acquire();
+    transfer(1, addr, data, strb, rd, err);
+    busy = 0;
+    tb_check(err === exp_err, $sformatf("APB write 0x%04x: pslverr %0d, expected %0d", addr, err,
+                                        exp_err));
+  endtask
+
+  task read(int addr, output int unsigned data, input bit exp_err = 0);
+    bit err;
+    acquire();
+    transfer(0, addr, 0, 4'h0, data, err);
+    busy = 0;
+    tb_check(err === exp_err, $sformatf("APB read 0x%04x: pslverr %0d, expected %0d", addr, err,
+                                        exp_err));
+    if (exp_err) tb_check(data == 0, $sformatf("APB failed read 0x%04x returned 0x%08x", addr, data));
+  endtask
+
+  task check(int addr, int unsigned exp, int unsigned mask = 32'hFFFF_FFFF, string what = "");
+    int unsigned v;
+    read(addr, v);
+    tb_check((v & mask) == (exp & mask), $sformatf("register 0x%04x %s reads 0x%08x, expected 0x%08x", addr,
+                                                   what, v & mask, exp & mask));
+  endtask
+endclass
+
+class dln_fw;
+  dln_apb apb;
+  bit verify;
+
+  function new(dln_apb a);
+    apb = a;
+    verify = 1;
+  endfunction
+
+  task wr(int addr, int unsigned data);
+    apb.write(addr, data);
+    if (verify) apb.check(addr, data);
+  endtask
+
+  task load_tables(dln_tables tab);
+    int unsigned word;
+    foreach (tab.cp_k[i]) apb.write(A_CP_LIST + 4 * i, tab.cp_k[i] | (int'(tab.w[tab.cp_k[i]]) << 15));
+    foreach (tab.tr_k[i]) apb.write(A_TR_LIST + 4 * i, tab.tr_k[i]);
+    for (int k = 0; k < 256; k++) begin
+      word = 0;
+      if (k < 64) for (int i = 0; i < 8; i++) word |= int'(tab.s1[i][k]) << i;
+      for (int i = 0; i < 16; i++) word |= int'(tab.s2[i][k]) << (8 + i);
+      apb.write(A_SIGNATURES + 4 * k, word);
+    end
+    for (int w = 0; w < 32; w++) apb.write(A_PREMAP + 4 * w, tab.premap[32*w+:32]);
+    // spot read-back of each table
+    if (tab.cp_k.size() > 0) begin
+      int last = tab.cp_k.size() - 1;
+      apb.check(A_CP_LIST + 4 * last, tab.cp_k[last] | (int'(tab.w[tab.cp_k[last]]) << 15), 32'hFFFF, "CP");
+    end
+    if (tab.tr_k.size() > 0) apb.check(A_TR_LIST, tab.tr_k[0], 32'h7FFF, "TR");
+    apb.check(A_PREMAP + 4 * 31, tab.premap[992+:32], 32'hFFFF_FFFF, "map");
+  endtask
+
+  task load_acq(dln_cfg cfg);
+    int unsigned np2 = 0;
+    int unsigned map0 = 0, map1 = 0;
+    for (int s = 0; s < 6; s++) np2 |= (cfg.np2 & 32'hF) << (4 * s);
+    for (int j = 0; j < 8; j++) map0 |= (cfg.tab.size_map[j] & 32'hF) << (4 * j);
+    for (int j = 0; j < 8; j++) map1 |= (cfg.tab.size_map[8+j] & 32'hF) << (4 * j);
+    wr(A_INIT, 11 | (0 << 4) | (gi_count << 8));
+    for (int i = 0; i < 4; i++) wr(A_GI01 + 4 * i, GI_LIST[2*i] | (GI_LIST[2*i+1] << 16));
+    wr(A_PRE_LEN, 542 | (482 << 16));
+    wr(A_PRE_THR, 32'h0040300A);
+    wr(A_SIG, 32 | (40 << 8) | (80 << 16));
+    wr(A_SIG_SCR, cfg.tab.scr_taps | (cfg.tab.scr_init << 16));
+    wr(A_SIZE_MAP0, map0);
+    wr(A_SIZE_MAP1, map1);
+    wr(A_NP2, np2);
+    wr(A_SYNC, cfg.sync_lock_count | (8 << 8));
+    wr(A_TRACK, 32'h00020040);
+    wr(A_TRK, cfg.trk_range | (int'(cfg.trk_search) << 8));
+  endtask
+
+  task load_banked(dln_cfg cfg);
+    wr(A_PILOT, cfg.reg_pilot());
+    wr(A_CARRIERS, cfg.reg_carriers());
+    wr(A_SPOFF, cfg.ksp);
+    wr(A_CELLS, cfg.reg_cells());
+    wr(A_TABLES, cfg.reg_tables());
+    wr(A_PRBS, cfg.tab.prbs_taps | (cfg.tab.prbs_init << 16));
+    wr(A_PN, cfg.pn_taps | (cfg.pn_init << 16));
+    wr(A_LFSR_LEN, cfg.tab.prbs_len | (cfg.pn_len << 8));
+    wr(A_BOOST01, cfg.boost_val[0] | (cfg.boost_val[1] << 16));
+    wr(A_BOOST23, cfg.boost_val[2] | (cfg.boost_val[3] << 16));
+    wr(A_CHEST, (cfg.csi_shift & 32'h3F) << 8);
+    wr(A_FDI, cfg.nr | (int'(cfg.independent) << 4));
+    wr(A_FDI_TAPS, cfg.taps_even | (cfg.taps_odd << 16));
+    wr(A_PERM_E0, cfg.reg_perm(cfg.perm_even, 0));
+    wr(A_PERM_E1, cfg.reg_perm(cfg.perm_even, 1));
+    wr(A_PERM_O0, cfg.reg_perm(cfg.perm_odd, 0));
+    wr(A_PERM_O1, cfg.reg_perm(cfg.perm_odd, 1));
+  endtask
+
+  task enable(bit on);
+    apb.write(A_CTRL, int'(on));
+  endtask
+endclass
+
+// INPUT DRIVER
+// One sample per 7 cycles on average, bursts of up to 4 within the 64-cycle rule
+class dln_driver;
+  virtual dln_tb_if vif;
+  dln_rng rng;
+  int si[], sq[];
+  int sent;
+  real burst_prob;
+  longint t0;
+  longint sends[$];
+  int bursts;
+
+  function new(virtual dln_tb_if v, dln_rng r);
+    vif = v;
+    rng = r;
+    sent = 0;
+    burst_prob = 1.0 / 60;
+    bursts = 0;
+  endfunction
+
+  function longint due(int k);
+    return t0 + 7 * longint'(k);
+  endfunction
+
+  task run();
+    int burst_end = 0;
+    int decided = -1;
+    longint ready_at;
+    longint cyc;
+    vif.in_valid = 0;
+    vif.in_i = 0;
+    vif.in_q = 0;
+    @(negedge vif.clk);
+    t0 = vif.cycle;
+    while (sent < si.size()) begin
+      cyc = vif.cycle;
+      vif.in_valid = 0;
+      if (decided != sent) begin
+        decided = sent;
+        if (burst_end <= sent && rng.uniform() < burst_prob && sent + 4 <= si.size()) begin
+          burst_end = sent + 4;
+          bursts++;
+        end
+      end
+      ready_at = (sent < burst_end) ? due(burst_end - 1) : due(sent);
+      while (sends.size() > 0 && sends[0] < cyc - 63) void'(sends.pop_front());
+      if (cyc >= ready_at && sends.size() < 9) begin
+        vif.in_valid = 1;
+        vif.in_i = si[sent][11:0];
+        vif.in_q = sq[sent][11:0];
+        sends.push_back(cyc);
+        sent++;
+      end
+      @(negedge vif.clk);
+    end
+    vif.in_valid = 0;
+  endtask
+endclass
+
+// OUTPUT SINK AND SCOREBOARD
+class dln_sb;
+  dln_tx tx;
+  dln_driver drv;
+  dln_sym cur;
+  int q;
+  bit in_sym;
+  int last_seq;
+  bit resync;
+  bit accounting;
+  int first_seq;
+  // tolerances
+  real tol_sigma, tol_model, tol_fixed, tol_csi;
+  // results
+  longint cells;
+  int symbols;
+  int missing_syms, missing_cells;
+  int opt_syms, opt_cells;
+  int cell_errors, csi_errors, field_errors;
+  int orphan_beats;
+  int max_lag_symbols;  // output lag allowed, in symbol periods
+  int max_lag_extra;  // and in samples, for sink stalls
+  int sym_errors;  // wrong cells of the current symbol
+  int bad_symbols;
+  real sum_v2, sum_e_dut, sum_e_model, sum_e_dm;
+  int sizes_seen[int];
+  // a beat offered at a software reset may complete
+  bit after_soft_reset;
+  int soft_allow;
+  string first_failure;
+
+  function new(dln_tx t, dln_driver d);
+    tx = t;
+    drv = d;
+    last_seq = -1;
+    resync = 1;
+    accounting = 1;
+    first_seq = -1;
+    in_sym = 0;
+    tol_sigma = 6.0;
+    tol_model = 3.0;
+    tol_fixed = 0.1;
+    tol_csi = 0.25;
+    max_lag_symbols = 8;
+    max_lag_extra = 0;
+    first_failure = "";
+  endfunction
+
+  function void note_failure(string msg);
+    if (first_failure == "") first_failure = msg;
+  endfunction
+
+  // matching symbol of a first beat: the latest when resynchronizing, else the next one
+  function dln_sym find(int idx);
+    dln_sym best = null;
+    foreach (tx.syms[i]) begin
+      dln_sym s = tx.syms[i];
+      if (s.l != idx || s.seq <= last_seq || s.end_rx > drv.sent) continue;
+      // a symbol received longer ago than the output can lag is never the one
+      if (drv.sent - s.end_rx > max_lag_symbols * (s.cfg.n + s.cfg.g) + 2048 + max_lag_extra) continue;
+      if (resync) best = s;
+      else if (best == null) best = s;
+    end
+    return best;
+  endfunction
+
+  // a reset ends the current segment; the symbol in progress may stop
+  function void restart(bit hard);
+    if (hard) begin
+      in_sym = 0;
+      cur = null;
+    end
+    resync = 1;
+    after_soft_reset = !hard;
+    soft_allow = 1;
+  endfunction
+
+  function void beat(bit [31:0] data, bit [13:0] user, bit last);
+    int idx = user[11:0];
+    bit first = user[12];
+    bit p2f = user[13];
+    real yi, yq, er, ei, e2, me2, tol, d2;
+    int csi, csi_exp;
+    string where;
+
+    if (after_soft_reset) begin
+      if (first) begin
+        after_soft_reset = 0;
+        in_sym = 0;
+      end else if (soft_allow > 0 && in_sym) begin
+        // the beat offered at the reset may still complete
+        soft_allow--;
+      end else begin
+        tb_error($sformatf("beat after software reset is not a first cell (tuser 0x%04x)", user));
+        note_failure($sformatf("beat tuser 0x%04x followed a software reset", user));
+        field_errors++;
+        return;
+      end
+    end
+
+    if (first) begin
+      if (in_sym) begin
+        tb_error($sformatf("symbol seq %0d frame %0d l %0d cut short at cell %0d of %0d", cur.seq, cur.frame,
+                           cur.l, q, cur.cd));
+        note_failure($sformatf("symbol frame %0d l %0d ended after %0d of %0d cells", cur.frame, cur.l, q, cur.cd));
+        field_errors++;
+      end
+      cur = find(idx);
+      if (cur == null) begin
+        tb_error($sformatf("first cell of symbol index %0d (P2 %0d) at input sample %0d matches no received symbol",
+                           idx, p2f, drv.sent));
+        note_failure($sformatf("first cell with symbol index %0d at input sample %0d matches no symbol", idx, drv.sent));
+        field_errors++;
+        in_sym = 0;
+        orphan_beats = last ? 0 : 1;
+        return;
+      end
+      if (!resync && accounting) begin
+        for (int s = last_seq + 1; s < cur.seq; s++) begin
+          missing_syms++;
+          missing_cells += tx.syms[s].cd_prog;
+          if (missing_syms <= 10) $display("symbol frame %0d l %0d missing from the output", tx.syms[s].frame, tx.syms[s].l);
+        end
+      end
+      if (resync && first_seq < 0) begin
+        first_seq = cur.seq;
+        for (int s = 0; s < cur.seq; s++) if (tx.syms[s].expect_drop) begin
+          opt_syms++;
+          opt_cells += tx.syms[s].cd_prog;
+        end
+      end
+      if (resync && cur.l != 0) begin
+        tb_error($sformatf("output starts with symbol index %0d, not with the first P2 symbol", cur.l));
+        note_failure($sformatf("output started with frame %0d l %0d instead of l 0", cur.frame, cur.l));
+        field_errors++;
+      end
+      resync = 0;
+      last_seq = cur.seq;
+      in_sym = 1;
+      q = 0;
+      sym_errors = 0;
+      if (cur.forbid) begin
+        tb_error($sformatf("symbol frame %0d l %0d follows the preamble that ended tracking and is output",
+                           cur.frame, cur.l));
+        note_failure($sformatf("symbol frame %0d l %0d after the tracking-ending preamble was output", cur.frame, cur.l));
+        field_errors++;
+      end
+      if (cur.expect_drop) begin
+        tb_error($sformatf("symbol frame %0d l %0d has %0d data cells against %0d programmed and is output",
+                           cur.frame, cur.l, cur.cd, cur.cd_prog));
+        note_failure($sformatf("count-mismatch symbol frame %0d l %0d was output", cur.frame, cur.l));
+        field_errors++;
+      end
+    end else if (!in_sym) begin
+      // the rest of an unmatched symbol is counted, and reported once at its tlast
+      if (orphan_beats > 0) begin
+        orphan_beats++;
+        field_errors++;
+        n_errors++;
+        if (last) begin
+          $display("ERROR: the unmatched symbol had %0d beats", orphan_beats);
+          orphan_beats = 0;
+        end
+        return;
+      end
+      tb_error($sformatf("beat outside a symbol (tuser 0x%04x)", user));
+      field_errors++;
+      return;
+    end
+
+    where = $sformatf("frame %0d l %0d q %0d", cur.frame, cur.l, q);
+    if (q >= cur.cd) begin
+      tb_error($sformatf("%s: more cells than the symbol's %0d", where, cur.cd));
+      field_errors++;
+      in_sym = 0;
+      return;
+    end
+    if (idx != cur.l || p2f != cur.p2 || first != (q == 0) || last != (q == cur.cd - 1)) begin
+      field_errors++;
+      tb_error($sformatf("%s: tuser index %0d P2 %0d first %0d tlast %0d, expected %0d %0d %0d %0d", where,
+                         idx, p2f, first, last, cur.l, cur.p2, q == 0, q == cur.cd - 1));
+      note_failure($sformatf("%s: tuser index %0d P2 %0d first %0d tlast %0d, expected %0d %0d %0d %0d", where,
+                             idx, p2f, first, last, cur.l, cur.p2, q == 0, q == cur.cd - 1));
+    end
+
+    // cell value
+    yi = $signed(data[11:0]) / 512.0;
+    yq = $signed(data[23:12]) / 512.0;
+    csi = data[31:24];
+    er = yi - cur.v_re[q];
+    ei = yq - cur.v_im[q];
+    e2 = er * er + ei * ei;
+    me2 = (cur.m_re[q] - cur.v_re[q]) ** 2 + (cur.m_im[q] - cur.v_im[q]) ** 2;
+    d2 = (yi - cur.m_re[q]) ** 2 + (yq - cur.m_im[q]) ** 2;
+    tol = tol_sigma * $sqrt(cur.sig2[q]) + tol_model * $sqrt(me2) + tol_fixed;
+    sum_v2 += cur.v_re[q] ** 2 + cur.v_im[q] ** 2;
+    sum_e_dut += e2;
+    sum_e_model += me2;
+    sum_e_dm += d2;
+    cells++;
+    n_checks++;
+    if ($sqrt(e2) > tol) begin
+      cell_errors++;
+      sym_errors++;
+      tb_error_limited($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), reference receiver (%0.4f, %0.4f), tolerance %0.3f",
+                         where, yi, yq, cur.v_re[q], cur.v_im[q], cur.m_re[q], cur.m_im[q], tol), cell_errors <= 10);
+      note_failure($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), tolerance %0.3f", where, yi,
+                             yq, cur.v_re[q], cur.v_im[q], tol));
+    end
+
+    // channel-state weight against the reference receiver's estimate
+    csi_exp = cur.h2[q] / (2.0 ** cur.cfg.csi_shift) >= 255.0 ? 255 :
+        int'($floor(cur.h2[q] / (2.0 ** cur.cfg.csi_shift)));
+    if (!(csi == 255 && csi_exp >= 200) && (csi - csi_exp > 2 + tol_csi * csi_exp || csi_exp - csi > 2 + tol_csi * csi_exp))
+    begin
+      csi_errors++;
+      tb_error_limited($sformatf("%s: CSI %0d, expected %0d from the reference estimate", where, csi, csi_exp),
+                       csi_errors <= 5);
+      note_failure($sformatf("%s: CSI %0d, expected %0d", where, csi, csi_exp));
+    end
+
+    q++;
+    if ((last || q == cur.cd) && sym_errors > 0) begin
+      bad_symbols++;
+      if (bad_symbols <= 12)
+        $display("symbol frame %0d l %0d (%0d-point): %0d of %0d cells wrong", cur.frame, cur.l, cur.cfg.n, sym_errors,
+                 cur.cd);
+    end
+    if (last || q == cur.cd) begin
+      if (q == cur.cd) begin
+        symbols++;
+        sizes_seen[cur.cfg.n]++;
+      end else note_failure($sformatf("%s: tlast before the last cell", where));
+      in_sym = 0;
+    end
+  endfunction
+
+  // symbols after the last output one: received ones count as dropped unless optional
+  function void close();
+    if (!accounting || first_seq < 0) return;
+    for (int s = last_seq + 1; s < tx.syms.size(); s++) begin
+      if (tx.syms[s].end_rx > drv.sent || tx.syms[s].forbid) continue;
+      if (tx.syms[s].tail) begin
+        opt_syms++;
+        opt_cells += tx.syms[s].cd_prog;
+      end else begin
+        missing_syms++;
+        missing_cells += tx.syms[s].cd_prog;
+        if (missing_syms <= 10) $display("symbol frame %0d l %0d missing at the end", tx.syms[s].frame, tx.syms[s].l);
+      end
+    end
+  endfunction
+
+  function real mer(real e);
+    return (e <= 0.0) ? 999.0 : 10.0 * $log10(sum_v2 / e);
+  endfunction
+endclass
+
+class dln_sink;
+  virtual dln_tb_if vif;
+  dln_rng rng;
+  dln_sb sb;
+  int mode;  // 0 ready, 1 random, 2 random with stalls, 3 long stalls for drops
+  real p_ready;
+  int stall_left;
+  int stall_cycles;  // mode 3
+  int stall_gap;
+  int stall_count;
+  int stalls_done;
+  longint next_stall;
+  bit prev_pending;
+  bit [31:0] prev_data;
+  bit [13:0] prev_user;
+  bit prev_last;
+  longint last_beat_cycle;
+  bit suspend;  // while rst_n is low
+
+  function new(virtual dln_tb_if v, dln_rng r, dln_sb s);
+    vif = v;
+    rng = r;
+    sb = s;
+    mode = 0;
+    p_ready = 0.75;
+    stall_left = 0;
+    stalls_done = 0;
+    prev_pending = 0;
+    last_beat_cycle = 0;
+    suspend = 0;
+  endfunction
+
+  function bit next_ready();
+    case (mode)
+      0: return 1;
+      1: return rng.uniform() < p_ready;
+      2: begin
+        if (stall_left > 0) begin
+          stall_left--;
+          return 0;
+        end
+        if (rng.uniform() < 1.0 / 4000) stall_left = rng.range(100, 1500);
+        return rng.uniform() < p_ready;
+      end
+      default: begin
+        if (stall_left > 0) begin
+          stall_left--;
+          return 0;
+        end
+        if (stalls_done < stall_count && sb.symbols >= 2 && vif.cycle >= next_stall) begin
+          stall_left = stall_cycles - 1;
+          stalls_done++;
+          next_stall = vif.cycle + stall_cycles + stall_gap;
+          return 0;
+        end
+        return rng.uniform() < 0.9;
+      end
+    endcase
+  endfunction
+
+  task run();
+    bit taken;
+    vif.tready = 0;
+    forever begin
+      @(negedge vif.clk);
+      vif.tready = suspend ? 1'b0 : next_ready();
+      #4;
+      if (suspend || vif.rst_n !== 1'b1) begin
+        prev_pending = 0;
+        continue;
+      end
+      // a beat once offered stays unchanged until taken
+      if (prev_pending) begin
+        if (vif.tvalid !== 1'b1 || vif.tdata !== prev_data || vif.tuser !== prev_user || vif.tlast !== prev_last) begin
+          tb_error($sformatf("AXI4-Stream beat changed or withdrawn before it was taken (cycle %0d)", vif.cycle));
+          sb.note_failure($sformatf("AXI4-Stream beat 0x%08x changed before it was taken at cycle %0d", prev_data, vif.cycle));
+        end
+      end
+      if (vif.tvalid === 1'b1) begin
+        if ($isunknown({vif.tdata, vif.tuser, vif.tlast})) tb_error("AXI4-Stream beat has unknown bits");
+        taken = (vif.tready === 1'b1);
+        prev_pending = !taken;
+        prev_data = vif.tdata;
+        prev_user = vif.tuser;
+        prev_last = vif.tlast;
+        if (taken) begin
+          last_beat_cycle = vif.cycle;
+          sb.beat(vif.tdata, vif.tuser, vif.tlast);
+        end
+      end else prev_pending = 0;
+    end
+  endtask
+endclass
+
+// STATE MONITOR
+// Polls STATE and checks that parameters are adopted only in the controller's order
+class dln_monitor;
+  dln_apb apb;
+  dln_tx tx;
+  dln_driver drv;
+  int frame_rx_start[$];
+  int prev_state;
+  int prev_known;
+  bit enabled;
+  bit paused;
+  int period;
+  string history;
+  bit reported[string];
+  int unsigned last_pre_index;
+  int index_base;  // input sample at which the core was enabled
+  bit index_valid;
+  int preambles_decoded;
+  dln_cfg base;
+  bit words_on_track;
+  virtual dln_tb_if vif;
+
+  function new(virtual dln_tb_if v, dln_apb a, dln_tx t, dln_driver d);
+    vif = v;
+    apb = a;
+    tx = t;
+    drv = d;
+    prev_state = 0;
+    prev_known = 0;
+    enabled = 1;
+    paused = 0;
+    period = 512;
+    history = "";
+  endfunction
+
+  // a frame's format counts as seen once its preamble has been sent
+  function bit seen(int lg, int gi, int nsym, bit [2:0] known);
+    foreach (tx.frame_cfg[f]) begin
+      dln_cfg c = tx.frame_cfg[f];
+      if (frame_rx_start[f] > drv.sent) continue;
+      if (known[0] && c.fft_log2 != lg) continue;
+      if (known[1] && c.gi_entry() != gi) continue;
+      if (known[2] && c.nsym != nsym) continue;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // each distinct finding once
+  function void check_once(bit ok, string msg);
+    n_checks++;
+    if (ok || reported.exists(msg)) return;
+    reported[msg] = 1;
+    tb_error($sformatf("cycle %0d: %s", vif.cycle, msg));
+  endfunction
+
+  function void note(int unsigned v);
+    int st = v[2:0];
+    bit lock = v[4];
+    int lg = v[11:8];
+    int gi = v[14:12];
+    bit [2:0] known = v[17:15];
+    int nsym = v[31:20];
+    bit ok;
+    if (st != prev_state) begin
+      history = {history, $sformatf(" %0d@%0d", st, vif.cycle)};
+      ok = 0;
+      if (st == ST_IDLE || st == ST_SEARCH || st == ST_GUARD) ok = 1;
+      if (st == prev_state + 1 && prev_state >= ST_SEARCH) ok = 1;
+      if (prev_state == ST_SYNC && st == ST_TRACK) ok = 1;
+      if (st == ST_GUARD && prev_state == ST_IDLE) ok = 0;
+      check_once(ok, $sformatf("STATE went from %0d to %0d", prev_state, st));
+    end
+    case (st)
+      ST_IDLE, ST_SEARCH: ok = (known == 3'b000);
+      ST_GUARD: ok = (known == 3'b001);
+      ST_FRAME: ok = (known == 3'b011);
+      default: ok = (known == 3'b111);
+    endcase
+    check_once(ok, $sformatf("STATE %0d with KNOWN %03b", st, known));
+    check_once(lock == (st == ST_OFFSET || st == ST_TRACK), $sformatf("STATE %0d with LOCK %0d", st, lock));
+    if (known != 0)
+      check_once(seen(lg, gi, nsym, known), $sformatf(
+               "adopted size 2^%0d guard entry %0d count %0d (known %03b) matches no frame sent", lg, gi, nsym, known));
+    if (known[0] && !prev_known[0] && st != ST_GUARD) check_once(0, "size adopted outside GUARD");
+    prev_state = st;
+    prev_known = known;
+  endfunction
+
+  // a decoded preamble's index against the preambles sent
+  function void note_preamble(int unsigned idx);
+    int best = 1 << 30;
+    int pos = int'(idx) + index_base;
+    foreach (frame_rx_start[f]) begin
+      int d = pos - frame_rx_start[f];
+      if ((d < 0 ? -d : d) < (best < 0 ? -best : best)) best = d;
+    end
+    preambles_decoded++;
+    $display("cycle %0d: preamble decoded, PRE_INDEX %0d (input sample %0d), %0d samples from the nearest preamble sent",
+             vif.cycle, idx, pos, best);
+    if (index_valid)
+      check_once(best >= -32 && best <= 32, $sformatf("PRE_INDEX %0d is %0d samples from every preamble sent", idx, best));
+  endfunction
+
+  // offset words once tracking starts, against the channel
+  task check_words(int st);
+    int unsigned freq, rate;
+    real carrier_word = 4294967296.0 / base.n;
+    real exp_freq = (base.cfo_int + base.cfo_frac_milli / 1000.0) * carrier_word;
+    real exp_rate = base.ppm_tenths / 10.0 * 4294.967296;
+    apb.read(A_FREQ_WORD, freq);
+    apb.read(A_RATE_WORD, rate);
+    $display("cycle %0d: STATE %0d, FREQ_WORD %0d (%0.3f carriers off the channel), RATE_WORD %0d (%0.2f ppm off)", vif.cycle,
+             st, $signed(freq), ($signed(freq) - exp_freq) / carrier_word, $signed(rate), ($signed(rate) - exp_rate) / 4294.967296);
+    check_once(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
+               "FREQ_WORD %0d at STATE %0d, channel offset %0.0f", $signed(freq), st, exp_freq));
+    check_once(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
+               "RATE_WORD %0d at STATE %0d, channel %0.0f", $signed(rate), st, exp_rate));
+  endtask
+
+  task run();
+    int unsigned v, idx;
+    int state_before;
+    forever begin
+      repeat (period) @(negedge vif.clk);
+      if (!enabled || paused || apb.in_reset) continue;
+      apb.read(A_STATE, v);
+      state_before = prev_state;
+      if (!paused && !apb.in_reset) note(v);
+      if (words_on_track && v[2:0] != state_before && v[2:0] == ST_TRACK) check_words(v[2:0]);
+      if (!enabled || paused || apb.in_reset) continue;
+      apb.read(A_PRE_INDEX, idx);
+      if (!paused && !apb.in_reset && idx != last_pre_index) note_preamble(idx);
+      last_pre_index = idx;
+    end
+  endtask
+endclass
+
+// ENVIRONMENT
+// Builds the streams of a test plan, runs the components and makes the final checks
+class dln_env;
+  virtual dln_tb_if vif;
+  int seed;
+  int build_log2;
+  dln_rng rng;
+  dln_tx tx;
+  dln_channel ch;
+  dln_rx rx;
+  dln_apb apb;
+  dln_fw fw;
+  dln_driver drv;
+  dln_sink sink;
+  dln_sb sb;
+  dln_monitor mon;
+  dln_tables tab;
+  dln_cfg base;
+  real ref_re[], ref_im[];
+  real lvl;
+  int clipped;
+  longint max_cycles;
+  int min_cells;
+  bit allow_drops, expect_drops;
+  int lock_lost_min, lock_lost_max;
+  int decode_err_min, decode_err_max;
+  int mismatch_min, mismatch_max;
+  real mer_margin;
+  bit check_words;
+  int unsigned irq_enable;
+  bit done;
+
+  function new(virtual dln_tb_if v, int s, int lg);
+    vif = v;
+    seed = s;
+    build_log2 = lg;
+    rng = new(s);
+    tx = new(rng);
+    ch = new(rng);
+    rx = new;
+    apb = new(v);
+    fw = new(apb);
+    drv = new(v, rng);
+    sb = new(tx, drv);
+    sink = new(v, rng, sb);
+    mon = new(v, apb, tx, drv);
+    min_cells = 2000;
+    allow_drops = 0;
+    expect_drops = 0;
+    lock_lost_min = 0;
+    lock_lost_max = 0;
+    decode_err_min = 0;
+    decode_err_max = 0;
+    mismatch_min = 0;
+    mismatch_max = 0;
+    mer_margin = 1.5;
+    check_words = 1;
+    irq_enable = 32'h3FF;
+    done = 0;
+    void'($value$plusargs("TOL_FIXED=%f", sb.tol_fixed));
+  endfunction
+
+  function dln_cfg new_cfg();
+    dln_cfg c = new;
+    return c;
+  endfunction
+
+  static function int gcd(int a, int b);
+    while (b != 0) begin
+      int t = a % b;
+      a = b;
+      b = t;
+    end
+    return a;
+  endfunction
+
+  // tables shared by every configuration of the plan, then each configuration's registers
+  function void setup(dln_cfg cfgs[$], bit grid_cp, int mismatch = 0);
+    int modulus = 1;
+    int c_min = 1 << 20;
+    int dx_list[$];
+    bit found;
+    foreach (cfgs[i]) begin
+      int m = cfgs[i].dx * cfgs[i].dy;
+      modulus = modulus / gcd(modulus, m) * m;
+    end
+    foreach (cfgs[i]) begin
+      cfgs[i].c = dln_cfg::carriers_for(cfgs[i].fft_log2, modulus);
+      if (cfgs[i].c < c_min) c_min = cfgs[i].c;
+      found = 0;
+      foreach (dx_list[j]) if (dx_list[j] == cfgs[i].dx) found = 1;
+      if (!found) dx_list.push_back(cfgs[i].dx);
+    end
+    tab = new;
+    tab.make(rng, c_min, cfgs[0].ksp, dx_list, cfgs[0].dx * cfgs[0].dy, cfgs[0].dy, grid_cp,
+             c_min / 24, c_min / 64, mismatch);
+    foreach (cfgs[i]) begin
+      cfgs[i].tab = tab;
+      cfgs[i].derive(rng);
+      if (mismatch == 0) begin
+        foreach (cfgs[i].cd_phase[r])
+          if (cfgs[i].cd_phase[r] != cfgs[i].cd_data)
+            $fatal(1, "model: phase %0d has %0d data cells, phase 0 has %0d", r, cfgs[i].cd_phase[r],
+                   cfgs[i].cd_data);
+      end
+    end
+    base = cfgs[0];
+    mon.base = base;
+    mon.words_on_track = 1;
+  endfunction
+
+  // channel, quantized input and the reference receiver over the whole plan
+  function void build();
+    real mp_re[], mp_im[], d_re[], d_im[];
+    real sigma, f, ppm;
+    string dump;
+    int len, v;
+    int maxdelay;
+    ch.set_profile(base.channel);
+    maxdelay = ch.delay[ch.delay.size()-1];
+    lvl = base.level_rms / $sqrt(ch.power_sum);
+    ch.multipath(tx.s_re, tx.s_im, mp_re, mp_im);
+    foreach (mp_re[i]) begin
+      mp_re[i] *= lvl;
+      mp_im[i] *= lvl;
+    end
+    sigma = base.level_rms / $sqrt(2.0 * (10.0 ** (base.snr_db / 10.0)));
+    ppm = base.ppm_tenths / 10.0;
+    ch.resample(ppm, mp_re, mp_im, d_re, d_im);
+    f = (base.cfo_int + base.cfo_frac_milli / 1000.0) / base.n;
+    dln_channel::rotate(f, d_re, d_im);
+    len = (d_re.size() > mp_re.size()) ? d_re.size() : mp_re.size();
+    ref_re = new[mp_re.size()];
+    ref_im = new[mp_re.size()];
+    drv.si = new[d_re.size()];
+    drv.sq = new[d_re.size()];
+    clipped = 0;
+    for (int n = 0; n < len; n++) begin
+      real wr = sigma * rng.gauss();
+      real wi = sigma * rng.gauss();
+      if (n < mp_re.size()) begin
+        ref_re[n] = mp_re[n] + wr;
+        ref_im[n] = mp_im[n] + wi;
+      end
+      if (n < d_re.size()) begin
+        drv.si[n] = quantize(d_re[n] + wr);
+        drv.sq[n] = quantize(d_im[n] + wi);
+      end
+    end
+
+    // CSI scale and the reference receiver
+    foreach (tx.frame_cfg[i]) begin
+      dln_cfg c = tx.frame_cfg[i];
+      real mean_h2 = (real'(c.n) * base.level_rms) ** 2 / tx.symbol_power(c);
+      c.csi_shift = int'($floor($ln(mean_h2) / $ln(2.0))) - 6;
+      if (c.csi_shift < 0) c.csi_shift = 0;
+      if (c.csi_shift > 63) c.csi_shift = 63;
+    end
+    foreach (tx.syms[i]) begin
+      dln_sym s = tx.syms[i];
+      real gain = s.cfg.n * lvl * s.scale;
+      rx.run_symbol(s, ref_re, ref_im, gain, s.cfg.n * 2.0 * sigma * sigma, ch);
+      s.end_rx = int'($ceil((s.start_tx + s.cfg.n) * (1.0 + ppm * 1e-6))) + maxdelay + 40;
+      if (s.end_rx > drv.si.size()) s.end_rx = drv.si.size();
+    end
+    mon.frame_rx_start.delete();
+    foreach (tx.frame_start[i]) mon.frame_rx_start.push_back(int'($ceil(tx.frame_start[i] * (1.0 + ppm * 1e-6))));
+    max_cycles = 7 * longint'(drv.si.size()) * 13 / 10 + 400000;
+    if ($value$plusargs("DUMP_INPUT=%s", dump)) begin
+      // input samples as "I Q" per line, for unit testbenches and offline checks
+      int fd = $fopen(dump, "w");
+      foreach (drv.si[n]) $fdisplay(fd, "%0d %0d", drv.si[n], drv.sq[n]);
+      $fclose(fd);
+    end
+    $display("plan: %0d frames, %0d symbols, %0d input samples, %0d clipped; %s", tx.frame_cfg.size(),
+             tx.syms.size(), drv.si.size(), clipped, base.describe());
+  endfunction
+
+  function int quantize(real x);
+    int v = int'($floor(x + 0.5));
+    if (v > 2047) begin
+      v = 2047;
+      clipped++;
+    end
+    if (v < -2048) begin
+      v = -2048;
+      clipped++;
+    end
+    return v;
+  endfunction
+
+  // MER of the reference receiver alone over every symbol of the plan
+  function real model_mer();
+    real se = 0.0, sv = 0.0;
+    foreach (tx.syms[i]) begin
+      dln_sym s = tx.syms[i];
+      for (int q = 0; q < s.cd; q++) begin
+        sv += s.v_re[q] ** 2 + s.v_im[q] ** 2;
+        se += (s.m_re[q] - s.v_re[q]) ** 2 + (s.m_im[q] - s.v_im[q]) ** 2;
+      end
+    end
+    return 10.0 * $log10(sv / se);
+  endfunction
+
+  task hw_reset(int cycles);
+    apb.acquire();
+    apb.in_reset = 1;
+    @(negedge vif.clk);
+    vif.rst_n = 0;
+    apb.idle_bus();
+    repeat (cycles) begin
+      #4;
+      tb_check(vif.tvalid === 1'b0 && vif.pready === 1'b0 && vif.pslverr === 1'b0 && vif.irq === 1'b0,
+               $sformatf("outputs not low in reset: tvalid %b pready %b pslverr %b irq %b", vif.tvalid,
+                         vif.pready, vif.pslverr, vif.irq));
+      @(negedge vif.clk);
+    end
+    vif.rst_n = 1;
+    apb.in_reset = 0;
+    apb.busy = 0;
+  endtask
+
+  task start();
+    vif.rst_n = 0;
+    apb.idle_bus();
+    vif.in_valid = 0;
+    vif.tready = 0;
+    fork
+      drv.run();
+      sink.run();
+      mon.run();
+    join_none
+  endtask
+
+  task load_registers(dln_cfg cfg);
+    fw.load_acq(cfg);
+    fw.load_banked(cfg);
+    apb.write(A_IRQ_ENABLE, irq_enable);
+    fw.enable(1);
+    mon.index_base = drv.sent;
+    mon.index_valid = 1;
+    mon.last_pre_index = 0;
+  endtask
+
+  // reset, an access in the first cycle after it, tables, registers, enable
+  task bring_up();
+    int unsigned v;
+    bit err;
+    repeat (3) @(negedge vif.clk);
+    vif.rst_n = 0;
+    repeat (5) begin
+      @(negedge vif.clk);
+      #4;
+      tb_check(vif.tvalid === 1'b0 && vif.pready === 1'b0 && vif.pslverr === 1'b0 && vif.irq === 1'b0,
+               $sformatf("outputs not low in reset: tvalid %b pready %b pslverr %b irq %b", vif.tvalid,
+                         vif.pready, vif.pslverr, vif.irq));
+    end
+    @(negedge vif.clk);
+    vif.rst_n = 1;
+    apb.acquire();
+    apb.transfer(0, A_ID, 0, 0, v, err);
+    apb.busy = 0;
+    tb_check(!err && v == (32'h444C4E00 | build_log2), $sformatf("ID reads 0x%08x", v));
+    apb.check(A_INIT, 32'h10B, 32'hFFFF_FFFF, "reset value");
+    apb.check(A_PRE_LEN, 32'h01E2021E, 32'hFFFF_FFFF, "reset value");
+    apb.write(A_ID, 32'h12345678, 1);
+    apb.check(A_ID, 32'h444C4E00 | build_log2, 32'hFFFF_FFFF, "after a refused write");
+    apb.read('h0030, v, 1);
+    // refused accesses, byte strobes, reserved bits
+    apb.write(A_STATE, 32'h1, 1);
+    apb.read(A_PREMAP + 4 * 32, v, 1);
+    apb.read(A_TR_LIST + 4 * ((build_log2 > 13) ? 512 : 256), v, 1);
+    apb.write(A_CP_LIST + 4 * ((build_log2 > 13) ? 2048 : 512) - 4, 32'h0, 0);
+    apb.write(A_IRQ_ENABLE, 32'h0000_0155);
+    apb.write(A_IRQ_ENABLE, 32'h0000_03AA, 0, 4'b0010);
+    apb.check(A_IRQ_ENABLE, 32'h0000_0355, 32'hFFFF_FFFF, "after a write of byte 1 only");
+    apb.write(A_IRQ_ENABLE, 32'h0);
+    apb.write(A_PRE_LEN, 32'hFFFF_FFFF);
+    apb.check(A_PRE_LEN, 32'h07FF_07FF, 32'hFFFF_FFFF, "reserved bits");
+    fw.load_tables(tab);
+    load_registers(base);
+  endtask
+
+  // the input has ended and the output has been quiet for a while
+  task wait_done();
+    longint quiet = 7 * longint'(base.n + base.g) * 6 + 20000;
+    while (!(drv.sent >= drv.si.size())) @(negedge vif.clk);
+    sink.last_beat_cycle = vif.cycle;
+    while (vif.cycle - sink.last_beat_cycle < quiet) @(negedge vif.clk);
+  endtask
+
+  task watchdog();
+    while (vif.cycle < max_cycles && !done) @(negedge vif.clk);
+    if (!done) begin
+      tb_error($sformatf("watchdog: test not finished after %0d cycles (input %0d of %0d, %0d symbols out, state history%s)",
+                         max_cycles, drv.sent, drv.si.size(), sb.symbols, mon.history));
+      sb.note_failure("hang: watchdog expired");
+    end
+  endtask
+
+  function bit seen_guard(int glen);
+    foreach (tx.frame_cfg[i]) if (tx.frame_cfg[i].g == glen) return 1;
+    return 0;
+  endfunction
+
+  task final_checks();
+    int unsigned st, irq_st, cfg_err, c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll;
+    int unsigned freq, rate, trk_off, sig_res, sig_off, glen;
+    real mer_dut, mer_model, mer_dm, exp_freq, exp_rate, carrier_word;
+    mon.enabled = 0;
+    sb.close();
+    apb.read(A_STATE, st);
+    apb.read(A_IRQ_STATUS, irq_st);
+    apb.read(A_CFG_ERR, cfg_err);
+    apb.read(A_CNT_IN_OVF, c_ovf);
+    apb.read(A_CNT_PRE_BUSY, c_busy);
+    apb.read(A_CNT_WEAK, c_weak);
+    apb.read(A_CNT_DECODE_ERR, c_dec);
+    apb.read(A_CNT_MISMATCH, c_mis);
+    apb.read(A_CNT_DROP_SYM, c_dsym);
+    apb.read(A_CNT_DROP_CELL, c_dcell);
+    apb.read(A_CNT_LOCK_LOST, c_ll);
+    apb.read(A_FREQ_WORD, freq);
+    apb.read(A_RATE_WORD, rate);
+    apb.read(A_TRK_OFFSET, trk_off);
+    apb.read(A_SIG_RESULT, sig_res);
+    apb.read(A_SIG_OFFSET, sig_off);
+    apb.read(A_GUARD_LEN, glen);
+    #4;
+    tb_check(vif.irq === ((irq_st & irq_enable) != 0), $sformatf("irq pin %b with status 0x%03x", vif.irq, irq_st));
+
+    $display("counters: in_ovf %0d pre_busy %0d weak %0d decode_err %0d mismatch %0d drop_sym %0d drop_cell %0d lock_lost %0d",
+             c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll);
+    if (st[16]) tb_check(seen_guard(glen), $sformatf("GUARD_LEN %0d matches no frame sent", glen));
+    $display("status: GUARD_LEN %0d STATE 0x%08x IRQ_STATUS 0x%03x CFG_ERR 0x%02x SIG_RESULT 0x%08x SIG_OFFSET 0x%08x FREQ_WORD 0x%08x RATE_WORD 0x%08x TRK_OFFSET 0x%02x",
+             glen, st, irq_st, cfg_err, sig_res, sig_off, freq, rate, trk_off);
+    $display("scoreboard: %0d symbols, %0d cells, missing %0d symbols %0d cells, optional %0d symbols %0d cells, state history%s",
+             sb.symbols, sb.cells, sb.missing_syms, sb.missing_cells, sb.opt_syms, sb.opt_cells, mon.history);
+
+    tb_check(c_ovf == 0 && !irq_st[IRQ_IN_OVF], $sformatf("input overflow %0d within the rate rule", c_ovf));
+    tb_check(cfg_err == 0 && !irq_st[IRQ_CFG_ERR], $sformatf("CFG_ERR 0x%02x", cfg_err));
+    tb_check(irq_st[IRQ_DECODED], "IRQ DECODED never set");
+    tb_check(irq_st[IRQ_LOCK], "IRQ LOCK never set");
+    tb_check(c_ll >= lock_lost_min && c_ll <= lock_lost_max, $sformatf("CNT_LOCK_LOST %0d, expected %0d to %0d", c_ll,
+                                                                     lock_lost_min, lock_lost_max));
+    if (lock_lost_min > 0) tb_check(irq_st[IRQ_LOCK_LOST], "IRQ LOCK_LOST not set");
+    tb_check(c_dec >= decode_err_min && c_dec <= decode_err_max, $sformatf(
+             "CNT_DECODE_ERR %0d, expected %0d to %0d", c_dec, decode_err_min, decode_err_max));
+    if (decode_err_min > 0) tb_check(irq_st[IRQ_DECODE_ERR], "IRQ DECODE_ERR not set");
+    tb_check(c_mis >= mismatch_min && c_mis <= mismatch_max, $sformatf("CNT_MISMATCH %0d, expected %0d to %0d",
+                                                                    c_mis, mismatch_min, mismatch_max));
+    if (mismatch_min > 0) tb_check(irq_st[IRQ_MISMATCH], "IRQ MISMATCH not set");
+
+    // every dropped symbol accounted for
+    if (sb.accounting) begin
+      tb_check(c_dsym >= sb.missing_syms && c_dsym <= sb.missing_syms + sb.opt_syms, $sformatf(
+               "CNT_DROP_SYM %0d, scoreboard misses %0d symbols (%0d optional)", c_dsym, sb.missing_syms, sb.opt_syms));
+      tb_check(c_dcell >= sb.missing_cells && c_dcell <= sb.missing_cells + sb.opt_cells, $sformatf(
+               "CNT_DROP_CELL %0d, scoreboard misses %0d cells (%0d optional)", c_dcell, sb.missing_cells, sb.opt_cells));
+      if (!allow_drops) tb_check(sb.missing_syms == 0, $sformatf("%0d symbols missing without a reason", sb.missing_syms));
+      if (expect_drops) tb_check(sb.missing_syms > 0, "backpressure dropped no symbol");
+      if (sb.missing_syms > 0) tb_check(irq_st[IRQ_OUT_DROP], "symbols dropped but IRQ OUT_DROP not set");
+    end
+
+    // offset words against the channel
+    if (check_words && st[2:0] == ST_TRACK) begin
+      carrier_word = 4294967296.0 / base.n;
+      exp_freq = (base.cfo_int + base.cfo_frac_milli / 1000.0) * carrier_word;
+      exp_rate = base.ppm_tenths / 10.0 * 1e-6 * 4294967296.0;
+      tb_check(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
+               "FREQ_WORD %0d, channel offset %0.0f (%0.3f carriers)", $signed(freq), exp_freq,
+               ($signed(freq) - exp_freq) / carrier_word));
+      tb_check(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
+               "RATE_WORD %0d, channel %0.0f (%0.2f ppm apart)", $signed(rate), exp_rate,
+               ($signed(rate) - exp_rate) / 4294.967296));
+    end
+
+    // MER
+    mer_dut = sb.mer(sb.sum_e_dut);
+    mer_model = sb.mer(sb.sum_e_model);
+    mer_dm = sb.mer(sb.sum_e_dm);
+    $display("MER: core %0.2f dB, reference receiver %0.2f dB (same cells), core against reference %0.2f dB, reference over the plan %0.2f dB",
+             mer_dut, mer_model, mer_dm, model_mer());
+    if (sb.cells > 0 && mer_margin >= 0.0)
+      tb_check(mer_dut >= mer_model - mer_margin, $sformatf("core MER %0.2f dB more than %0.1f dB below the reference %0.2f dB",
+                                                            mer_dut, mer_margin, mer_model));
+    tb_check(sb.cells >= min_cells, $sformatf("only %0d cells compared, at least %0d needed", sb.cells, min_cells));
+    $display("cells with errors %0d, CSI errors %0d, field errors %0d, input bursts %0d", sb.cell_errors,
+             sb.csi_errors, sb.field_errors, drv.bursts);
+  endtask
+
+  function void report(string test);
+    if (sb.first_failure != "") $display("first failure: %s", sb.first_failure);
+    $display("%s seed %0d: %0d checks, %0d errors, %0d cycles", test, seed, n_checks, n_errors, vif.cycle);
+  endfunction
+endclass

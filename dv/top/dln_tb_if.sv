@@ -1,0 +1,29 @@
+// Pins of dln_top as seen by the testbench classes
+`timescale 1ns / 1ps
+interface dln_tb_if (
+    input logic clk
+);
+  logic        rst_n;
+  logic        in_valid;
+  logic [11:0] in_i;
+  logic [11:0] in_q;
+  logic        tvalid;
+  logic        tready;
+  logic [31:0] tdata;
+  logic [13:0] tuser;
+  logic        tlast;
+  logic [15:0] paddr;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        irq;
+  longint      cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+endinterface

@@ -1,0 +1,1190 @@
+// Real-arithmetic reference model: generators, transforms, transmitter, channel, receiver
+
+// CONSTANTS
+localparam real PI = 3.14159265358979323846;
+
+// carrier types
+localparam int CT_DATA = 0;
+localparam int CT_SP = 1;
+localparam int CT_CP = 2;
+localparam int CT_EDGE = 3;
+localparam int CT_P2 = 4;
+localparam int CT_TR = 5;
+
+// guard list as fractions x 4096
+int gi_count = 7;  // entries of GI_LIST loaded, +GI_COUNT
+localparam int GI_LIST[8] = '{128, 256, 512, 1024, 32, 608, 304, 0};
+
+// test channels
+localparam int CH_FLAT = 0;
+localparam int CH_LONG_ECHO = 1;
+localparam int CH_TWELVE = 2;
+
+typedef int int_array_t[];
+
+function automatic real rabs(real x);
+  return (x < 0.0) ? -x : x;
+endfunction
+
+// ERROR COUNTING
+int unsigned n_errors = 0;
+int unsigned n_checks = 0;
+
+int unsigned n_printed = 0;
+
+function automatic void tb_error(string msg);
+  n_errors++;
+  n_printed++;
+  if (n_printed <= 40) $display("ERROR: %s", msg);
+  else if (n_printed == 41) $display("ERROR: further errors not printed");
+endfunction
+
+// counted, printed only while show is set
+function automatic void tb_error_limited(string msg, bit show);
+  if (show) tb_error(msg);
+  else n_errors++;
+endfunction
+
+function automatic void tb_check(bit ok, string msg);
+  n_checks++;
+  if (!ok) tb_error(msg);
+endfunction
+
+// RANDOM NUMBERS
+// Own generator so that data and noise are the same in every simulator
+class dln_rng;
+  longint unsigned state;
+  bit have_spare;
+  real spare;
+
+  function new(longint unsigned seed);
+    state = seed * 64'h9E3779B97F4A7C15 + 64'h632BE59BD9B4E019;
+    if (state == 0) state = 1;
+    have_spare = 0;
+    repeat (8) void'(next());
+  endfunction
+
+  function longint unsigned next();
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    return state * 64'h2545F4914F6CDD1D;
+  endfunction
+
+  // uniform in [0, 1)
+  function real uniform();
+    longint unsigned v = next() >> 11;
+    return real'(v) / 9007199254740992.0;
+  endfunction
+
+  // integer in [lo, hi]
+  function int range(int lo, int hi);
+    longint unsigned span = longint'(hi - lo + 1);
+    return lo + int'((next() >> 20) % span);
+  endfunction
+
+  function int unsigned bits32();
+    return int'(next() >> 32);
+  endfunction
+
+  // standard normal, Box-Muller
+  function real gauss();
+    real u1, u2, r;
+    if (have_spare) begin
+      have_spare = 0;
+      return spare;
+    end
+    u1 = uniform();
+    if (u1 < 1e-300) u1 = 1e-300;
+    u2 = uniform();
+    r = $sqrt(-2.0 * $ln(u1));
+    spare = r * $sin(2.0 * PI * u2);
+    have_spare = 1;
+    return r * $cos(2.0 * PI * u2);
+  endfunction
+endclass
+
+// SHIFT REGISTER GENERATOR
+// Fibonacci register of the specification: output s[0], then shift in parity(s & T)
+function automatic bit lfsr_step(ref int unsigned s, input int unsigned taps, input int len);
+  bit out_bit;
+  bit fb;
+  int unsigned mask;
+  mask = (len >= 32) ? 32'hFFFF_FFFF : ((32'd1 << len) - 1);
+  out_bit = s[0];
+  fb = ^(s & taps & mask);
+  s = ((s >> 1) | (int'(fb) << (len - 1))) & mask;
+  return out_bit;
+endfunction
+
+// period of the register from state 1, stops at limit
+function automatic int lfsr_period(int unsigned taps, int len, int limit);
+  int unsigned s = 1;
+  int count = 0;
+  do begin
+    void'(lfsr_step(s, taps, len));
+    count++;
+  end while (s != 1 && count < limit);
+  return count;
+endfunction
+
+// random taps of maximal period for a register of len bits
+function automatic int unsigned maximal_taps(dln_rng rng, int len);
+  int unsigned taps;
+  int unsigned full = (1 << len) - 1;
+  for (int attempt = 0; attempt < 100000; attempt++) begin
+    taps = (rng.bits32() & full) | 1;
+    if (lfsr_period(taps, len, full + 1) == full) return taps;
+  end
+  $fatal(1, "no maximal taps found for length %0d", len);
+  return 0;
+endfunction
+
+// FREQUENCY INTERLEAVER SEQUENCE
+function automatic void fdi_sequence(input int nr, input int unsigned taps, input int perm[],
+                                     input int cd, output int h[]);
+  int unsigned rp = 0;
+  int unsigned r;
+  int q = 0;
+  int cand;
+  int unsigned mask = (1 << (nr - 1)) - 1;
+  h = new[cd];
+  for (int i = 0; i < (1 << nr) && q < cd; i++) begin
+    if (i < 2) rp = 0;
+    else if (i == 2) rp = 1;
+    else rp = ((rp >> 1) | (int'(^(rp & taps & mask)) << (nr - 2))) & mask;
+    r = 0;
+    for (int j = 0; j < nr - 1; j++) if (rp[j]) r |= (1 << perm[j]);
+    cand = (i % 2) * (1 << (nr - 1)) + int'(r);
+    if (cand < cd) begin
+      h[q] = cand;
+      q++;
+    end
+  end
+  if (q != cd) $fatal(1, "interleaver sequence has %0d of %0d cells", q, cd);
+endfunction
+
+function automatic bit is_permutation(int h[]);
+  bit seen[] = new[h.size()];
+  foreach (h[i]) begin
+    if (h[i] < 0 || h[i] >= h.size()) return 0;
+    if (seen[h[i]]) return 0;
+    seen[h[i]] = 1;
+  end
+  return 1;
+endfunction
+
+// FFT
+// Radix-2 unscaled transform, sign -1 forward and +1 inverse
+class dln_fft;
+  static function void run(ref real re[], ref real im[], input int sign);
+    int n = re.size();
+    int j = 0;
+    int bit_pos;
+    real tr, ti, wr, wi, ang;
+    for (int i = 1; i < n; i++) begin
+      bit_pos = n >> 1;
+      while ((j & bit_pos) != 0) begin
+        j ^= bit_pos;
+        bit_pos >>= 1;
+      end
+      j ^= bit_pos;
+      if (i < j) begin
+        tr = re[i];
+        re[i] = re[j];
+        re[j] = tr;
+        ti = im[i];
+        im[i] = im[j];
+        im[j] = ti;
+      end
+    end
+    for (int len = 2; len <= n; len <<= 1) begin
+      ang = sign * 2.0 * PI / len;
+      for (int k = 0; k < len / 2; k++) begin
+        wr = $cos(ang * k);
+        wi = $sin(ang * k);
+        for (int i = 0; i < n; i += len) begin
+          int a = i + k;
+          int b = i + k + len / 2;
+          tr = re[b] * wr - im[b] * wi;
+          ti = re[b] * wi + im[b] * wr;
+          re[b] = re[a] - tr;
+          im[b] = im[a] - ti;
+          re[a] = re[a] + tr;
+          im[a] = im[a] + ti;
+        end
+      end
+    end
+  endfunction
+
+  // x[n] = sum_b X[b] exp(+j 2 pi (b - N/2) n / N)
+  static function void ifft_bins(input real xr[], input real xi[], output real yr[],
+                                 output real yi[]);
+    int n = xr.size();
+    yr = new[n];
+    yi = new[n];
+    for (int k = 0; k < n; k++) begin
+      yr[k] = xr[(k + n / 2) % n];
+      yi[k] = xi[(k + n / 2) % n];
+    end
+    run(yr, yi, 1);
+  endfunction
+
+  // Y[b] = sum_n y[n] exp(-j 2 pi (b - N/2) n / N)
+  static function void fft_bins(input real xr[], input real xi[], output real yr[],
+                                output real yi[]);
+    int n = xr.size();
+    real tr[] = new[n];
+    real ti[] = new[n];
+    for (int k = 0; k < n; k++) begin
+      tr[k] = xr[k];
+      ti[k] = xi[k];
+    end
+    run(tr, ti, -1);
+    yr = new[n];
+    yi = new[n];
+    for (int b = 0; b < n; b++) begin
+      yr[b] = tr[(b + n / 2) % n];
+      yi[b] = ti[(b + n / 2) % n];
+    end
+  endfunction
+endclass
+
+// TABLES
+// Contents that firmware loads into table RAMs, shared by every configuration of a test
+class dln_tables;
+  int cp_k[$];  // strictly increasing carriers
+  int tr_k[$];
+  bit [63:0] s1[8];
+  bit [255:0] s2[16];
+  bit [1023:0] premap;
+  int unsigned scr_taps, scr_init;
+  int size_map[16];  // FFT log2 per S2, 0 unmapped
+  int unsigned prbs_taps, prbs_init;
+  int prbs_len;
+  bit w[];  // PRBS bit of carrier k
+
+  function void make(dln_rng rng, int c_min, int ksp, int dx_list[$], int dxdy, int dy,
+                     bit grid_cp, int n_cp, int n_tr, int extra_grid_mode);
+    bit used[] = new[c_min];
+    int k, cnt;
+    int lo, hi;
+
+    // PRBS of the carriers
+    prbs_len = rng.range(9, 16);
+    prbs_taps = (rng.bits32() & ((32'd1 << prbs_len) - 1)) | 1;
+    prbs_init = (rng.bits32() & ((32'd1 << prbs_len) - 1)) | (32'd1 << (prbs_len - 1));
+    compute_w(32768);
+
+    // continual pilots off every scattered grid
+    cnt = 0;
+    while (cnt < n_cp) begin
+      k = rng.range(1, c_min - 2);
+      if (!used[k] && off_grid(k, ksp, dx_list)) begin
+        used[k] = 1;
+        cnt++;
+      end
+    end
+
+    // one continual pilot on each grid residue keeps every phase's cell count equal
+    if (grid_cp) begin
+      for (int r = 0; r < dy; r++) add_grid_cp(rng, used, c_min, ksp, dxdy, dx_list[0] * r);
+    end
+
+    // count mismatch on purpose: +1 adds one residue, -1 adds every residue but one
+    if (extra_grid_mode == 1) add_grid_cp(rng, used, c_min, ksp, dxdy, dx_list[0] * 1);
+    if (extra_grid_mode == -1) begin
+      for (int r = 0; r < dy; r++) if (r != 1) add_grid_cp(rng, used, c_min, ksp, dxdy, dx_list[0] * r);
+    end
+
+    cp_k.delete();
+    for (int i = 0; i < c_min; i++) if (used[i]) cp_k.push_back(i);
+
+    // reserved tones off the grid and off the continual pilots
+    tr_k.delete();
+    cnt = 0;
+    while (cnt < n_tr) begin
+      k = rng.range(1, c_min - 2);
+      if (!used[k] && off_grid(k, ksp, dx_list)) begin
+        used[k] = 1;
+        cnt++;
+        tr_k.push_back(k);
+      end
+    end
+    tr_k.sort();
+
+    // signatures with a large least distance
+    do begin
+      foreach (s1[i]) s1[i] = {rng.bits32(), rng.bits32()};
+    end while (min_dist_s1() < 24);
+    do begin
+      foreach (s2[i]) for (int wd = 0; wd < 8; wd++) s2[i][32*wd+:32] = rng.bits32();
+    end while (min_dist_s2() < 100);
+
+    // preamble carrier map, 384 bins away from the band edges
+    premap = '0;
+    cnt = 0;
+    lo = 112;
+    hi = 911;
+    while (cnt < 384) begin
+      k = rng.range(lo, hi);
+      if (!premap[k]) begin
+        premap[k] = 1;
+        cnt++;
+      end
+    end
+    scr_taps = (rng.range(0, 3) == 0) ? 0 : (rng.bits32() & 32'hFFFF) | 1;
+    scr_init = (rng.bits32() & 32'hFFFF) | 32'h8000;
+
+    // size map: two S2 entries per size 1K to 32K, the rest unmapped
+    foreach (size_map[i]) size_map[i] = 0;
+    for (int lg = 10; lg <= 15; lg++) begin
+      int j;
+      do j = rng.range(0, 15); while (size_map[j] != 0);
+      size_map[j] = lg;
+    end
+  endfunction
+
+  static function bit off_grid(int k, int ksp, int dx_list[$]);
+    foreach (dx_list[i]) if ((k + ksp) % dx_list[i] == 0) return 0;
+    return 1;
+  endfunction
+
+  function void add_grid_cp(dln_rng rng, ref bit used[], input int c_min, input int ksp,
+                            input int dxdy, input int residue);
+    int k;
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      k = rng.range(1, c_min - 2);
+      k = k - ((k + ksp) % dxdy) + residue;
+      if (k >= 1 && k <= c_min - 2 && !used[k]) begin
+        used[k] = 1;
+        return;
+      end
+    end
+    $fatal(1, "no free grid carrier for residue %0d", residue);
+  endfunction
+
+  function void compute_w(int n);
+    int unsigned s = prbs_init;
+    w = new[n];
+    for (int k = 0; k < n; k++) w[k] = lfsr_step(s, prbs_taps, prbs_len);
+  endfunction
+
+  function int min_dist_s1();
+    int m = 64;
+    for (int a = 0; a < 8; a++)
+    for (int b = a + 1; b < 8; b++) if ($countones(s1[a] ^ s1[b]) < m) m = $countones(s1[a] ^ s1[b]);
+    return m;
+  endfunction
+
+  function int min_dist_s2();
+    int m = 256;
+    for (int a = 0; a < 16; a++)
+    for (int b = a + 1; b < 16; b++) if ($countones(s2[a] ^ s2[b]) < m) m = $countones(s2[a] ^ s2[b]);
+    return m;
+  endfunction
+
+  function int s2_for_size(int lg);
+    foreach (size_map[j]) if (size_map[j] == lg) return j;
+    return -1;
+  endfunction
+
+  function int s2_unmapped();
+    foreach (size_map[j]) if (size_map[j] == 0) return j;
+    return -1;
+  endfunction
+endclass
+
+// CONFIGURATION
+// One frame format plus the channel and test knobs; tables come from dln_tables
+class dln_cfg;
+  rand int fft_log2;
+  rand int gi_frac;
+  rand int dx;
+  rand int dy;
+  rand int dp2;
+  rand int np2;
+  rand int nsym;
+  rand bit qam16;
+  rand bit independent;
+  rand bit tr_enable;
+  rand int ksp;
+  rand int channel;
+  rand int cfo_int;  // carriers of N
+  rand int cfo_frac_milli;  // thousandths of a carrier of N
+  rand int ppm_tenths;  // receiver clock offset, 0.1 ppm
+  rand int snr_db;
+  rand int level_rms;  // rms of the input, LSB
+  rand int backpressure;  // 0 none, 1 random, 2 random with stalls
+  rand int s1_index;
+
+  constraint c_size {fft_log2 inside {10, 11};}
+  constraint c_gi {gi_frac inside {128, 256, 512, 1024, 32, 608, 304};}
+  constraint c_pattern {
+    (dx == 3 && dy == 4) || (dx == 6 && dy == 4) || (dx == 6 && dy == 2) ||
+    (dx == 12 && dy == 4) || (dx == 12 && dy == 2) || (dx == 24 && dy == 2) ||
+    (dx == 3 && dy == 2);
+  }
+  constraint c_p2 {
+    dp2 inside {2, 3, 6};
+    np2 inside {1, 2};
+  }
+  constraint c_frame {nsym inside {[4 : 7]};}
+  constraint c_ksp {ksp inside {[0 : 11]};}
+  constraint c_channel {
+    channel inside {CH_FLAT, CH_LONG_ECHO, CH_TWELVE};
+    channel != CH_FLAT -> dx inside {3, 6};
+    channel == CH_LONG_ECHO -> (fft_log2 == 11 && dx == 3);
+    channel == CH_LONG_ECHO -> (fft_log2 == 10 -> gi_frac >= 608) && (fft_log2 == 11 -> gi_frac >= 304);
+    channel == CH_TWELVE -> (fft_log2 == 10 -> gi_frac >= 256) && (fft_log2 == 11 -> gi_frac >= 128);
+  }
+  constraint c_offsets {
+    fft_log2 == 10 -> cfo_int >= -20 && cfo_int <= 20;
+    fft_log2 == 11 -> cfo_int >= -40 && cfo_int <= 40;
+    cfo_frac_milli >= -500 && cfo_frac_milli <= 500;
+    ppm_tenths >= -300 && ppm_tenths <= 300;
+  }
+  constraint c_levels {
+    snr_db inside {[26 : 35]};
+    level_rms inside {[250 : 450]};
+    s1_index inside {[0 : 7]};
+    backpressure inside {[0 : 2]};
+  }
+
+  // DERIVED
+  dln_tables tab;
+  int n, g, l_frame;
+  int c, k0;
+  int cd_data, cd_p2;
+  int cd_phase[];  // data cells of each data-symbol phase l mod Dy
+  int nr;
+  int unsigned taps_even, taps_odd;
+  int perm_even[], perm_odd[];
+  int h_even_data[], h_odd_data[], h_even_p2[], h_odd_p2[];
+  int boost_val[4];  // SP, CP, edge, P2 register values
+  real boost[4];
+  int unsigned pn_taps, pn_init;
+  int pn_len;
+  int s2_index;
+  int csi_shift;
+  int sync_lock_count;
+  int trk_range;
+  bit trk_search;
+  bit is_cp_k[];
+  bit is_tr_k[];
+
+  function new();
+    fft_log2 = 10;
+    gi_frac = 512;
+    dx = 3;
+    dy = 4;
+    dp2 = 3;
+    np2 = 1;
+    nsym = 5;
+    qam16 = 0;
+    independent = 0;
+    tr_enable = 1;
+    ksp = 0;
+    channel = CH_FLAT;
+    cfo_int = 0;
+    cfo_frac_milli = 0;
+    ppm_tenths = 0;
+    snr_db = 30;
+    level_rms = 350;
+    backpressure = 0;
+    s1_index = 0;
+    sync_lock_count = 4;
+    trk_range = 8;
+    trk_search = 1;
+  endfunction
+
+  function int gi_entry();
+    for (int i = 0; i < gi_count; i++) if (GI_LIST[i] == gi_frac) return i;
+    return -1;
+  endfunction
+
+  // carrier count with every data-symbol phase equal: C = 2 mod lcm of the Dx*Dy products
+  static function int carriers_for(int lg, int modulus);
+    int nominal = (lg == 10) ? 853 : (lg == 11) ? 1705 : (853 << (lg - 10)) - 3;
+    return nominal - ((nominal - 2) % modulus);
+  endfunction
+
+  // register values and the model's own derived quantities; c must be set
+  function void derive(dln_rng rng);
+    int cnt;
+    n = 1 << fft_log2;
+    g = (gi_frac * n) / 4096;
+    l_frame = 2048 + nsym * (n + g);
+    k0 = (n - c) / 2;
+    if (tab.w.size() < c) tab.compute_w(n);
+
+    is_cp_k = new[c];
+    is_tr_k = new[c];
+    foreach (tab.cp_k[i]) if (tab.cp_k[i] < c) is_cp_k[tab.cp_k[i]] = 1;
+    foreach (tab.tr_k[i]) if (tab.tr_k[i] < c) is_tr_k[tab.tr_k[i]] = 1;
+
+    // data-cell counts of every phase
+    cd_phase = new[dy];
+    for (int r = 0; r < dy; r++) begin
+      cnt = 0;
+      for (int k = 0; k < c; k++) if (ctype(0, np2 + r, k) == CT_DATA) cnt++;
+      cd_phase[(np2 + r) % dy] = cnt;
+    end
+    cd_data = cd_phase[0];
+    cnt = 0;
+    for (int k = 0; k < c; k++) if (ctype(1, 0, k) == CT_DATA) cnt++;
+    cd_p2 = cnt;
+
+    // boosts as 65536/value
+    for (int t = 0; t < 4; t++) begin
+      if (boost_val[t] == 0) boost_val[t] = int'($floor(65536.0 / (1.2 + 0.8 * rng.uniform()) + 0.5));
+      boost[t] = 65536.0 / boost_val[t];
+    end
+
+    // interleaver
+    nr = 10;
+    while ((1 << nr) < cd_data || (1 << nr) < cd_p2) nr++;
+    if (taps_even == 0) begin
+      taps_even = maximal_taps(rng, nr - 1);
+      perm_even = random_perm(rng, nr - 1);
+      taps_odd = maximal_taps(rng, nr - 1);
+      perm_odd = random_perm(rng, nr - 1);
+    end
+    make_sequences();
+
+    // PN
+    if (pn_len == 0) begin
+      pn_len = rng.range(5, 16);
+      pn_taps = (rng.bits32() & ((32'd1 << pn_len) - 1)) | 1;
+      pn_init = (rng.bits32() & ((32'd1 << pn_len) - 1)) | (32'd1 << (pn_len - 1));
+    end
+    s2_index = tab.s2_for_size(fft_log2);
+  endfunction
+
+  function void make_sequences();
+    fdi_sequence(nr, taps_even, perm_even, cd_data, h_even_data);
+    fdi_sequence(nr, taps_even, perm_even, cd_p2, h_even_p2);
+    if (independent) begin
+      fdi_sequence(nr, taps_odd, perm_odd, cd_data, h_odd_data);
+      fdi_sequence(nr, taps_odd, perm_odd, cd_p2, h_odd_p2);
+    end else begin
+      h_odd_data = inverse(h_even_data);
+      h_odd_p2 = inverse(h_even_p2);
+    end
+  endfunction
+
+  static function int_array_t inverse(int h[]);
+    int_array_t r = new[h.size()];
+    foreach (h[i]) r[h[i]] = i;
+    return r;
+  endfunction
+
+  static function int_array_t random_perm(dln_rng rng, int m);
+    int_array_t p = new[m];
+    int j, t;
+    foreach (p[i]) p[i] = i;
+    for (int i = m - 1; i > 0; i--) begin
+      j = rng.range(0, i);
+      t = p[i];
+      p[i] = p[j];
+      p[j] = t;
+    end
+    return p;
+  endfunction
+
+  // type of carrier k in symbol l, first matching rule
+  function int ctype(bit p2, int l, int k);
+    if (p2) begin
+      if (k % dp2 == 0 || k == c - 1) return CT_P2;
+      if (is_cp_k[k]) return CT_CP;
+      if (tr_enable && is_tr_k[k]) return CT_TR;
+      return CT_DATA;
+    end
+    if (k == 0 || k == c - 1) return CT_EDGE;
+    if ((k + ksp) % (dx * dy) == dx * (l % dy)) return CT_SP;
+    if (is_cp_k[k]) return CT_CP;
+    if (tr_enable && is_tr_k[k]) return CT_TR;
+    return CT_DATA;
+  endfunction
+
+  function bit cp_ok();
+    for (int i = 1; i < tab.cp_k.size(); i++) if (tab.cp_k[i] <= tab.cp_k[i-1]) return 0;
+    for (int i = 1; i < tab.tr_k.size(); i++) if (tab.tr_k[i] <= tab.tr_k[i-1]) return 0;
+    return 1;
+  endfunction
+
+  function bit on_grid(int k);
+    return ((k + ksp) % dx) == 0;
+  endfunction
+
+  // pilot amplitude of a type
+  function real amp(int t);
+    case (t)
+      CT_SP: return boost[0];
+      CT_CP: return boost[1];
+      CT_EDGE: return boost[2];
+      CT_P2: return boost[3];
+      default: return 0.0;
+    endcase
+  endfunction
+
+  function int pn_bit(int l);
+    int unsigned s = pn_init;
+    bit b = 0;
+    for (int i = 0; i <= l; i++) b = lfsr_step(s, pn_taps, pn_len);
+    return b;
+  endfunction
+
+  function int programmed_cells(bit p2);
+    return p2 ? cd_p2 : cd_data;
+  endfunction
+
+  // REGISTER IMAGES
+  function int unsigned reg_pilot();
+    return (dx & 32'h3F) | ((dy & 32'h1F) << 8) | ((dp2 & 32'h3F) << 16) | (int'(tr_enable) << 24);
+  endfunction
+  function int unsigned reg_carriers();
+    return (k0 & 32'h7FFF) | ((c & 32'h7FFF) << 16);
+  endfunction
+  function int unsigned reg_cells();
+    return (cd_data & 32'h7FFF) | ((cd_p2 & 32'h7FFF) << 16);
+  endfunction
+  function int unsigned reg_tables();
+    return (tab.cp_k.size() & 32'hFFF) | ((tab.tr_k.size() & 32'h3FF) << 16);
+  endfunction
+  function int unsigned reg_perm(int p[], int half);
+    int unsigned v = 0;
+    for (int j = 0; j < 8; j++) begin
+      int e = 8 * half + j;
+      if (e < p.size()) v |= (p[e] & 32'hF) << (4 * j);
+    end
+    return v;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "N=%0d G=%0d L=%0d NP2=%0d C=%0d K0=%0d Dx=%0d Dy=%0d Dp2=%0d Ksp=%0d CP=%0d TR=%0d/%0d Cd=%0d/%0d Nr=%0d indep=%0d %s ch=%0d cfo=%0d+(%0.3f) ppm=%0.1f snr=%0d lvl=%0d bp=%0d",
+        n, g, nsym, np2, c, k0, dx, dy, dp2, ksp, tab.cp_k.size(), tab.tr_k.size(), tr_enable,
+        cd_data, cd_p2, nr, independent, qam16 ? "16QAM" : "QPSK", channel, cfo_int,
+        cfo_frac_milli / 1000.0, ppm_tenths / 10.0, snr_db, level_rms, backpressure);
+  endfunction
+endclass
+
+// SYMBOL RECORD
+class dln_sym;
+  int seq;
+  int frame;
+  int l;
+  bit p2;
+  int cd;  // actual data cells
+  int cd_prog;  // programmed count
+  bit expect_drop;  // count mismatch, never output
+  bit tail;  // output optional
+  bit forbid;  // never output
+  dln_cfg cfg;
+  real scale;  // transmitter scale of the bins
+  int start_tx;  // first useful sample, transmitter index
+  int end_rx;  // last sample in the input stream, receiver index
+  real x_re[], x_im[];  // bins
+  real v_re[], v_im[];  // transmitted cells, output order
+  real m_re[], m_im[];  // reference receiver, output order
+  real sig2[];  // noise variance per output cell, unit-cell scale
+  real h2[];  // reference receiver |H|^2 in input units
+  int dpos[];  // carrier of data cell p
+  int h[];  // interleaver sequence
+endclass
+
+// TRANSMITTER
+class dln_tx;
+  dln_rng rng;
+  real s_re[$], s_im[$];  // transmitted stream, about unit power
+  dln_sym syms[$];
+  int frame_no;
+  int frame_start[$];  // stream index of each preamble
+  dln_cfg frame_cfg[$];
+  real pre_cells_re[], pre_cells_im[];  // last preamble's cells
+  real pre_a_re[], pre_a_im[];  // last preamble's part A, unscaled
+
+  function new(dln_rng r);
+    rng = r;
+    frame_no = 0;
+  endfunction
+
+  function void add_idle(int count);
+    repeat (count) begin
+      s_re.push_back(0.0);
+      s_im.push_back(0.0);
+    end
+  endfunction
+
+  // preamble signature bits s_0 .. s_383
+  static function void signature_bits(dln_tables tab, int s1i, int s2i, output bit s[384]);
+    for (int k = 0; k < 64; k++) s[k] = tab.s1[s1i][k];
+    for (int k = 0; k < 256; k++) s[64+k] = tab.s2[s2i][k];
+    for (int k = 0; k < 64; k++) s[320+k] = tab.s1[s1i][k];
+  endfunction
+
+  function void add_preamble(dln_cfg cfg, int s2i);
+    bit s[384];
+    int unsigned scr = cfg.tab.scr_init;
+    int k = 0;
+    real x = 1.0;
+    int lc = 542;
+    int lb = 482;
+    real scale = 1.0 / $sqrt(384.0);
+    real ang;
+    signature_bits(cfg.tab, cfg.s1_index, s2i, s);
+    pre_cells_re = new[1024];
+    pre_cells_im = new[1024];
+    for (int b = 0; b < 1024; b++) begin
+      if (cfg.tab.premap[b]) begin
+        bit c = (cfg.tab.scr_taps == 0) ? 1'b0 : lfsr_step(scr, cfg.tab.scr_taps, 16);
+        bit sb = s[k] ^ c;
+        x = (k == 0) ? (sb ? -1.0 : 1.0) : (sb ? -x : x);
+        pre_cells_re[b] = x;
+        k++;
+      end
+    end
+    if (k != 384) $fatal(1, "preamble map has %0d bins", k);
+    dln_fft::ifft_bins(pre_cells_re, pre_cells_im, pre_a_re, pre_a_im);
+    frame_start.push_back(s_re.size());
+    // part C, part A, part B
+    for (int m = 0; m < lc; m++) begin
+      ang = 2.0 * PI * m / 1024.0;
+      s_re.push_back(scale * (pre_a_re[m] * $cos(ang) - pre_a_im[m] * $sin(ang)));
+      s_im.push_back(scale * (pre_a_re[m] * $sin(ang) + pre_a_im[m] * $cos(ang)));
+    end
+    for (int m = 0; m < 1024; m++) begin
+      s_re.push_back(scale * pre_a_re[m]);
+      s_im.push_back(scale * pre_a_im[m]);
+    end
+    for (int m = 0; m < lb; m++) begin
+      ang = 2.0 * PI * (lc + m) / 1024.0;
+      s_re.push_back(scale * (pre_a_re[lc+m] * $cos(ang) - pre_a_im[lc+m] * $sin(ang)));
+      s_im.push_back(scale * (pre_a_re[lc+m] * $sin(ang) + pre_a_im[lc+m] * $cos(ang)));
+    end
+  endfunction
+
+  // average power of the bins of a data symbol of phase 0, for the scale
+  function real symbol_power(dln_cfg cfg);
+    real p = 0.0;
+    int t;
+    for (int k = 0; k < cfg.c; k++) begin
+      t = cfg.ctype(0, cfg.np2, k);
+      if (t == CT_DATA || t == CT_TR) p += 1.0;
+      else p += cfg.amp(t) ** 2;
+    end
+    return p;
+  endfunction
+
+  function void constellation(bit qam16, output real re, output real im);
+    if (qam16) begin
+      re = (2 * rng.range(0, 3) - 3) / $sqrt(10.0);
+      im = (2 * rng.range(0, 3) - 3) / $sqrt(10.0);
+    end else begin
+      re = (rng.range(0, 1) ? 1.0 : -1.0) / $sqrt(2.0);
+      im = (rng.range(0, 1) ? 1.0 : -1.0) / $sqrt(2.0);
+    end
+  endfunction
+
+  // one frame; s2i < 0 takes the configuration's signature
+  function void add_frame(dln_cfg cfg, int s2i = -1, bit tail = 0);
+    real scale = 1.0 / $sqrt(symbol_power(cfg));
+    int unsigned prbs;
+    int t, p, pnb;
+    real xr[], xi[];
+    add_preamble(cfg, (s2i < 0) ? cfg.s2_index : s2i);
+    frame_cfg.push_back(cfg);
+    for (int l = 0; l < cfg.nsym; l++) begin
+      dln_sym sym = new;
+      sym.seq = syms.size();
+      sym.frame = frame_no;
+      sym.l = l;
+      sym.p2 = (l < cfg.np2);
+      sym.cfg = cfg;
+      sym.tail = tail;
+      sym.scale = scale;
+      sym.x_re = new[cfg.n];
+      sym.x_im = new[cfg.n];
+      pnb = cfg.pn_bit(l);
+      prbs = cfg.tab.prbs_init;
+      // data positions
+      p = 0;
+      for (int k = 0; k < cfg.c; k++) if (cfg.ctype(sym.p2, l, k) == CT_DATA) p++;
+      sym.cd = p;
+      sym.cd_prog = cfg.programmed_cells(sym.p2);
+      sym.expect_drop = (sym.cd != sym.cd_prog);
+      sym.dpos = new[sym.cd];
+      p = 0;
+      for (int k = 0; k < cfg.c; k++) if (cfg.ctype(sym.p2, l, k) == CT_DATA) begin
+        sym.dpos[p] = k;
+        p++;
+      end
+      // interleaver of this symbol
+      if (sym.expect_drop) fdi_sequence(cfg.nr, cfg.taps_even, cfg.perm_even, sym.cd, sym.h);
+      else if (l % 2 == 0) sym.h = sym.p2 ? cfg.h_even_p2 : cfg.h_even_data;
+      else sym.h = sym.p2 ? cfg.h_odd_p2 : cfg.h_odd_data;
+      // cells
+      sym.v_re = new[sym.cd];
+      sym.v_im = new[sym.cd];
+      for (int q = 0; q < sym.cd; q++) begin
+        constellation(cfg.qam16, sym.v_re[q], sym.v_im[q]);
+        sym.x_re[cfg.k0+sym.dpos[sym.h[q]]] = sym.v_re[q];
+        sym.x_im[cfg.k0+sym.dpos[sym.h[q]]] = sym.v_im[q];
+      end
+      for (int k = 0; k < cfg.c; k++) begin
+        bit wk = lfsr_step(prbs, cfg.tab.prbs_taps, cfg.tab.prbs_len);
+        t = cfg.ctype(sym.p2, l, k);
+        if (t == CT_TR) constellation(0, sym.x_re[cfg.k0+k], sym.x_im[cfg.k0+k]);
+        else if (t != CT_DATA) begin
+          sym.x_re[cfg.k0+k] = cfg.amp(t) * ((wk ^ pnb[0]) ? -1.0 : 1.0);
+          sym.x_im[cfg.k0+k] = 0.0;
+        end
+      end
+      dln_fft::ifft_bins(sym.x_re, sym.x_im, xr, xi);
+      for (int m = cfg.n - cfg.g; m < cfg.n; m++) begin
+        s_re.push_back(scale * xr[m]);
+        s_im.push_back(scale * xi[m]);
+      end
+      sym.start_tx = s_re.size();
+      for (int m = 0; m < cfg.n; m++) begin
+        s_re.push_back(scale * xr[m]);
+        s_im.push_back(scale * xi[m]);
+      end
+      syms.push_back(sym);
+    end
+    frame_no++;
+  endfunction
+endclass
+
+// CHANNEL
+// Multipath at the transmitter rate, sample-clock offset, carrier offset, AWGN, 12-bit input
+class dln_channel;
+  dln_rng rng;
+  int delay[$];
+  real tap_re[$], tap_im[$];
+  real power_sum;
+  localparam int HALF = 32;  // resampler half length
+  localparam int PHASES = 1024;
+  real sinc_tab[];
+
+  function new(dln_rng r);
+    rng = r;
+    sinc_tab = new[2 * HALF * PHASES + 1];
+    // Blackman-windowed sinc sampled at 1/PHASES
+    for (int i = 0; i <= 2 * HALF * PHASES; i++) begin
+      real x = real'(i) / PHASES - HALF;
+      real win = 0.42 + 0.5 * $cos(PI * x / HALF) + 0.08 * $cos(2.0 * PI * x / HALF);
+      sinc_tab[i] = (x == 0.0) ? 1.0 : win * $sin(PI * x) / (PI * x);
+    end
+  endfunction
+
+  function void set_profile(int profile);
+    int d_long[6] = '{0, 2, 17, 36, 75, 137};
+    real p_long[6] = '{1.0, 0.3162, 0.1995, 0.1296, 0.1, 0.1};
+    int d_twelve[12] = '{0, 1, 3, 4, 5, 7, 8, 12, 17, 24, 29, 49};
+    real p_twelve[12] = '{0.2478, 0.1287, 0.3088, 0.4252, 0.49, 0.0365, 0.1197, 0.1948, 0.4187,
+                          0.317, 0.2055, 0.1846};
+    real ph;
+    delay.delete();
+    tap_re.delete();
+    tap_im.delete();
+    power_sum = 0.0;
+    if (profile == CH_LONG_ECHO) begin
+      for (int i = 0; i < 6; i++) add_tap(d_long[i], p_long[i], (i == 0) ? 0.0 : rng.uniform());
+    end else if (profile == CH_TWELVE) begin
+      for (int i = 0; i < 12; i++) add_tap(d_twelve[i], p_twelve[i], rng.uniform());
+    end else add_tap(0, 1.0, 0.0);
+  endfunction
+
+  function void add_tap(int d, real pw, real turns);
+    delay.push_back(d);
+    tap_re.push_back($sqrt(pw) * $cos(2.0 * PI * turns));
+    tap_im.push_back($sqrt(pw) * $sin(2.0 * PI * turns));
+    power_sum += pw;
+  endfunction
+
+  // channel response at frequency f in cycles per sample
+  function void response(real f, output real hr, output real hi);
+    hr = 0.0;
+    hi = 0.0;
+    foreach (delay[i]) begin
+      real a = -2.0 * PI * f * delay[i];
+      hr += tap_re[i] * $cos(a) - tap_im[i] * $sin(a);
+      hi += tap_re[i] * $sin(a) + tap_im[i] * $cos(a);
+    end
+  endfunction
+
+  function void multipath(ref real in_re[$], ref real in_im[$], output real out_re[],
+                          output real out_im[]);
+    int len = in_re.size();
+    out_re = new[len];
+    out_im = new[len];
+    for (int n = 0; n < len; n++) begin
+      real ar = 0.0, ai = 0.0;
+      foreach (delay[i]) if (n >= delay[i]) begin
+        ar += tap_re[i] * in_re[n-delay[i]] - tap_im[i] * in_im[n-delay[i]];
+        ai += tap_re[i] * in_im[n-delay[i]] + tap_im[i] * in_re[n-delay[i]];
+      end
+      out_re[n] = ar;
+      out_im[n] = ai;
+    end
+  endfunction
+
+  function real kernel(real x);
+    real pos = (x + HALF) * PHASES;
+    int i = int'($floor(pos));
+    real fr = pos - i;
+    if (i < 0 || i >= 2 * HALF * PHASES) return 0.0;
+    return sinc_tab[i] * (1.0 - fr) + sinc_tab[i+1] * fr;
+  endfunction
+
+  // receiver sample n is the transmitter signal at time n / (1 + ppm 1e-6)
+  function void resample(real ppm, ref real in_re[], ref real in_im[], output real out_re[],
+                         output real out_im[]);
+    real ratio = 1.0 / (1.0 + ppm * 1e-6);
+    int len = in_re.size();
+    int out_len = int'($floor((len - HALF - 1) / ratio));
+    out_re = new[out_len];
+    out_im = new[out_len];
+    for (int n = 0; n < out_len; n++) begin
+      real t = n * ratio;
+      int t0 = int'($floor(t));
+      real ar = 0.0, ai = 0.0;
+      if (ppm == 0.0) begin
+        out_re[n] = in_re[n];
+        out_im[n] = in_im[n];
+        continue;
+      end
+      for (int k = t0 - HALF + 1; k <= t0 + HALF; k++) begin
+        if (k >= 0 && k < len) begin
+          real w = kernel(t - k);
+          ar += w * in_re[k];
+          ai += w * in_im[k];
+        end
+      end
+      out_re[n] = ar;
+      out_im[n] = ai;
+    end
+  endfunction
+
+  // spectrum moved up by f cycles per sample
+  static function void rotate(real f, ref real re[], ref real im[]);
+    for (int n = 0; n < re.size(); n++) begin
+      real ph = f * n;
+      real a = 2.0 * PI * (ph - $floor(ph));
+      real c = $cos(a), s = $sin(a);
+      real r = re[n] * c - im[n] * s;
+      im[n] = re[n] * s + im[n] * c;
+      re[n] = r;
+    end
+  endfunction
+endclass
+
+// REFERENCE RECEIVER
+// Perfect timing, known parameters, LS on pilots, Dx-grid hold, linear interpolation
+class dln_rx;
+  real grid_re[], grid_im[];
+  bit grid_valid[];
+  real ls_err_max;  // largest pilot LS error against the true channel, relative
+
+  // one frame's symbols in order; stream is the reference input (no offsets)
+  function void run_symbol(dln_sym sym, ref real st_re[], ref real st_im[], input real gain,
+                           input real noise_bin, dln_channel ch);
+    dln_cfg cfg = sym.cfg;
+    real wr[], wi[], yr[], yi[];
+    real lsr[], lsi[];
+    bit is_pt[];
+    real hr[], hi[];
+    int pts[$];
+    int t, pnb, k, a, b;
+    int unsigned prbs;
+    real ref_v, fr, chr, chi, den;
+
+    wr = new[cfg.n];
+    wi = new[cfg.n];
+    for (int m = 0; m < cfg.n; m++) begin
+      if (sym.start_tx + m < st_re.size()) begin
+        wr[m] = st_re[sym.start_tx+m];
+        wi[m] = st_im[sym.start_tx+m];
+      end
+    end
+    dln_fft::fft_bins(wr, wi, yr, yi);
+
+    // least squares on the pilots of this symbol
+    lsr = new[cfg.c];
+    lsi = new[cfg.c];
+    is_pt = new[cfg.c];
+    pnb = cfg.pn_bit(sym.l);
+    prbs = cfg.tab.prbs_init;
+    for (k = 0; k < cfg.c; k++) begin
+      bit wk = lfsr_step(prbs, cfg.tab.prbs_taps, cfg.tab.prbs_len);
+      t = cfg.ctype(sym.p2, sym.l, k);
+      if (t == CT_SP || t == CT_CP || t == CT_EDGE || t == CT_P2) begin
+        ref_v = cfg.amp(t) * ((wk ^ pnb[0]) ? -1.0 : 1.0);
+        lsr[k] = yr[cfg.k0+k] / ref_v;
+        lsi[k] = yi[cfg.k0+k] / ref_v;
+        is_pt[k] = 1;
+        ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi);
+        den = $sqrt((lsr[k] - gain * chr) ** 2 + (lsi[k] - gain * chi) ** 2) / gain;
+        if (den > ls_err_max) ls_err_max = den;
+      end
+    end
+
+    // points: P2 pilots, or the held grid plus this symbol's own pilots
+    if (sym.l == 0 || grid_re.size() != cfg.c) begin
+      grid_re = new[cfg.c];
+      grid_im = new[cfg.c];
+      grid_valid = new[cfg.c];
+    end
+    if (!sym.p2) begin
+      for (k = 0; k < cfg.c; k++) begin
+        if (is_pt[k] && cfg.on_grid(k)) begin
+          grid_re[k] = lsr[k];
+          grid_im[k] = lsi[k];
+          grid_valid[k] = 1;
+        end
+      end
+      for (k = 0; k < cfg.c; k++) begin
+        if (!is_pt[k] && cfg.on_grid(k) && grid_valid[k]) begin
+          lsr[k] = grid_re[k];
+          lsi[k] = grid_im[k];
+          is_pt[k] = 1;
+        end
+      end
+    end
+    pts.delete();
+    for (k = 0; k < cfg.c; k++) if (is_pt[k]) pts.push_back(k);
+
+    // linear interpolation, flat outside the outer points
+    hr = new[cfg.c];
+    hi = new[cfg.c];
+    for (int i = 0; i + 1 < pts.size(); i++) begin
+      a = pts[i];
+      b = pts[i+1];
+      for (k = a; k <= b; k++) begin
+        fr = real'(k - a) / (b - a);
+        hr[k] = lsr[a] * (1.0 - fr) + lsr[b] * fr;
+        hi[k] = lsi[a] * (1.0 - fr) + lsi[b] * fr;
+      end
+    end
+    for (k = 0; k < pts[0]; k++) begin
+      hr[k] = lsr[pts[0]];
+      hi[k] = lsi[pts[0]];
+    end
+    for (k = pts[pts.size()-1]; k < cfg.c; k++) begin
+      hr[k] = lsr[pts[pts.size()-1]];
+      hi[k] = lsi[pts[pts.size()-1]];
+    end
+
+    // P2 sets the grid for the data symbols of the frame
+    if (sym.p2) begin
+      for (k = 0; k < cfg.c; k++) begin
+        if (cfg.on_grid(k)) begin
+          grid_re[k] = hr[k];
+          grid_im[k] = hi[k];
+          grid_valid[k] = 1;
+        end
+      end
+    end
+
+    // equalization in output order
+    sym.m_re = new[sym.cd];
+    sym.m_im = new[sym.cd];
+    sym.sig2 = new[sym.cd];
+    sym.h2 = new[sym.cd];
+    for (int q = 0; q < sym.cd; q++) begin
+      k = sym.dpos[sym.h[q]];
+      den = hr[k] * hr[k] + hi[k] * hi[k];
+      if (den < 1e-30) den = 1e-30;
+      sym.m_re[q] = (yr[cfg.k0+k] * hr[k] + yi[cfg.k0+k] * hi[k]) / den;
+      sym.m_im[q] = (yi[cfg.k0+k] * hr[k] - yr[cfg.k0+k] * hi[k]) / den;
+      sym.h2[q] = den;
+      ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi);
+      den = gain * gain * (chr * chr + chi * chi);
+      if (den < 1e-30) den = 1e-30;
+      sym.sig2[q] = noise_bin / den;
+    end
+  endfunction
+endclass
+
+// VECTOR EXPORT
+// Files for the NumPy cross-check, format in EXPORT.rst
+class dln_export;
+  static function void write_cplx(string path, real re[], real im[]);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write %s", path));
+      return;
+    end
+    foreach (re[i]) $fdisplay(fd, "%.17g %.17g", re[i], im[i]);
+    $fclose(fd);
+  endfunction
+
+  static function void write_index(string path, int h[]);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write %s", path));
+      return;
+    end
+    foreach (h[i]) $fdisplay(fd, "%0d", h[i]);
+    $fclose(fd);
+  endfunction
+
+  static function string perm_text(int p[]);
+    string s = "";
+    foreach (p[i]) s = {s, $sformatf(" %0d", p[i])};
+    return s;
+  endfunction
+
+  // first data symbol of the first frame, its reference-receiver window, the last preamble
+  static function void write(string dir, dln_tx tx, ref real st_re[], ref real st_im[],
+                             input int seed);
+    dln_sym sym = null;
+    dln_cfg cfg;
+    real ore[], oim[], wre[], wim[];
+    int fd;
+    foreach (tx.syms[i]) if (sym == null && !tx.syms[i].p2) sym = tx.syms[i];
+    if (sym == null) begin
+      tb_error("export: no data symbol");
+      return;
+    end
+    cfg = sym.cfg;
+    write_cplx({dir, "/ifft_in.txt"}, sym.x_re, sym.x_im);
+    dln_fft::ifft_bins(sym.x_re, sym.x_im, ore, oim);
+    write_cplx({dir, "/ifft_out.txt"}, ore, oim);
+    wre = new[cfg.n];
+    wim = new[cfg.n];
+    for (int m = 0; m < cfg.n; m++) begin
+      wre[m] = st_re[sym.start_tx+m];
+      wim[m] = st_im[sym.start_tx+m];
+    end
+    write_cplx({dir, "/fft_in.txt"}, wre, wim);
+    dln_fft::fft_bins(wre, wim, ore, oim);
+    write_cplx({dir, "/fft_out.txt"}, ore, oim);
+    write_cplx({dir, "/pre_ifft_in.txt"}, tx.pre_cells_re, tx.pre_cells_im);
+    write_cplx({dir, "/pre_ifft_out.txt"}, tx.pre_a_re, tx.pre_a_im);
+    write_index({dir, "/deint_even_data.txt"}, cfg.h_even_data);
+    write_index({dir, "/deint_odd_data.txt"}, cfg.h_odd_data);
+    write_index({dir, "/deint_even_p2.txt"}, cfg.h_even_p2);
+    write_index({dir, "/deint_odd_p2.txt"}, cfg.h_odd_p2);
+    fd = $fopen({dir, "/params.txt"}, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write %s/params.txt", dir));
+      return;
+    end
+    $fdisplay(fd, "fft_log2 %0d", cfg.fft_log2);
+    $fdisplay(fd, "n %0d", cfg.n);
+    $fdisplay(fd, "nr %0d", cfg.nr);
+    $fdisplay(fd, "independent %0d", cfg.independent);
+    $fdisplay(fd, "even_taps %0d", cfg.taps_even);
+    $fdisplay(fd, "odd_taps %0d", cfg.taps_odd);
+    $fdisplay(fd, "even_perm%s", perm_text(cfg.perm_even));
+    $fdisplay(fd, "odd_perm%s", perm_text(cfg.perm_odd));
+    $fdisplay(fd, "cd_data %0d", cfg.cd_data);
+    $fdisplay(fd, "cd_p2 %0d", cfg.cd_p2);
+    $fdisplay(fd, "seed %0d", seed);
+    $fclose(fd);
+    $display("export: vectors of %s written to %s", cfg.describe(), dir);
+  endfunction
+endclass

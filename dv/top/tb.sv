@@ -1,0 +1,395 @@
+// Top-level testbench of dln_top, one test per run selected by +TEST
+`timescale 1ns / 1ps
+`ifndef DLN_FFT_MAX_LOG2
+`define DLN_FFT_MAX_LOG2 15
+`endif
+
+module tb;
+  import dln_tb_pkg::*;
+  import dln_tb_env_pkg::*;
+
+  localparam int BUILD_LOG2 = `DLN_FFT_MAX_LOG2;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  dln_tb_if tif (.clk(clk));
+
+  // DUT
+  dln_top dut (
+      .clk          (clk),
+      .rst_n        (tif.rst_n),
+      .in_valid     (tif.in_valid),
+      .in_i         (tif.in_i),
+      .in_q         (tif.in_q),
+      .m_axis_tvalid(tif.tvalid),
+      .m_axis_tready(tif.tready),
+      .m_axis_tdata (tif.tdata),
+      .m_axis_tuser (tif.tuser),
+      .m_axis_tlast (tif.tlast),
+      .paddr        (tif.paddr),
+      .psel         (tif.psel),
+      .penable      (tif.penable),
+      .pwrite       (tif.pwrite),
+      .pwdata       (tif.pwdata),
+      .pstrb        (tif.pstrb),
+      .pprot        (tif.pprot),
+      .prdata       (tif.prdata),
+      .pready       (tif.pready),
+      .pslverr      (tif.pslverr),
+      .irq          (tif.irq)
+  );
+
+  // COVER POINTS OF THE TEST PLAN
+  covergroup cg_plan with function sample (int lg, int gi, int dx, int dy, int channel, int bp, bit drops,
+                                           bit indep);
+    cp_size: coverpoint lg {bins k1 = {10}; bins k2 = {11};}
+    cp_guard: coverpoint gi {bins entry[] = {[0 : 6]};}
+    cp_dx: coverpoint dx {bins dx[] = {3, 6, 12, 24};}
+    cp_dy: coverpoint dy {bins dy[] = {2, 4};}
+    cp_channel: coverpoint channel {bins flat = {0}; bins long_echo = {1}; bins twelve = {2};}
+    cp_backpressure: coverpoint bp {bins mode[] = {[0 : 3]};}
+    cp_drops: coverpoint drops;
+    cp_indep: coverpoint indep;
+    x_size_channel: cross cp_size, cp_channel;
+  endgroup
+  cg_plan plan_cov = new;
+
+  dln_env env;
+  string test;
+  string export_dir;
+  int seed;
+  int frames;
+
+  // PLAN HELPERS
+  function automatic dln_cfg flat_cfg(int lg);
+    dln_cfg c = env.new_cfg();
+    c.fft_log2 = lg;
+    c.gi_frac = 512;
+    c.dx = 3;
+    c.dy = 4;
+    c.dp2 = 3;
+    c.np2 = 1;
+    c.nsym = 5;
+    c.qam16 = 1;
+    c.channel = CH_FLAT;
+    c.snr_db = 30;
+    c.level_rms = 350;
+    void'($value$plusargs("GI_FRAC=%d", c.gi_frac));
+    return c;
+  endfunction
+
+  // 2K with a guard of 1/16, the second fixed format of the tests
+  function automatic dln_cfg flat_cfg_2k();
+    dln_cfg c = flat_cfg(11);
+    if (!$test$plusargs("GI_FRAC=")) c.gi_frac = 256;
+    return c;
+  endfunction
+
+  function automatic void add_frames(dln_cfg c, int count, int s2 = -1);
+    repeat (count) env.tx.add_frame(c, s2);
+  endfunction
+
+  // index of the input sample just after the last symbol of frame f
+  function automatic int frame_end_rx(int f);
+    int e = 0;
+    foreach (env.tx.syms[i]) if (env.tx.syms[i].frame == f) e = env.tx.syms[i].end_rx;
+    return e;
+  endfunction
+
+  task automatic run_plan();
+    env.build();
+    if (export_dir != "") dln_export::write(export_dir, env.tx, env.ref_re, env.ref_im, seed);
+    env.start();
+    env.bring_up();
+  endtask
+
+  // TESTS
+  task automatic t_e2e(int lg);
+    dln_cfg c = flat_cfg(lg);
+    dln_cfg list[$] = '{c};
+    env.setup(list, 1);
+    env.mer_margin = 0.5;
+    env.tx.add_idle(env.rng.range(300, 1500));
+    add_frames(c, frames);
+    env.tx.add_frame(c, -1, 1);
+    run_plan();
+    env.wait_done();
+  endtask
+
+  task automatic t_random();
+    dln_cfg c = env.new_cfg();
+    dln_cfg list[$];
+    c.srandom(seed);
+    if (!c.randomize()) $fatal(1, "configuration randomization failed");
+    list.push_back(c);
+    env.setup(list, env.rng.range(0, 1));
+    env.sink.mode = c.backpressure;
+    env.sb.max_lag_extra = 1500 / 7 + 1;
+    env.allow_drops = (c.backpressure == 2);
+    env.mer_margin = 1.5;
+    env.tx.add_idle(env.rng.range(300, 1500));
+    add_frames(c, frames);
+    env.tx.add_frame(c, -1, 1);
+    run_plan();
+    env.wait_done();
+  endtask
+
+  // DR-7: stalls of several symbol periods drop whole symbols
+  task automatic t_drop();
+    dln_cfg c = flat_cfg_2k();
+    dln_cfg list[$] = '{c};
+    env.setup(list, 1);
+    env.sink.mode = 3;
+    env.sink.stall_cycles = 4 * 7 * (c.n + c.g);
+    env.sink.stall_gap = 8 * 7 * (c.n + c.g);
+    env.sink.stall_count = 3;
+    env.sb.max_lag_extra = env.sink.stall_cycles / 7;
+    env.allow_drops = 1;
+    env.expect_drops = 1;
+    env.tx.add_idle(700);
+    add_frames(c, frames + 3);
+    env.tx.add_frame(c, -1, 1);
+    run_plan();
+    env.wait_done();
+  endtask
+
+  // DR-3: one phase of the data symbols has one cell more (or less) than programmed
+  task automatic t_mismatch(int mode);
+    dln_cfg c = (mode < 0) ? flat_cfg_2k() : flat_cfg(10);
+    dln_cfg list[$] = '{c};
+    int count = 0;
+    c.nsym = 6;
+    env.setup(list, 1, mode);
+    env.allow_drops = 1;
+    env.tx.add_idle(700);
+    add_frames(c, frames);
+    env.tx.add_frame(c, -1, 1);
+    foreach (env.tx.syms[i]) if (env.tx.syms[i].expect_drop) count++;
+    $display("mismatch: phases %p, programmed %0d, %0d symbols differ", c.cd_phase, c.cd_data, count);
+    if (count == 0) $fatal(1, "model: mismatch plan has no mismatched symbol");
+    env.mismatch_min = 1;
+    env.mismatch_max = count;
+    run_plan();
+    env.wait_done();
+    env.mismatch_min = 0;
+    foreach (env.tx.syms[i])
+      if (env.tx.syms[i].expect_drop && env.tx.syms[i].seq > env.sb.first_seq && env.sb.first_seq >= 0 &&
+          env.tx.syms[i].seq < env.sb.last_seq)
+        env.mismatch_min++;
+    if (env.mismatch_min == 0) tb_error("no mismatched symbol fell inside the output range");
+  endtask
+
+  // DR-1: banked registers change at a frame boundary with the last symbol in flight
+  task automatic t_regchange();
+    dln_cfg a = flat_cfg(10);
+    dln_cfg b = flat_cfg(10);
+    dln_cfg list[$];
+    int change_frame = frames - 3;
+    b.dx = 6;
+    b.dy = 2;
+    b.dp2 = 6;
+    b.qam16 = 0;
+    b.independent = 1;
+    list = '{a, b};
+    env.setup(list, 0);
+    env.tx.add_idle(700);
+    add_frames(a, change_frame);
+    add_frames(b, 5);
+    env.tx.add_frame(b, -1, 1);
+    run_plan();
+    fork
+      begin
+        while (!(env.drv.sent >= frame_end_rx(change_frame - 1) + 20)) @(negedge clk);
+        $display("regchange: writing the second register set at input sample %0d", env.drv.sent);
+        env.fw.load_banked(b);
+        $display("regchange: done at input sample %0d", env.drv.sent);
+      end
+    join_none
+    env.wait_done();
+    tb_check(env.sb.symbols > 0 && env.tx.syms[env.sb.last_seq].cfg == b, "no symbol of the second register set output");
+  endtask
+
+  // a preamble changes the FFT size from 1K to 2K in tracking
+  task automatic t_sizechange();
+    dln_cfg a = flat_cfg(10);
+    dln_cfg b = flat_cfg(11);
+    dln_cfg list[$];
+    int change_frame = 8;
+    b.gi_frac = 256;
+    list = '{a, b};
+    env.setup(list, 1);
+    env.lock_lost_min = 1;
+    env.lock_lost_max = 1;
+    env.sb.accounting = 0;
+    env.tx.add_idle(700);
+    add_frames(a, change_frame);
+    add_frames(b, frames - 2);
+    env.tx.add_frame(b, -1, 1);
+    run_plan();
+    fork
+      begin
+        while (!(env.drv.sent >= frame_end_rx(change_frame - 1) + 20)) @(negedge clk);
+        env.fw.load_banked(b);
+      end
+    join_none
+    env.wait_done();
+    tb_check(env.sb.sizes_seen.exists(1024), "no 1K symbol output");
+    tb_check(env.sb.sizes_seen.exists(2048), "no 2K symbol output after the size change");
+  endtask
+
+  // DR-2: in tracking a strong decode of an unmapped signature at the same frame length
+  task automatic t_dr2();
+    dln_cfg c = flat_cfg_2k();
+    dln_cfg list[$] = '{c};
+    int change_frame = frames - 3;
+    int s2 = -1;
+    env.setup(list, 1);
+    s2 = env.tab.s2_unmapped();
+    env.tx.add_idle(700);
+    add_frames(c, change_frame);
+    add_frames(c, 3, s2);
+    foreach (env.tx.syms[i]) if (env.tx.syms[i].frame >= change_frame) env.tx.syms[i].forbid = 1;
+    env.lock_lost_min = 1;
+    env.lock_lost_max = 1;
+    env.decode_err_min = 1;
+    env.decode_err_max = 3;
+    env.check_words = 0;
+    run_plan();
+    env.wait_done();
+  endtask
+
+  // inside an output symbol, or at 40 % of the input if the output never starts, so that the reset is still tested
+  task automatic wait_mid_traffic();
+    while (!(env.sb.symbols >= 4 && env.sb.in_sym) && env.drv.sent < env.drv.si.size() * 2 / 5) @(negedge clk);
+    if (!(env.sb.symbols >= 4 && env.sb.in_sym))
+      tb_error($sformatf("no output before the reset, reset at input sample %0d instead", env.drv.sent));
+  endtask
+
+  // hardware reset alone in mid-traffic, tables kept, registers reloaded
+  task automatic t_hwreset();
+    dln_cfg c = flat_cfg_2k();
+    dln_cfg list[$] = '{c};
+    longint cells_before;
+    int unsigned v;
+    bit err;
+    env.setup(list, 1);
+    env.sb.accounting = 0;
+    env.tx.add_idle(700);
+    add_frames(c, frames + 7);
+    env.tx.add_frame(c, -1, 1);
+    run_plan();
+    wait_mid_traffic();
+    $display("hwreset: asserting rst_n at cycle %0d, input sample %0d", tif.cycle, env.drv.sent);
+    env.sink.suspend = 1;
+    env.mon.paused = 1;
+    env.hw_reset(6);
+    env.sb.restart(1);
+    // first access in the cycle after the deassertion
+    env.apb.acquire();
+    env.apb.transfer(0, A_ID, 0, 0, v, err);
+    env.apb.busy = 0;
+    tb_check(!err && v == (32'h444C4E00 | BUILD_LOG2), $sformatf("first access after reset: ID 0x%08x pslverr %0d", v, err));
+    env.sink.suspend = 0;
+    env.apb.check(A_CTRL, 0, 32'hFFFF_FFFF, "after reset");
+    env.apb.check(A_STATE, 0, 32'hFFFF_FFFF, "after reset");
+    env.apb.check(A_IRQ_STATUS, 0, 32'hFFFF_FFFF, "after reset");
+    env.apb.check(A_CNT_LOCK_LOST, 0, 32'hFFFF_FFFF, "after reset");
+    env.apb.check(A_PILOT, 0, 32'hFFFF_FFFF, "after reset");
+    env.mon.prev_state = 0;
+    env.mon.prev_known = 0;
+    env.mon.paused = 0;
+    cells_before = env.sb.cells;
+    // tables are kept across rst_n, registers are not
+    env.load_registers(c);
+    env.wait_done();
+    tb_check(env.sb.cells - cells_before >= env.min_cells, $sformatf("only %0d cells after the reset",
+                                                                      env.sb.cells - cells_before));
+  endtask
+
+  // software reset (or clearing ENABLE for a while) alone in mid-traffic; registers, counters and status kept
+  task automatic t_swreset(bit disable_core);
+    dln_cfg c = disable_core ? flat_cfg_2k() : flat_cfg(10);
+    dln_cfg list[$] = '{c};
+    longint cells_before;
+    int unsigned v, status_before;
+    bit err;
+    env.setup(list, 1);
+    env.sb.accounting = 0;
+    env.lock_lost_max = 1;
+    env.tx.add_idle(700);
+    add_frames(c, frames + 7);
+    env.tx.add_frame(c, -1, 1);
+    run_plan();
+    wait_mid_traffic();
+    env.apb.read(A_IRQ_STATUS, status_before);
+    $display("%s: at cycle %0d, input sample %0d", disable_core ? "disable" : "swreset", tif.cycle, env.drv.sent);
+    env.apb.acquire();
+    env.apb.transfer(1, A_CTRL, disable_core ? 32'h0 : 32'h3, 4'hF, v, err);
+    env.sb.restart(0);
+    env.apb.transfer(0, A_STATE, 0, 0, v, err, 1);
+    env.apb.busy = 0;
+    tb_check(!err && v[2:0] == (disable_core ? ST_IDLE : ST_SEARCH) && v[4] == 0 && v[17:15] == 0, $sformatf(
+             "first access after %s: STATE 0x%08x", disable_core ? "clearing ENABLE" : "software reset", v));
+    env.mon.prev_state = disable_core ? ST_IDLE : ST_SEARCH;
+    env.mon.prev_known = 0;
+    env.mon.index_valid = 0;
+    if (disable_core) begin
+      repeat (3000) @(negedge clk);
+      env.apb.check(A_STATE, ST_IDLE, 32'hFFFF_FFFF, "while disabled");
+      env.apb.write(A_CTRL, 32'h1);
+    end
+    env.apb.check(A_CTRL, 1, 32'hFFFF_FFFF, "after the reset");
+    env.apb.check(A_PILOT, c.reg_pilot(), 32'hFFFF_FFFF, "after the reset");
+    env.apb.check(A_INIT, 11 | (gi_count << 8), 32'hFFFF_FFFF, "after the reset");
+    env.apb.read(A_IRQ_STATUS, v);
+    tb_check((v & status_before) == status_before, $sformatf("IRQ_STATUS 0x%03x lost bits of 0x%03x", v, status_before));
+    cells_before = env.sb.cells;
+    env.wait_done();
+    tb_check(env.sb.cells - cells_before >= env.min_cells, $sformatf("only %0d cells after the reset",
+                                                                      env.sb.cells - cells_before));
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 10;
+    if (!$value$plusargs("EXPORT_DIR=%s", export_dir)) export_dir = "";
+    void'($value$plusargs("GI_COUNT=%d", gi_count));
+    $display("test %s seed %0d build 2^%0d", test, seed, BUILD_LOG2);
+    env = new(tif, seed, BUILD_LOG2);
+    fork
+      begin
+        case (test)
+          "e2e_1k": t_e2e(10);
+          "e2e_2k": t_e2e(11);
+          "random": t_random();
+          "drop": t_drop();
+          "mismatch_extra": t_mismatch(1);
+          "mismatch_short": t_mismatch(-1);
+          "regchange": t_regchange();
+          "sizechange": t_sizechange();
+          "dr2": t_dr2();
+          "hwreset": t_hwreset();
+          "swreset": t_swreset(0);
+          "disable": t_swreset(1);
+          default: $fatal(1, "unknown test %s", test);
+        endcase
+      end
+      env.watchdog();
+    join_any
+    env.done = 1;
+    disable fork;
+    plan_cov.sample(env.base.fft_log2, env.base.gi_entry(), env.base.dx, env.base.dy, env.base.channel,
+                    env.sink.mode, env.sb.missing_syms > 0, env.base.independent);
+    env.apb.busy = 0;
+    env.apb.in_reset = 0;
+    env.apb.idle_bus();
+    env.final_checks();
+    env.report(test);
+    if (n_errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
