@@ -111,7 +111,11 @@ class dln_apb;
   task transfer(input bit wr, input int addr, input int unsigned wdata, input bit [3:0] strb,
                 output int unsigned rdata, output bit err, input bit now = 0);
     int waits = 0;
+    int reg_waits;
     if (!now) @(negedge vif.clk);
+    // a setup phase in the cycle that begins with the first rising edge after
+    // rst_n rises completes with one wait state (specification, Resets)
+    reg_waits = (vif.edges_since_release == 1) ? 1 : 0;
     vif.psel = 1;
     vif.penable = 0;
     vif.pwrite = wr;
@@ -134,7 +138,9 @@ class dln_apb;
     end
     rdata = vif.prdata;
     err = vif.pslverr;
-    if (addr < 'h2000) tb_check(waits == 0, $sformatf("APB register 0x%04x took %0d wait states", addr, waits));
+    if (addr < 'h2000)
+      tb_check(waits == reg_waits, $sformatf("APB register 0x%04x took %0d wait states, expected %0d", addr,
+                                             waits, reg_waits));
     else tb_check(waits <= 16, $sformatf("APB table 0x%04x took %0d wait states", addr, waits));
     @(negedge vif.clk);
     idle_bus();

@@ -25,5 +25,8 @@ interface dln_tb_if (
   logic        irq;
   longint      cycle = 0;
 
+  int          edges_since_release = 0;  // rising edges of clk since rst_n rose
+
   always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) edges_since_release <= (rst_n !== 1'b1) ? 0 : edges_since_release + 1;
 endinterface

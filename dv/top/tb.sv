@@ -292,7 +292,8 @@ module tb;
     tb_check(!err && v == (32'h444C4E00 | BUILD_LOG2), $sformatf("first access after reset: ID 0x%08x pslverr %0d", v, err));
     env.sink.suspend = 0;
     env.apb.check(A_CTRL, 0, 32'hFFFF_FFFF, "after reset");
-    env.apb.check(A_STATE, 0, 32'hFFFF_FFFF, "after reset");
+    // the controller's initial values from INIT's reset, 4,095 symbols, IDLE
+    env.apb.check(A_STATE, 32'hFFF0_0B00, 32'hFFFF_FFFF, "after reset");
     env.apb.check(A_IRQ_STATUS, 0, 32'hFFFF_FFFF, "after reset");
     env.apb.check(A_CNT_LOCK_LOST, 0, 32'hFFFF_FFFF, "after reset");
     env.apb.check(A_PILOT, 0, 32'hFFFF_FFFF, "after reset");
@@ -336,7 +337,7 @@ module tb;
     env.mon.index_valid = 0;
     if (disable_core) begin
       repeat (3000) @(negedge clk);
-      env.apb.check(A_STATE, ST_IDLE, 32'hFFFF_FFFF, "while disabled");
+      env.apb.check(A_STATE, 32'hFFF0_0B00 | ST_IDLE, 32'hFFFF_FFFF, "while disabled");
       env.apb.write(A_CTRL, 32'h1);
     end
     env.apb.check(A_CTRL, 1, 32'hFFFF_FFFF, "after the reset");
