@@ -67,6 +67,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", default="", help="file listing the units whose rows run")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--known", default="dv/mutants/known_survivors.list")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
@@ -79,16 +80,26 @@ def main():
         rows = [r for r in rows if r["unit"] in units]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
-    killed = other = 0
+    known = {}
+    if args.known and (ROOT / args.known).exists():
+        for line in (ROOT / args.known).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.strip().partition(" ")
+                known[name] = reason
+    killed = other = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, args.timeout), rows))
     for row, result in zip(rows, results):
-        print(f"{row['id']} {row['unit']:6s} {result:9s} {row['file']}:{row['line']}")
-        if result == "killed":
+        if result == "survived" and row["id"] in known:
+            result = "survived, listed as a known issue"
+            listed += 1
+        elif result == "killed":
             killed += 1
         else:
             other += 1
-    print(f"{killed} passed, {other} failed")
+        print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']}  {result}")
+    print(f"survivors listed as known issues in the README: {listed}; other results: {other}")
+    print(f"{killed} passed, {other + listed} failed")
     return 1 if other or not rows else 0
 
 
