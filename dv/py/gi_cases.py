@@ -37,7 +37,7 @@ def ofdm_symbol(rng, size, guard, rms):
 
 
 def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, snr_db, script,
-              init_log2=11, init_entry=0, jitter=(), rms=RMS):
+              init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
     assert (fractions[tx_entry] * size) % 4096 == 0
@@ -56,7 +56,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
             useful_starts.append(position + guard)
             position += size + guard
     pre_starts.append(position)
-    tail = 2 * PREAMBLE + DECODE_DELAY
+    tail = 2 * PREAMBLE + decode_delay
     pieces.append(RMS / np.sqrt(2) * (rng.standard_normal(tail) + 1j * rng.standard_normal(tail)))
     signal = np.concatenate(pieces)
 
@@ -80,7 +80,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
             _, frame, strong, size_ok, size_code = step
             size_code = log2_n if size_code is None else size_code
             offset = dict(jitter).get(frame, 0)
-            at = pre_starts[frame] + PREAMBLE + DECODE_DELAY
+            at = pre_starts[frame] + PREAMBLE + decode_delay
             accepted = strong and size_ok
             if accepted:
                 if not (known & 1) or size_code != cur_size:
@@ -172,6 +172,18 @@ def main():
         ("decode", 2, True, True, None),
         ("decode", 3, True, True, 10),
     ], init_log2=10, jitter=[(1, 0), (2, -512)], rms=1600.0)
+
+    # short 1K frames decoded late, as at the top level: a shortest guard of
+    # 8 samples gives a noisy plateau on a 128-sample guard, and a frame of
+    # five symbols must not restart the correlator; the second decode is weak
+    # so that the guard is taken over the two frames after the size
+    make_case(rng, "list7_short_frames_1k", 10, [128, 256, 512, 1024, 32, 608, 304], 2, 5, 6, 0.1, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, False, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+        ("decode", 4, True, True, None),
+    ], decode_delay=1650)
 
 
 if __name__ == "__main__":

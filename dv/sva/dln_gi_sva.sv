@@ -7,6 +7,7 @@ module dln_gi_sva (
     input logic        sync_tracking,
     input logic        sync_stop,
     input logic        gi_dl_en,
+    input logic        fft_dl_ready,
     input logic        gi_peak,
     input logic        gi_frac_valid,
     input logic [ 3:0] gi_fft_log2,
@@ -37,6 +38,8 @@ module dln_gi_sva (
   // DELAY LINE
   a_no_access_in_tracking :
   assert property (@(posedge clk) disable iff (!rst_n) gi_dl_en |-> !tracking_q);
+  a_access_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) gi_dl_en |-> fft_dl_ready);
   a_slot_accesses :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
       access_history_q
@@ -92,6 +95,7 @@ bind dln_gi dln_gi_sva u_gi_sva (
     .sync_tracking  (sync_tracking),
     .sync_stop      (sync_stop),
     .gi_dl_en       (gi_dl_en),
+    .fft_dl_ready   (fft_dl_ready),
     .gi_peak        (gi_peak),
     .gi_frac_valid  (gi_frac_valid),
     .gi_fft_log2    (gi_fft_log2),

@@ -17,6 +17,7 @@ module dln_fft #(
     input  wire [15:0] gi_dl_addr,
     input  wire [23:0] gi_dl_wdata,
     output wire [23:0] fft_dl_rdata,
+    output wire        fft_dl_ready,
     input  wire        sig_fft_req,
     output wire        fft_pre_active,
     output reg         fft_pre_done,
@@ -430,6 +431,7 @@ module dln_fft #(
 
   assign fft_rd_data  = acc_rdata_s3;
   assign fft_dl_rdata = acc_dl_s3 ? acc_rdata_s3 : {DLN_CPLX_W{1'b0}};
+  assign fft_dl_ready = fft_mode_q == MODE_DL;
 
   // ENGINE DATA AND CAPTURE BANKS
   integer k;

@@ -33,6 +33,7 @@ module dln_gi #(
     output wire [15:0] gi_dl_addr,
     output wire [23:0] gi_dl_wdata,
     input  wire [23:0] fft_dl_rdata,
+    input  wire        fft_dl_ready,
 
     // RESULTS
     output wire        gi_peak,
@@ -63,6 +64,8 @@ module dln_gi #(
   localparam integer COUNT_W = 13;
   localparam integer ELAPSED_W = 17;
   localparam integer FRAC_PEAKS_LOG2 = 2;  // peaks averaged for the fractional offset
+  localparam integer CHAIN = 4;  // longest span of a guard estimate, in symbols
+  localparam [HIST_W-1:0] GUARD_WEIGHT_MIN = 12'd2;
   localparam [11:0] NSYM_INIT = 12'd4095;
   localparam [3:0] LIST_LEN_MAX = LIST[3:0];
   localparam [3:0] RESET_LOG2 = 4'd11;
@@ -145,11 +148,12 @@ module dln_gi #(
   wire preamble = sig_done && sig_strong && sig_size_ok;
   reg [3:0] corr_log2_q;
   reg [GLEN_W-1:0] corr_window_q;
-  // The correlator also restarts at every preamble while the guard is unknown.
-  // After a stop the symbol buffers can still be draining, and the delay line
-  // then returns zeros, so only a restart keeps the running sums exact.
-  wire corr_clear = sw_rst || sync_tracking || sync_stop || (corr_log2_q != size_q) ||
-      (corr_window_q != corr_window) || (preamble && !known_q[KNOWN_GUARD]);
+  // The correlator is held in restart until the delay line is back. While the
+  // symbol buffers drain after tracking, reads return zeros and writes are lost,
+  // so sums built across that gap would stay wrong. It keeps running across
+  // preambles, because a short frame would not cover its own warm-up.
+  wire corr_clear = sw_rst || sync_tracking || sync_stop || !fft_dl_ready || (corr_log2_q != size_q) ||
+      (corr_window_q != corr_window);
   wire corr_peak;
   wire [31:0] corr_peak_index;
   wire [31:0] corr_mid_index;
@@ -171,9 +175,10 @@ module dln_gi #(
       .clk            (clk),
       .rst_n          (rst_n),
       .corr_clear     (corr_clear),
-      .corr_run       (!sync_tracking),
+      .corr_run       (!sync_tracking && fft_dl_ready),
       .corr_log2      (size_q),
       .corr_window    (corr_window),
+      .corr_plateau   (!known_q[KNOWN_GUARD]),
       .fe_valid       (fe_valid),
       .fe_i           (fe_i),
       .fe_q           (fe_q),
@@ -205,17 +210,42 @@ module dln_gi #(
     end
   end
 
-  // GUARD ESTIMATE PER SYMBOL
+  // GUARD ESTIMATE OVER UP TO FOUR SYMBOLS
+  // A short correlator window leaves the middle of each plateau uncertain by
+  // several samples, so a run of regular peaks gives its estimate over the
+  // longest span of one, two or four symbol periods, and the vote weighs as
+  // many symbols as the span.
   reg prev_mid_valid_q;
-  reg [31:0] prev_mid_q;
+  reg [31:0] chain_mid_q[0:CHAIN-1];  // latest first
+  reg [2:0] chain_len_q;  // regular periods ending at the latest peak
+  reg [GLEN_W-1:0] chain_interval_q;  // latest period less N
   reg match_run_q;
   reg [3:0] match_index_q;
   reg [GLEN_W:0] match_est_q;
+  reg [2:0] match_weight_q;
   reg [2:0] match_best_q;
   reg [GLEN_W:0] match_err_q;
 
-  wire [31:0] mid_distance = corr_mid_index - prev_mid_q - {{(32 - LEN_W) {1'b0}}, len_n};
+  wire [31:0] len_n_wide = {{(32 - LEN_W) {1'b0}}, len_n};
+  wire [31:0] mid_distance = corr_mid_index - chain_mid_q[0] - len_n_wide;
   wire distance_ok = (mid_distance[31:GLEN_W] == 0) && (mid_distance[GLEN_W-1:0] <= len_n[LEN_W-1:1]);
+  // a period far from the one before it, such as a spurious region next to a
+  // preamble, starts a new run
+  wire [GLEN_W-1:0] interval = mid_distance[GLEN_W-1:0];
+  wire [GLEN_W-1:0] interval_change = (interval >= chain_interval_q) ? (interval - chain_interval_q) :
+      (chain_interval_q - interval);
+  wire interval_steady = (chain_len_q == 3'd0) || ({1'b0, interval_change} <= (len_n >> 4));
+  wire chain_step = prev_mid_valid_q && distance_ok;
+  wire [2:0] chain_next = !interval_steady ? 3'd1 : (chain_len_q == CHAIN[2:0]) ? CHAIN[2:0] :
+      chain_len_q + 3'd1;
+  wire [1:0] span_log2 = (chain_next == CHAIN[2:0]) ? 2'd2 : (chain_next >= 3'd2) ? 2'd1 : 2'd0;
+  wire [2:0] span = 3'd1 << span_log2;
+  wire [1:0] span_back = (span_log2 == 2'd2) ? 2'd3 : {1'b0, span_log2[0]};
+  wire [31:0] span_start = chain_mid_q[span_back];
+  wire [31:0] span_distance = corr_mid_index - span_start - (len_n_wide << span_log2) + {30'd0, span[2:1]};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] span_guard = span_distance >> span_log2;  // at most half a symbol
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [GLEN_W-1:0] match_guard = guard_samples(list_frac[match_index_q[2:0]], size_q);
   wire [GLEN_W:0] match_diff = (match_est_q >= {1'b0, match_guard}) ? (match_est_q - {1'b0, match_guard}) :
       ({1'b0, match_guard} - match_est_q);
@@ -224,20 +254,29 @@ module dln_gi #(
   wire [GLEN_W:0] match_tolerance = ({1'b0, best_guard} >> 3) + {{(GLEN_W - 1) {1'b0}}, 2'd2};
   reg match_vote_q;
   reg [2:0] match_vote_entry_q;
+  reg [2:0] match_vote_weight_q;
 
+  integer chain_index;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prev_mid_valid_q   <= 1'b0;
-      prev_mid_q         <= 32'd0;
-      match_run_q        <= 1'b0;
-      match_index_q      <= 4'd0;
-      match_est_q        <= {(GLEN_W + 1) {1'b0}};
-      match_best_q       <= 3'd0;
-      match_err_q        <= {(GLEN_W + 1) {1'b0}};
-      match_vote_q       <= 1'b0;
-      match_vote_entry_q <= 3'd0;
+      for (chain_index = 0; chain_index < CHAIN; chain_index = chain_index + 1) begin
+        chain_mid_q[chain_index] <= 32'd0;
+      end
+      prev_mid_valid_q    <= 1'b0;
+      chain_len_q         <= 3'd0;
+      chain_interval_q    <= {GLEN_W{1'b0}};
+      match_run_q         <= 1'b0;
+      match_index_q       <= 4'd0;
+      match_est_q         <= {(GLEN_W + 1) {1'b0}};
+      match_weight_q      <= 3'd0;
+      match_best_q        <= 3'd0;
+      match_err_q         <= {(GLEN_W + 1) {1'b0}};
+      match_vote_q        <= 1'b0;
+      match_vote_entry_q  <= 3'd0;
+      match_vote_weight_q <= 3'd0;
     end else if (corr_clear) begin
       prev_mid_valid_q <= 1'b0;
+      chain_len_q      <= 3'd0;
       match_run_q      <= 1'b0;
       match_index_q    <= 4'd0;
       match_vote_q     <= 1'b0;
@@ -245,11 +284,17 @@ module dln_gi #(
       match_vote_q <= 1'b0;
       if (corr_peak) begin
         prev_mid_valid_q <= 1'b1;
-        prev_mid_q       <= corr_mid_index;
-        if (prev_mid_valid_q && distance_ok && !known_q[KNOWN_GUARD]) begin
-          match_run_q   <= 1'b1;
-          match_index_q <= 4'd0;
-          match_est_q   <= {1'b0, mid_distance[GLEN_W-1:0]};
+        chain_mid_q[0]   <= corr_mid_index;
+        for (chain_index = 1; chain_index < CHAIN; chain_index = chain_index + 1) begin
+          chain_mid_q[chain_index] <= chain_mid_q[chain_index-1];
+        end
+        chain_len_q <= chain_step ? chain_next : 3'd0;
+        chain_interval_q <= interval;
+        if (chain_step && !known_q[KNOWN_GUARD]) begin
+          match_run_q    <= 1'b1;
+          match_index_q  <= 4'd0;
+          match_est_q    <= {1'b0, span_guard[GLEN_W-1:0]};
+          match_weight_q <= span;
         end
       end else if (match_run_q) begin
         match_index_q <= match_index_q + 1'b1;
@@ -262,25 +307,31 @@ module dln_gi #(
         end
       end else if (match_index_q != 0) begin
         // one cycle after the scan the best entry is settled
-        match_index_q      <= 4'd0;
-        match_vote_q       <= (match_err_q <= match_tolerance);
-        match_vote_entry_q <= match_best_q;
+        match_index_q       <= 4'd0;
+        match_vote_q        <= (match_err_q <= match_tolerance);
+        match_vote_entry_q  <= match_best_q;
+        match_vote_weight_q <= match_weight_q;
       end
     end
   end
 
-  // HISTOGRAM OVER ONE FRAME
+  // HISTOGRAM OF GUARD VOTES
   reg [HIST_W-1:0] hist_q[0:LIST-1];
   reg [HIST_W-1:0] hist_max_q;
   reg [2:0] hist_best_q;
   reg hist_frame_q;  // the histogram covers a whole frame
-  wire [HIST_W-1:0] hist_next = hist_q[match_vote_entry_q] + 1'b1;
-  wire hist_full = (hist_q[match_vote_entry_q] == {HIST_W{1'b1}});
+  wire [HIST_W:0] hist_sum = {1'b0, hist_q[match_vote_entry_q]} + {{(HIST_W - 2) {1'b0}}, match_vote_weight_q};
+  wire [HIST_W-1:0] hist_next = hist_sum[HIST_W] ? {HIST_W{1'b1}} : hist_sum[HIST_W-1:0];
 
   // PREAMBLE EVENTS
   wire size_new = preamble && (!known_q[KNOWN_SIZE] || (sig_size_log2 != size_q));
-  wire guard_take = preamble && !size_new && !known_q[KNOWN_GUARD] && hist_frame_q && (hist_max_q != 0);
-  wire hist_clear = sw_rst || sync_stop || preamble;
+  // A frame whose best entry has fewer than two symbol periods behind it gives
+  // no guard, and its estimates are kept for the next frame, because a single
+  // estimate from a short window can fall on a neighbouring entry.
+  wire hist_enough = (hist_max_q >= GUARD_WEIGHT_MIN);
+  wire guard_take = preamble && !size_new && !known_q[KNOWN_GUARD] && hist_frame_q && hist_enough;
+  wire hist_keep = preamble && !size_new && !known_q[KNOWN_GUARD] && hist_frame_q && !hist_enough;
+  wire hist_clear = sw_rst || sync_stop || (preamble && !hist_keep);
 
   integer hist_index;
   always @(posedge clk or negedge rst_n) begin
@@ -298,7 +349,7 @@ module dln_gi #(
       end
       hist_max_q  <= {HIST_W{1'b0}};
       hist_best_q <= 3'd0;
-    end else if (match_vote_q && !hist_full) begin
+    end else if (match_vote_q) begin
       hist_q[match_vote_entry_q] <= hist_next;
       if ((hist_next > hist_max_q) || ((hist_next == hist_max_q) && (match_vote_entry_q < hist_best_q))) begin
         hist_max_q  <= hist_next;

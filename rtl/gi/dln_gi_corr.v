@@ -9,6 +9,7 @@ module dln_gi_corr #(
 
     input wire [ 3:0] corr_log2,
     input wire [14:0] corr_window,
+    input wire        corr_plateau, // guard unknown, window at the shortest guard
 
     // SAMPLE STREAM
     input wire        fe_valid,
@@ -50,7 +51,8 @@ module dln_gi_corr #(
   localparam integer AVG_W = MAG_W + 18;
   localparam integer THR_W = MAG_W + 2;
   localparam [THR_W-1:0] THR_FLOOR = 20'd64;
-  localparam [2:0] BELOW_LAST = 3'd3;  // four samples below threshold close a peak region
+  localparam [5:0] BELOW_LAST = 6'd3;  // four samples below threshold close a peak region
+  localparam [5:0] PLATEAU_LAST = 6'd31;
   localparam integer CNT_W = 18;
   localparam integer RING = 8;
   localparam integer RING_AW = 3;
@@ -119,6 +121,8 @@ module dln_gi_corr #(
   end
 
   // DELAY-LINE PORT
+  // A restart also cancels the read already registered for the port, so that
+  // a sample arriving right after it stays within four accesses per slot.
   reg dl_en_q;
   reg dl_we_q;
   reg [DL_AW-1:0] dl_addr_q;
@@ -398,7 +402,7 @@ module dln_gi_corr #(
   reg [31:0] peak_max_index_q;
   reg [MAG_W-1:0] peak_max_q;
   reg [ANGLE_W-1:0] peak_angle_q;
-  reg [2:0] peak_below_q;
+  reg [5:0] peak_below_q;
   reg peak_out_q;
   reg [31:0] peak_out_index_q;
   reg [31:0] peak_out_mid_q;
@@ -410,6 +414,11 @@ module dln_gi_corr #(
       {4'b0000, threshold[THR_W-1:2]};
   wire peak_strong = ({4'b0000, peak_max_q} > accept_level);
   wire mag_above = ({2'b00, out_mag} > threshold);
+  // A window of a few samples on a long guard gives a noisy plateau that dips
+  // below the threshold, so while the guard is unknown a region closes only
+  // after 32 samples below it. Longer windows barely dip, and a longer gap
+  // would merge noise crossings into the region and move its middle.
+  wire [5:0] below_last = corr_plateau ? PLATEAU_LAST : BELOW_LAST;
   // the sample index wraps, so the middle is taken from the region length
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
@@ -424,7 +433,7 @@ module dln_gi_corr #(
       peak_max_index_q <= 32'd0;
       peak_max_q       <= {MAG_W{1'b0}};
       peak_angle_q     <= {ANGLE_W{1'b0}};
-      peak_below_q     <= 3'd0;
+      peak_below_q     <= 6'd0;
       peak_out_q       <= 1'b0;
       peak_out_index_q <= 32'd0;
       peak_out_mid_q   <= 32'd0;
@@ -443,7 +452,7 @@ module dln_gi_corr #(
             peak_max_index_q <= out_index;
             peak_max_q       <= out_mag;
             peak_angle_q     <= cordic_angle;
-            peak_below_q     <= 3'd0;
+            peak_below_q     <= 6'd0;
           end
         end else begin
           if (out_mag > peak_max_q) begin
@@ -452,12 +461,12 @@ module dln_gi_corr #(
             peak_angle_q     <= cordic_angle;
           end
           if (mag_above) begin
-            peak_below_q <= 3'd0;
+            peak_below_q <= 6'd0;
             peak_last_q  <= out_index;
           end else begin
             peak_below_q <= peak_below_q + 1'b1;
           end
-          if (!mag_above && (peak_below_q == BELOW_LAST)) begin
+          if (!mag_above && (peak_below_q >= below_last)) begin
             peak_above_q     <= 1'b0;
             peak_out_q       <= peak_strong;
             peak_out_index_q <= peak_max_index_q;
@@ -474,7 +483,7 @@ module dln_gi_corr #(
   wire [31:0] dl_addr_wide = {{(32 - DL_AW) {1'b0}}, dl_addr_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign gi_dl_en        = dl_en_q;
+  assign gi_dl_en        = dl_en_q && (dl_we_q || !corr_clear);
   assign gi_dl_we        = dl_we_q;
   assign gi_dl_addr      = dl_addr_wide[15:0];
   assign gi_dl_wdata     = dl_wdata_q;

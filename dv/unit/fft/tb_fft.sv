@@ -47,6 +47,7 @@ module tb_fft #(
   logic [15:0] gi_dl_addr = '0;
   logic [23:0] gi_dl_wdata = '0;
   logic [23:0] fft_dl_rdata;
+  wire fft_dl_ready;
   logic        sig_fft_req = 1'b0;
   logic        fft_pre_active;
   logic        fft_pre_done;
@@ -83,6 +84,7 @@ module tb_fft #(
       .gi_dl_addr     (gi_dl_addr),
       .gi_dl_wdata    (gi_dl_wdata),
       .fft_dl_rdata   (fft_dl_rdata),
+      .fft_dl_ready   (fft_dl_ready),
       .sig_fft_req    (sig_fft_req),
       .fft_pre_active (fft_pre_active),
       .fft_pre_done   (fft_pre_done),

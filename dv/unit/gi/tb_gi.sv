@@ -4,7 +4,7 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 3;
+  localparam integer CASES = 4;
   localparam integer MAX_SAMPLES = 200000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
@@ -16,7 +16,12 @@ module tb_gi;
   localparam integer KIND_TRACK_ON = 1;
   localparam integer KIND_TRACK_OFF = 2;
 
-  string case_names[CASES] = '{"list4_sixteenth_1k", "list7_19_128_1k", "list2_quarter_2k"};
+  string case_names[CASES] = '{
+      "list4_sixteenth_1k",
+      "list7_19_128_1k",
+      "list2_quarter_2k",
+      "list7_short_frames_1k"
+  };
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -42,6 +47,7 @@ module tb_gi;
   wire [15:0] gi_dl_addr;
   wire [23:0] gi_dl_wdata;
   logic [23:0] fft_dl_rdata;
+  wire fft_dl_ready;
   wire gi_peak;
   wire [31:0] gi_peak_index;
   wire gi_frac_valid;
@@ -76,6 +82,7 @@ module tb_gi;
       .gi_dl_addr     (gi_dl_addr),
       .gi_dl_wdata    (gi_dl_wdata),
       .fft_dl_rdata   (fft_dl_rdata),
+      .fft_dl_ready   (fft_dl_ready),
       .gi_peak        (gi_peak),
       .gi_peak_index  (gi_peak_index),
       .gi_frac_valid  (gi_frac_valid),
@@ -129,6 +136,11 @@ module tb_gi;
   end
 
   assign fft_dl_rdata = dl_valid_pipe[DL_LAT] ? dl_pipe[DL_LAT] : 24'h5A5A5A;
+
+  // the buffers are handed over one cycle after tracking starts and come back when drained
+  logic tracking_q = 1'b0;
+  always @(posedge clk) tracking_q <= sync_tracking;
+  assign fft_dl_ready = !tracking_q && (drain_left == 0);
 
   // WATCHDOG
   integer cycle = 0;
