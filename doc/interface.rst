@@ -268,8 +268,11 @@ STATE.STATE shows where acquisition is:
      - Cells are output
 
 The frame parameters are adopted only in this order: the FFT size from a strong
-decode, then the guard interval from the median of one frame's guard estimates
-at the next preamble, then the symbol count at the preamble after that. A new
+decode, then the guard interval, then the symbol count at the preamble after
+the guard. The guard is adopted at the first preamble after the size at which
+the histogram of guard estimates since the last adoption has a most frequent
+entry backed by at least two symbol periods. Estimates are kept across a
+preamble that does not adopt. A new
 FFT size resets the guard to its initial entry and the symbol count to its
 initial value (4,095), and the state returns to GUARD. The initial FFT size and
 guard entry are in register INIT. The adopted values, or the initial ones
