@@ -33,10 +33,10 @@ crosscheck:
 	python3 dv/py/crosscheck.py $(addprefix $(BUILD)/crosscheck/,$(CROSSCHECK_SEEDS))
 
 elab:
-	$(MAKE) -f tools/elab.mk BUILD=$(BUILD)
+	$(MAKE) -f tools/elab.mk BUILD=$(BUILD) all
 
 synth:
-	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)
+	$(MAKE) -f tools/synth.mk BUILD=$(BUILD) all
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
