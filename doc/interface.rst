@@ -805,6 +805,22 @@ Build limits
      - plus or minus 32 carriers
      - plus or minus 32 carriers
 
+Rules for parts not yet built
+-----------------------------
+
+These rules hold once the parts behind them are built. This release does not
+implement them, and the README lists them as known issues.
+
+- In tracking, when the pilot-based MER stays below a programmable threshold
+  for a programmable number of consecutive symbols, tracking ends as for a
+  timing miss and acquisition restarts, the integer search included.
+- When a stalled readout can no longer finish before the swap that needs its
+  buffer, the symbol is dropped at the de-interleaver's input and counted, and
+  its readout goes on at full rate, so that channel estimation and tracking
+  receive the pilots of every symbol.
+- The fine-frequency, common-phase and sample-clock loops use only pairs of
+  consecutive data symbols of one frame.
+
 Internal formats
 ----------------
 
