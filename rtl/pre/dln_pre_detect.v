@@ -35,7 +35,7 @@ module dln_pre_detect #(
   localparam integer METRIC_SHIFT = 4;
   localparam integer VEC_ITER = 16;
   localparam integer VEC_PER_STAGE = 3;
-  localparam integer QUEUE_W = METRIC_W + ANGLE_W;
+  localparam integer QUEUE_W = 2 * METRIC_W + ANGLE_W;
   localparam integer QUEUE_DEPTH = 8;
   localparam integer AVG_FRAC = 24;
   localparam integer AVG_W = METRIC_W + AVG_FRAC;
@@ -98,6 +98,14 @@ module dln_pre_detect #(
   };
   wire [ANGLE_W-1:0] det_angle_new = det_angle_b_q - det_vec_angle;
 
+  // smaller branch, scaled so that it compares with half the threshold
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACC_W-1:0] det_mag_low = ($unsigned(det_vec_mag) < det_mag_b_q) ? det_vec_mag : det_mag_b_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [METRIC_W-1:0] det_low_new = {
+    {(METRIC_W - ACC_W + METRIC_SHIFT - 1) {1'b0}}, det_mag_low[ACC_W-1:METRIC_SHIFT-1]
+  };
+
   // METRIC QUEUE
   // The search step runs at a fixed place in a later sample slot, so that its inputs do
   // not depend on the spacing of the samples.
@@ -119,7 +127,7 @@ module dln_pre_detect #(
       .clr      (restart),
       .in_valid (det_queue_push),
       .in_ready (det_queue_in_ready),
-      .in_data  ({det_angle_new, det_metric_new}),
+      .in_data  ({det_angle_new, det_low_new, det_metric_new}),
       .out_valid(det_queue_valid),
       .out_ready(det_queue_pop),
       .out_data (det_queue_data),
@@ -127,7 +135,8 @@ module dln_pre_detect #(
   );
 
   wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
-  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-1:METRIC_W];
+  wire [METRIC_W-1:0] det_low = det_queue_data[2*METRIC_W-1:METRIC_W];
+  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-1:2*METRIC_W];
 
   // THRESHOLD
   // average x factor / 16 on the unit's third multiplier, registered between steps
@@ -148,7 +157,12 @@ module dln_pre_detect #(
   wire [THR_W-1:0] det_thr_scaled = det_thr_prod_q >> 4;
   wire [THR_W-1:0] det_thr = (det_thr_scaled > {{(THR_W - 16) {1'b0}}, cfg_floor})
                            ? det_thr_scaled : {{(THR_W - 16) {1'b0}}, cfg_floor};
-  wire det_above = {{(THR_W - METRIC_W) {1'b0}}, det_m} > det_thr;
+  // Both branches must carry their half of the threshold. After silence or weak noise the
+  // threshold is the floor, and for about 1,000 samples before the correlated parts line
+  // up the B branch sums products of unrelated preamble samples, at a level that grows
+  // with the preamble's power, while the C branch still sees the silence.
+  wire det_above = ({{(THR_W - METRIC_W) {1'b0}}, det_m} > det_thr)
+                 && ({{(THR_W - METRIC_W) {1'b0}}, det_low} > det_thr);
 
   // The average starts once the correlator windows have filled. Its forgetting shift then
   // grows with the number of steps, so that it begins as a running mean instead of
@@ -186,8 +200,10 @@ module dln_pre_detect #(
 
   // PEAK SEARCH
   // After the rising edge over the threshold the maximum is followed until the metric
-  // has fallen by an eighth, or stayed below it for half of Lc samples. Later edges are
-  // ignored for one preamble length from the maximum, which covers a plateau.
+  // has fallen by a quarter, or stayed below it for half of Lc samples. Later edges are
+  // ignored for one preamble length from the maximum, which covers a plateau. A fall of
+  // an eighth can end the search early in the ramp, where a branch's correlated part
+  // starts against its uncorrelated sum and the magnitude dips.
   reg det_state_q;
   reg det_above_q;
   reg [METRIC_W-1:0] det_max_q;
@@ -200,7 +216,7 @@ module dln_pre_detect #(
   wire [31:0] det_since_block = step_index - det_block_index_q;
   wire det_blocked = det_block_q && (det_since_block < BLOCK_LEN);
   wire [31:0] det_since_max = step_index - det_max_index_q;
-  wire det_fall = det_m < (det_max_q - (det_max_q >> 3));
+  wire det_fall = det_m < (det_max_q - (det_max_q >> 2));
   wire det_timeout = det_since_max >= {22'd0, cfg_timeout};
 
   always @(posedge clk or negedge rst_n) begin

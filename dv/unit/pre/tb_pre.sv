@@ -1,4 +1,4 @@
-// Preamble unit: detection, coarse offset, capture, busy miss, plateau and reset
+// Preamble unit: detection, coarse offset, capture, busy miss, plateau, silence and reset
 module tb_pre;
 
   localparam real TWO_PI = 6.283185307179586;
@@ -354,7 +354,7 @@ module tb_pre;
           $error("banks ready after a software reset in mid-capture");
           errors++;
         end
-      end else if (pre_peak && match_event == hard_reset_at) begin
+      end else if (hard_reset_at >= 0 && pre_peak && match_event == hard_reset_at) begin
         repeat (300) @(posedge clk);
         reset_then_sample(1'b1);
         repeat (20000) @(posedge clk);
@@ -376,6 +376,7 @@ module tb_pre;
   string vectors;
   string plateau;
   string far_echo;
+  string silence[2];
 
   initial begin
     cfg_acq = '0;
@@ -421,6 +422,27 @@ module tb_pre;
     foreach (ev_hits[e]) begin
       if (ev_hits[e] != 1) begin
         $error("far-echo preamble %0d reported %0d times", e, ev_hits[e]);
+        errors++;
+      end
+    end
+
+    // Preambles after silence, without noise and at 10 dB: the threshold is then the floor,
+    // and part A correlates against unrelated samples of its own preamble before the peak.
+    if (!$value$plusargs("silence_quiet=%s", silence[0]))
+      silence[0] = "dv/tests/cases/pre/pre_silence_quiet";
+    if (!$value$plusargs("silence_noisy=%s", silence[1]))
+      silence[1] = "dv/tests/cases/pre/pre_silence_10db";
+    foreach (silence[f]) begin
+      captures = 0;
+      run_file(silence[f], 1'b0, -1);
+      foreach (ev_hits[e]) begin
+        if (ev_hits[e] != 1) begin
+          $error("preamble %0d after silence reported %0d times", e, ev_hits[e]);
+          errors++;
+        end
+      end
+      if (captures != ev_hits.size()) begin
+        $error("%0d captures after silence for %0d preambles", captures, ev_hits.size());
         errors++;
       end
     end
