@@ -281,8 +281,11 @@ has one bit each for size, guard and count. After a reset STATE shows the
 initial values of INIT's reset and 4,095 symbols.
 
 Preamble detection is armed about 3,072 samples after a reset, a software
-reset or a change of PRE_LEN. PRE_LEN must change only while the core is
-disabled.
+reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
+precedes it: symbols, noise or silence. PRE_LEN must change only while the
+core is disabled, and Lc and Lb must each be at least 64. The sample index of
+PRE_INDEX counts from 0 at the first input sample after a reset, a software
+reset or the setting of ENABLE.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. After SYNC.LOCK_COUNT consecutive measurements within SYNC.TOLERANCE
@@ -427,7 +430,9 @@ Register map
      - 0x0040300A
      - [4:0] forgetting shift; [15:8] threshold factor x 16; [31:16] floor
        of the detection metric (the sum of the two branch magnitudes over
-       16)
+       16). The threshold is the larger of the floor and the factor times the
+       forgotten mean of the metric; a preamble starts when the metric
+       exceeds it and each branch magnitude over 16 exceeds half of it.
    * - 0x05C
      - SIG
      - RW
