@@ -96,7 +96,7 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
 
