@@ -121,6 +121,17 @@ readout had started, ends with one beat that has ``pm_abort`` and ``pm_last``
 high and no carrier. A symbol marked DISCARD gives no beat at all. ``pmap_count_err`` pulses
 when a symbol's data-cell count differs from its programmed count.
 
+The abort beat only ends the stream, and the drop is counted apart from it,
+because a stalled stream can hold one abort beat back while later buffers are
+taken back before pmap reaches them. At every ``fft_drop`` pmap pulses
+``pmap_drop_sym`` with ``pmap_drop_cells``, the programmed cell count of the
+symbol taken back, whether or not its readout had started or its transform had
+ended. It takes the descriptor from its own symbol or, for a buffer it never
+read, from ``fft_work_desc`` of the cycle before the pulse. It counts no
+DISCARD symbol, no symbol whose carriers were all on the stream, and no symbol
+whose extra data cell is already on the stream, which fdi counts as a
+mismatch.
+
 Cell stream and taps
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -134,5 +145,7 @@ Output events
 ~~~~~~~~~~~~~
 
 fdi pulses ``fdi_drop_sym`` with ``fdi_drop_cells`` per dropped symbol and
-``fdi_count_err`` per count mismatch. Each ``*_cfg_err`` pulses when a unit
+``fdi_count_err`` per count mismatch. The dropped symbols are the ones that
+pmap reports and the count mismatches that fdi finds. A report from pmap in
+the cycle of a mismatch drop is passed on one cycle later. Each ``*_cfg_err`` pulses when a unit
 refuses a configuration.

@@ -162,6 +162,8 @@ module dln_top #(
   wire                    pm_last;
   wire                    pm_abort;
   wire [  DLN_DESC_W-1:0] pm_desc;
+  wire                    pmap_drop_sym;
+  wire [            15:0] pmap_drop_cells;
   wire                    pmap_count_err;
   wire                    pmap_cfg_err;
   wire [             5:0] pmap_cfg_cause;
@@ -490,6 +492,7 @@ module dln_top #(
       .fft_work_valid   (fft_work_valid),
       .fft_work_desc    (fft_work_desc),
       .fft_work_abort   (fft_work_abort),
+      .fft_drop         (fft_drop),
       .fft_rd_en        (fft_rd_en),
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
@@ -511,6 +514,8 @@ module dln_top #(
       .pm_last          (pm_last),
       .pm_abort         (pm_abort),
       .pm_desc          (pm_desc),
+      .pmap_drop_sym    (pmap_drop_sym),
+      .pmap_drop_cells  (pmap_drop_cells),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
       .pmap_cfg_cause   (pmap_cfg_cause)
@@ -599,30 +604,32 @@ module dln_top #(
   dln_fdi #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2)
   ) u_fdi (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .sw_rst        (sw_rst),
-      .cfg_sym0      (cfg_sym0),
-      .cfg_sym1      (cfg_sym1),
-      .ch_valid      (ch_valid),
-      .ch_ready      (ch_ready),
-      .ch_i          (ch_i),
-      .ch_q          (ch_q),
-      .ch_csi        (ch_csi),
-      .ch_first      (ch_first),
-      .ch_last       (ch_last),
-      .ch_abort      (ch_abort),
-      .ch_desc       (ch_desc),
-      .sync_stop     (sync_stop),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .m_axis_tlast  (m_axis_tlast),
-      .fdi_drop_sym  (fdi_drop_sym),
-      .fdi_drop_cells(fdi_drop_cells),
-      .fdi_count_err (fdi_count_err),
-      .fdi_cfg_err   (fdi_cfg_err)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .sw_rst         (sw_rst),
+      .cfg_sym0       (cfg_sym0),
+      .cfg_sym1       (cfg_sym1),
+      .ch_valid       (ch_valid),
+      .ch_ready       (ch_ready),
+      .ch_i           (ch_i),
+      .ch_q           (ch_q),
+      .ch_csi         (ch_csi),
+      .ch_first       (ch_first),
+      .ch_last        (ch_last),
+      .ch_abort       (ch_abort),
+      .ch_desc        (ch_desc),
+      .sync_stop      (sync_stop),
+      .pmap_drop_sym  (pmap_drop_sym),
+      .pmap_drop_cells(pmap_drop_cells),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tlast   (m_axis_tlast),
+      .fdi_drop_sym   (fdi_drop_sym),
+      .fdi_drop_cells (fdi_drop_cells),
+      .fdi_count_err  (fdi_count_err),
+      .fdi_cfg_err    (fdi_cfg_err)
   );
 
 endmodule

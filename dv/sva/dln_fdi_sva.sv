@@ -16,6 +16,9 @@ module dln_fdi_sva #(
     input wire               m_axis_tlast,
     input wire               fdi_drop_sym,
     input wire               fdi_count_err,
+    input wire               pmap_drop_sym,
+    input wire               own_drop,
+    input wire               drop_wait_q,
     input wire [LEVEL_W-1:0] out_level,
     input wire [       14:0] pass_step_q,
     input wire [       14:0] old_cells_q,
@@ -94,6 +97,17 @@ module dln_fdi_sva #(
   a_count_err_drops :
   assert property (@(posedge clk) disable iff (!rst_n) fdi_count_err |-> fdi_drop_sym);
 
+  // A report from pmap waits at most one slot, so none may arrive while one waits behind a drop found here.
+  a_drop_wait_single :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) !(pmap_drop_sym && drop_wait_q && own_drop));
+
+  a_drop_report_passed :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) pmap_drop_sym && !own_drop && !drop_wait_q |=>
+                   fdi_drop_sym);
+
+  c_drop_report_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) pmap_drop_sym && own_drop);
+
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) ch_valid && !ch_ready && !sw_rst);
 
@@ -119,6 +133,9 @@ bind dln_fdi dln_fdi_sva #(
     .m_axis_tlast (m_axis_tlast),
     .fdi_drop_sym (fdi_drop_sym),
     .fdi_count_err(fdi_count_err),
+    .pmap_drop_sym(pmap_drop_sym),
+    .own_drop     (own_drop),
+    .drop_wait_q  (drop_wait_q),
     .out_level    (out_level),
     .pass_step_q  (pass_step_q),
     .old_cells_q  (old_cells_q),

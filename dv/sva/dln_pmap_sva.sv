@@ -26,6 +26,9 @@ module dln_pmap_sva #(
     input logic        pm_last,
     input logic        pm_abort,
     input logic [31:0] pm_desc,
+    input logic        fft_drop,
+    input logic        pmap_drop_sym,
+    input logic [15:0] pmap_drop_cells,
     input logic        pmap_count_err,
     input logic        pmap_cfg_err,
     input logic [ 5:0] pmap_cfg_cause,
@@ -98,6 +101,18 @@ module dln_pmap_sva #(
   a_cause_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !pmap_cfg_err |-> pmap_cfg_cause == '0)
   else $error("cause without configuration error");
+
+  // DROP REPORTS
+  a_drop_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) pmap_drop_sym |-> $past(fft_drop))
+  else $error("drop reported without a buffer taken back");
+
+  a_drop_single :
+  assert property (@(posedge clk) disable iff (!rst_n) pmap_drop_sym |=> !pmap_drop_sym)
+  else $error("drop reported in two consecutive cycles");
+
+  c_drop_report :
+  cover property (@(posedge clk) disable iff (!rst_n) pmap_drop_sym && pmap_drop_cells != '0);
 
   c_abort_beat :
   cover property (@(posedge clk) pm_valid && pm_ready && pm_abort);

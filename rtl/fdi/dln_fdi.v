@@ -21,6 +21,8 @@ module dln_fdi #(
     input  wire             ch_abort,
     input  wire [     31:0] ch_desc,
     input  wire             sync_stop,
+    input  wire             pmap_drop_sym,
+    input  wire [     15:0] pmap_drop_cells,
     output wire             m_axis_tvalid,
     input  wire             m_axis_tready,
     output wire [     31:0] m_axis_tdata,
@@ -120,6 +122,12 @@ module dln_fdi #(
   end
 
   wire head_cfg_bad = (head_nr < NR_MIN) || head_perm_bad || (head_cells > CMAX_CELLS);
+
+  // DROP EVENTS
+  // pmap reports symbols taken back by the buffer swap. One of them that meets
+  // a drop found here waits one cycle, so that the counter sees both.
+  reg drop_wait_q;
+  reg [15:0] drop_wait_cells_q;
 
   // CONTROL STATE
   reg [2:0] fdi_state_q;
@@ -270,6 +278,7 @@ module dln_fdi #(
   wire wr_short = step_wr && head_last && (pass_step_q != new_cells_q - 1'b1);
   wire wr_done_ok = step_wr && head_last && (pass_step_q == new_cells_q - 1'b1);
   wire pass_end = in_pass && !pass_wr_q && !pass_rd_left;
+  wire own_drop = wr_excess || wr_short;
 
   assign gen_even_pop = step_go && (pass_src_q == SRC_EVEN);
   assign gen_odd_pop  = step_go && (pass_src_q == SRC_ODD);
@@ -325,22 +334,24 @@ module dln_fdi #(
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fdi_state_q      <= ST_IDLE;
-      fdi_phase_q      <= 1'b0;
-      fdi_flush_stop_q <= 1'b0;
-      old_stored_q     <= 1'b0;
-      pass_rd_q        <= 1'b0;
-      pass_wr_q        <= 1'b0;
-      pass_src_q       <= SRC_LINEAR;
-      pass_step_q      <= 15'd0;
-      pass_new_ok_q    <= 1'b0;
-      pass_discard_q   <= 1'b0;
-      step_rd_s1       <= 1'b0;
-      step_wr_s1       <= 1'b0;
-      fdi_drop_sym     <= 1'b0;
-      fdi_drop_cells   <= 16'd0;
-      fdi_count_err    <= 1'b0;
-      fdi_cfg_err      <= 1'b0;
+      fdi_state_q       <= ST_IDLE;
+      fdi_phase_q       <= 1'b0;
+      fdi_flush_stop_q  <= 1'b0;
+      old_stored_q      <= 1'b0;
+      pass_rd_q         <= 1'b0;
+      pass_wr_q         <= 1'b0;
+      pass_src_q        <= SRC_LINEAR;
+      pass_step_q       <= 15'd0;
+      pass_new_ok_q     <= 1'b0;
+      pass_discard_q    <= 1'b0;
+      step_rd_s1        <= 1'b0;
+      step_wr_s1        <= 1'b0;
+      fdi_drop_sym      <= 1'b0;
+      fdi_drop_cells    <= 16'd0;
+      fdi_count_err     <= 1'b0;
+      fdi_cfg_err       <= 1'b0;
+      drop_wait_q       <= 1'b0;
+      drop_wait_cells_q <= 16'd0;
     end else if (sw_rst) begin
       fdi_state_q      <= ST_IDLE;
       fdi_phase_q      <= 1'b0;
@@ -355,6 +366,7 @@ module dln_fdi #(
       fdi_drop_sym     <= 1'b0;
       fdi_count_err    <= 1'b0;
       fdi_cfg_err      <= 1'b0;
+      drop_wait_q      <= 1'b0;
     end else begin
       fdi_phase_q   <= !fdi_phase_q;
       fdi_drop_sym  <= 1'b0;
@@ -362,6 +374,23 @@ module dln_fdi #(
       fdi_cfg_err   <= 1'b0;
       if (sync_stop) begin
         fdi_flush_stop_q <= 1'b1;
+      end
+
+      // drops reported by pmap
+      if (!own_drop) begin
+        if (drop_wait_q) begin
+          fdi_drop_sym   <= 1'b1;
+          fdi_drop_cells <= drop_wait_cells_q;
+        end else if (pmap_drop_sym) begin
+          fdi_drop_sym   <= 1'b1;
+          fdi_drop_cells <= pmap_drop_cells;
+        end
+      end
+      if (pmap_drop_sym && (own_drop || drop_wait_q)) begin
+        drop_wait_q       <= 1'b1;
+        drop_wait_cells_q <= pmap_drop_cells;
+      end else if (!own_drop) begin
+        drop_wait_q <= 1'b0;
       end
 
       // step registers
@@ -400,9 +429,7 @@ module dln_fdi #(
             fdi_cfg_err <= 1'b1;
             fdi_state_q <= ST_DISCARD;
           end else if (abort_only) begin
-            fdi_drop_sym   <= 1'b1;
-            fdi_drop_cells <= {1'b0, new_cells_q};
-            fdi_state_q    <= old_stored_q ? ST_STORED : ST_IDLE;
+            fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
           end else begin
             fdi_state_q <= ST_PASS;
           end
@@ -410,9 +437,7 @@ module dln_fdi #(
 
         ST_PASS: begin
           if (wr_abort) begin
-            pass_wr_q      <= 1'b0;
-            fdi_drop_sym   <= 1'b1;
-            fdi_drop_cells <= {1'b0, new_cells_q};
+            pass_wr_q <= 1'b0;
           end else if (wr_excess) begin
             pass_wr_q      <= 1'b0;
             pass_discard_q <= !head_last;

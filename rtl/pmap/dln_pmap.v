@@ -21,6 +21,7 @@ module dln_pmap #(
     input  wire        fft_work_valid,
     input  wire [31:0] fft_work_desc,
     input  wire        fft_work_abort,
+    input  wire        fft_drop,
     output wire        fft_rd_en,
     output wire [14:0] fft_rd_addr,
     input  wire [23:0] fft_rd_data,
@@ -48,9 +49,11 @@ module dln_pmap #(
     output wire [31:0] pm_desc,
 
     // EVENTS
-    output wire       pmap_count_err,
-    output wire       pmap_cfg_err,
-    output wire [5:0] pmap_cfg_cause
+    output wire        pmap_drop_sym,
+    output wire [15:0] pmap_drop_cells,
+    output wire        pmap_count_err,
+    output wire        pmap_cfg_err,
+    output wire [ 5:0] pmap_cfg_cause
 );
 
   `include "dln_defs.vh"
@@ -234,6 +237,7 @@ module dln_pmap #(
       .fft_work_valid (fft_work_valid),
       .fft_work_desc  (fft_work_desc),
       .fft_work_abort (fft_work_abort),
+      .fft_drop       (fft_drop),
       .rd_en          (sym_rd_en),
       .rd_addr        (sym_rd_addr),
       .fft_rd_data    (fft_rd_data),
@@ -261,6 +265,8 @@ module dln_pmap #(
       .pm_last        (pm_last),
       .pm_abort       (pm_abort),
       .pm_desc        (pm_desc),
+      .drop_sym       (pmap_drop_sym),
+      .drop_cells     (pmap_drop_cells),
       .count_err      (pmap_count_err),
       .cfg_err        (pmap_cfg_err),
       .cfg_cause      (pmap_cfg_cause)

@@ -13,6 +13,7 @@ module dln_pmap_sym #(
     input  wire        fft_work_valid,
     input  wire [31:0] fft_work_desc,
     input  wire        fft_work_abort,
+    input  wire        fft_drop,
     output wire        rd_en,
     output reg  [14:0] rd_addr,
     input  wire [23:0] fft_rd_data,
@@ -46,9 +47,11 @@ module dln_pmap_sym #(
     output reg  [31:0] pm_desc,
 
     // EVENTS
-    output reg       count_err,
-    output reg       cfg_err,
-    output reg [5:0] cfg_cause
+    output reg        drop_sym,
+    output reg [15:0] drop_cells,
+    output reg        count_err,
+    output reg        cfg_err,
+    output reg [ 5:0] cfg_cause
 );
 
   `include "dln_defs.vh"
@@ -161,6 +164,14 @@ module dln_pmap_sym #(
                      (sym_state_q == ST_CHECK) || (sym_state_q == ST_KSP) || (sym_state_q == ST_LMOD) ||
                      (sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN);
   reg buffer_gone_q;  // the symbol's buffer has left since it started
+  reg sym_closed_q;  // every carrier pushed, or released without a stream
+  reg [15:0] push_data_q;  // data carriers pushed
+
+  // DROP ACCOUNTING
+  // Every symbol that fft takes back is counted here, once, whether or not
+  // it reached the sequencer. A symbol whose extra data cell is already on
+  // the stream is left to fdi, which counts it as a mismatch.
+  reg [DLN_DESC_W-1:0] drop_desc_q;  // descriptor before the swap
 
   // BANK SELECT
   wire load_bank = fft_work_desc[DLN_DESC_BANK];
@@ -290,6 +301,19 @@ module dln_pmap_sym #(
   wire pipe_empty = (pipe_valid_q == {PIPE_LEN{1'b0}});
   wire pipe_push = pipe_valid_q[PIPE_LEN-1] && !fft_work_abort;
 
+  // DROP DECISION
+  wire [29:0] drop_cells_pair = drop_desc_q[DLN_DESC_BANK] ?
+                                {cfg_sym1[W_CELLS+16+:15], cfg_sym1[W_CELLS+0+:15]} :
+                                {cfg_sym0[W_CELLS+16+:15], cfg_sym0[W_CELLS+0+:15]};
+  wire [14:0] drop_cells_other = drop_desc_q[DLN_DESC_P2] ? drop_cells_pair[29:15] :
+                                 drop_cells_pair[14:0];
+  wire drop_own = fft_work_abort && (sym_state_q != ST_IDLE) && !buffer_gone_q;
+  wire drop_closed = sym_closed_q || ((sym_state_q == ST_DRAIN) && pipe_empty);
+  wire drop_excess = (push_data_q > {1'b0, sym_cells_q});
+  wire drop_count = fft_drop && (drop_own ?
+                    (!drop_closed && !drop_excess && !sym_desc_q[DLN_DESC_DISCARD]) :
+                    !drop_desc_q[DLN_DESC_DISCARD]);
+
   // SEQUENCER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,17 +364,23 @@ module dln_pmap_sym #(
       abort_push       <= 1'b0;
       abort_pending_q  <= 1'b0;
       buffer_gone_q    <= 1'b0;
+      sym_closed_q     <= 1'b0;
+      push_data_q      <= 16'd0;
+      drop_desc_q      <= {DLN_DESC_W{1'b0}};
+      drop_sym         <= 1'b0;
+      drop_cells       <= 16'd0;
     end else if (sw_rst) begin
-      sym_state_q <= ST_IDLE;
-      sym_step_q  <= 4'd0;
-      pn_ok_q     <= 1'b0;
-      list_clr    <= 1'b1;
-      work_done   <= 1'b0;
-      count_err   <= 1'b0;
-      cfg_err     <= 1'b0;
-      cfg_cause   <= 6'd0;
-      abort_push  <= 1'b0;
+      sym_state_q     <= ST_IDLE;
+      sym_step_q      <= 4'd0;
+      pn_ok_q         <= 1'b0;
+      list_clr        <= 1'b1;
+      work_done       <= 1'b0;
+      count_err       <= 1'b0;
+      cfg_err         <= 1'b0;
+      cfg_cause       <= 6'd0;
+      abort_push      <= 1'b0;
       abort_pending_q <= 1'b0;
+      drop_sym        <= 1'b0;
     end else begin
       work_done  <= 1'b0;
       count_err  <= 1'b0;
@@ -360,6 +390,16 @@ module dln_pmap_sym #(
       abort_push <= 1'b0;
       if (!fft_work_valid) begin
         buffer_gone_q <= 1'b1;
+      end
+
+      // drops
+      drop_desc_q <= fft_work_desc;
+      drop_sym    <= drop_count;
+      if (drop_count) begin
+        drop_cells <= {1'b0, drop_own ? sym_cells_q : drop_cells_other};
+      end
+      if (pipe_push && (pipe_meta_q[PIPE_LEN-1][2:0] == DLN_CT_DATA)) begin
+        push_data_q <= push_data_q + 16'd1;
       end
 
       case (sym_state_q)
@@ -388,6 +428,8 @@ module dln_pmap_sym #(
             sym_pn_init_q <= load_cfg[W_PN+16+:16];
             sym_pn_len_q <= load_cfg[W_LFSR+8+:5];
             buffer_gone_q <= 1'b0;
+            sym_closed_q <= 1'b0;
+            push_data_q <= 16'd0;
             sym_state_q <= ST_LOAD;
           end
         end
@@ -396,8 +438,9 @@ module dln_pmap_sym #(
           grid_period_q <= 11'd0;
           sym_step_q    <= 4'd0;
           if (sym_desc_q[DLN_DESC_DISCARD]) begin
-            work_done   <= 1'b1;
-            sym_state_q <= ST_RELEASE;
+            work_done    <= 1'b1;
+            sym_closed_q <= 1'b1;
+            sym_state_q  <= ST_RELEASE;
           end else begin
             sym_state_q <= ST_MUL;
           end
@@ -426,6 +469,7 @@ module dln_pmap_sym #(
             cfg_cause[DLN_CFGERR_TABLE] <= check_table;
             cfg_cause[DLN_CFGERR_PILOT] <= check_pilot;
             work_done                   <= 1'b1;
+            sym_closed_q                <= 1'b1;
             sym_state_q                 <= ST_RELEASE;
           end else begin
             list_clr    <= 1'b1;
@@ -483,6 +527,7 @@ module dln_pmap_sym #(
           car_prbs_q       <= sym_prbs_init_q & lfsr_mask(sym_prbs_len_q);
           car_data_count_q <= 15'd0;
           car_pushed_q     <= 1'b0;
+          push_data_q      <= 16'd0;
           if (pipe_empty && !out_valid) begin
             pm_desc <= sym_desc_q;
             if (abort_pending_q) begin
@@ -514,8 +559,9 @@ module dln_pmap_sym #(
         // a complete symbol whose buffer was taken at this moment is not released
         ST_DRAIN: begin
           if (pipe_empty) begin
-            work_done   <= !fft_work_abort;
-            sym_state_q <= ST_RELEASE;
+            work_done    <= !fft_work_abort;
+            sym_closed_q <= 1'b1;
+            sym_state_q  <= ST_RELEASE;
           end
         end
 
@@ -544,7 +590,7 @@ module dln_pmap_sym #(
 
       // ABORT
       // A symbol taken back before its first carrier still ends with an abort
-      // beat, so that fdi counts every dropped output symbol.
+      // beat, so that chest and fdi see it end. The drop is counted above.
       if (fft_work_abort && !work_done) begin
         if ((sym_state_q == ST_RUN) || ((sym_state_q == ST_DRAIN) && !pipe_empty)) begin
           sym_state_q <= ST_ABORT;

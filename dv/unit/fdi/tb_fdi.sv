@@ -28,6 +28,8 @@ module tb_fdi;
   logic                  ch_abort = 1'b0;
   logic [DLN_DESC_W-1:0] ch_desc = '0;
   logic                  sync_stop = 1'b0;
+  logic                  pmap_drop_sym = 1'b0;
+  logic [          15:0] pmap_drop_cells = '0;
   wire                   m_axis_tvalid;
   logic                  m_axis_tready = 1'b0;
   wire  [          31:0] m_axis_tdata;
@@ -43,30 +45,32 @@ module tb_fdi;
   dln_fdi #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .sw_rst        (sw_rst),
-      .cfg_sym0      (cfg_sym0),
-      .cfg_sym1      (cfg_sym1),
-      .ch_valid      (ch_valid),
-      .ch_ready      (ch_ready),
-      .ch_i          (ch_i),
-      .ch_q          (ch_q),
-      .ch_csi        (ch_csi),
-      .ch_first      (ch_first),
-      .ch_last       (ch_last),
-      .ch_abort      (ch_abort),
-      .ch_desc       (ch_desc),
-      .sync_stop     (sync_stop),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tuser  (m_axis_tuser),
-      .m_axis_tlast  (m_axis_tlast),
-      .fdi_drop_sym  (fdi_drop_sym),
-      .fdi_drop_cells(fdi_drop_cells),
-      .fdi_count_err (fdi_count_err),
-      .fdi_cfg_err   (fdi_cfg_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sw_rst         (sw_rst),
+      .cfg_sym0       (cfg_sym0),
+      .cfg_sym1       (cfg_sym1),
+      .ch_valid       (ch_valid),
+      .ch_ready       (ch_ready),
+      .ch_i           (ch_i),
+      .ch_q           (ch_q),
+      .ch_csi         (ch_csi),
+      .ch_first       (ch_first),
+      .ch_last        (ch_last),
+      .ch_abort       (ch_abort),
+      .ch_desc        (ch_desc),
+      .sync_stop      (sync_stop),
+      .pmap_drop_sym  (pmap_drop_sym),
+      .pmap_drop_cells(pmap_drop_cells),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tlast   (m_axis_tlast),
+      .fdi_drop_sym   (fdi_drop_sym),
+      .fdi_drop_cells (fdi_drop_cells),
+      .fdi_count_err  (fdi_count_err),
+      .fdi_cfg_err    (fdi_cfg_err)
   );
 
   // REFERENCE MODEL
@@ -250,6 +254,32 @@ module tb_fdi;
     end
   end
 
+  // PMAP DROP REPORTS
+  // A symbol taken back upstream is reported by pmap on its own port, at a
+  // time unrelated to the abort beat on the stream. Reports are at least two
+  // cycles apart. With wait_for_own set, a report is held for a cycle in
+  // which fdi finds a drop of its own, so that the two meet.
+  int pmap_report_q[$];
+  bit wait_for_own = 0;
+  int reports_met = 0;
+  int report_gap = 0;
+
+  always @(negedge clk) begin
+    pmap_drop_sym = 1'b0;
+    if (!rst_n || sw_rst || stop_drive) begin
+      pmap_report_q.delete();
+    end else if (pmap_report_q.size() != 0 && report_gap == 0 &&
+                 (wait_for_own ? u_dut.own_drop : ($urandom_range(
+            7, 0
+        ) == 0))) begin
+      pmap_drop_sym   = 1'b1;
+      pmap_drop_cells = 16'(pmap_report_q.pop_front());
+      report_gap      = 2;
+      if (u_dut.own_drop) reports_met++;
+    end
+    if (report_gap > 0) report_gap--;
+  end
+
   task automatic check_beat();
     beat_t e;
     if (expected_q.size() == 0) begin
@@ -330,8 +360,10 @@ module tb_fdi;
       if (stop_drive) return;
       put_beat(1'b0, (p == n - 1) && (kind != ABORT), (p == 0), desc, cells[p]);
     end
-    if ((kind == ABORT || kind == EMPTY) && !stop_drive)
+    if ((kind == ABORT || kind == EMPTY) && !stop_drive) begin
+      pmap_report_q.push_back(cd);
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
+    end
   endtask
 
   // frame of symbols, P2 first; errors drawn with probability err_pct
@@ -352,7 +384,15 @@ module tb_fdi;
       @(negedge clk);
       n++;
     end
+    n = 0;
+    while ((pmap_report_q.size() != 0 || pmap_drop_sym) && n < DRAIN_CYCLES) begin
+      @(negedge clk);
+      n++;
+    end
     repeat (50) @(negedge clk);
+    // reports from pmap and drops found here may come in either order
+    seen_drops.sort();
+    expected_drops.sort();
     if (expected_q.size() != 0) begin
       $error("%s: %0d beats never came out", what, expected_q.size());
       errors++;
@@ -518,6 +558,23 @@ module tb_fdi;
       send_symbol(13, 0, 0, 0, 0, GOOD);
       send_symbol(14, 0, 0, 1, 0, GOOD);
       drain(mode ? "independent errors" : "exchange errors");
+    end
+
+    // a report from pmap in the cycle of a drop found here
+    new_banks(10, 0);
+    wait_for_own = 1;
+    send_symbol(0, 0, 1, 0, 0, GOOD);
+    send_symbol(1, 0, 0, 0, 0, ABORT);
+    send_symbol(2, 0, 0, 0, 0, EXCESS);
+    send_symbol(3, 0, 0, 0, 0, GOOD);
+    send_symbol(4, 0, 0, 0, 0, EMPTY);
+    send_symbol(5, 0, 0, 0, 0, SHORT);
+    send_symbol(6, 0, 0, 1, 0, GOOD);
+    drain("pmap report meets a mismatch");
+    wait_for_own = 0;
+    if (reports_met != 2) begin
+      $error("%0d pmap reports met a mismatch drop, expected 2", reports_met);
+      errors++;
     end
 
     // parity repeats: a symbol aborted before its first cell, then a gap in l

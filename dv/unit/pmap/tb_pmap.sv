@@ -27,6 +27,7 @@ module tb_pmap;
   logic                  fft_work_valid = 1'b0;
   logic [DLN_DESC_W-1:0] fft_work_desc = '0;
   logic                  fft_work_abort = 1'b0;
+  logic                  fft_drop = 1'b0;
   logic                  fft_rd_en;
   logic [          14:0] fft_rd_addr;
   logic [          23:0] fft_rd_data;
@@ -48,6 +49,8 @@ module tb_pmap;
   logic                  pm_last;
   logic                  pm_abort;
   logic [DLN_DESC_W-1:0] pm_desc;
+  logic                  pmap_drop_sym;
+  logic [          15:0] pmap_drop_cells;
   logic                  pmap_count_err;
   logic                  pmap_cfg_err;
   logic [           5:0] pmap_cfg_cause;
@@ -69,6 +72,7 @@ module tb_pmap;
       .fft_work_valid   (fft_work_valid),
       .fft_work_desc    (fft_work_desc),
       .fft_work_abort   (fft_work_abort),
+      .fft_drop         (fft_drop),
       .fft_rd_en        (fft_rd_en),
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
@@ -90,6 +94,8 @@ module tb_pmap;
       .pm_last          (pm_last),
       .pm_abort         (pm_abort),
       .pm_desc          (pm_desc),
+      .pmap_drop_sym    (pmap_drop_sym),
+      .pmap_drop_cells  (pmap_drop_cells),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
       .pmap_cfg_cause   (pmap_cfg_cause)
@@ -135,15 +141,16 @@ module tb_pmap;
     bit aborted;
     bit complete_ok;
     int id;
+    int cells_prog;
   } sym_exp_t;
 
   sym_cfg_t       cfg;
-  int             cp_list               [$];
-  int             tr_list               [$];
-  int             cp_table              [int];
-  int             tr_table              [int];
-  sym_exp_t       exp_q                 [$];
-  beat_t          seen_q                [$];
+  int             cp_list                 [$];
+  int             tr_list                 [$];
+  int             cp_table                [int];
+  int             tr_table                [int];
+  sym_exp_t       exp_q                   [$];
+  beat_t          seen_q                  [$];
 
   int             errors = 0;
   int             cycle = 0;
@@ -169,6 +176,10 @@ module tb_pmap;
   int             last_read_cycle = 0;
   int             rate_checks = 0;
   int             done_seen = 0;
+  int             drops_seen = 0;
+  int             drop_cells_seen = 0;
+  int             drops_expected = 0;
+  int             drop_cells_expected = 0;
 
   task automatic fail(input string msg);
     errors++;
@@ -437,6 +448,10 @@ module tb_pmap;
     end
     if (rst_n && pmap_work_done) done_seen <= done_seen + 1;
     if (rst_n && pmap_count_err) count_err_seen <= count_err_seen + 1;
+    if (rst_n && pmap_drop_sym) begin
+      drops_seen      <= drops_seen + 1;
+      drop_cells_seen <= drop_cells_seen + int'(pmap_drop_cells);
+    end
     if (rst_n && pmap_cfg_err) begin
       cfg_err_seen   <= cfg_err_seen + 1;
       cfg_cause_seen <= pmap_cfg_cause;
@@ -486,6 +501,9 @@ module tb_pmap;
       if (n - 1 > e.beats.size()) fail($sformatf("symbol %0d: too many beats before abort", e.id));
       n = n - 1;
       aborts_checked++;
+      // a symbol that ends with an abort beat is dropped, and pmap counts it
+      drops_expected++;
+      drop_cells_expected += e.cells_prog;
     end else if (n != e.beats.size()) begin
       fail($sformatf("symbol %0d: %0d beats, expected %0d", e.id, n, e.beats.size()));
     end
@@ -589,6 +607,7 @@ module tb_pmap;
     e.aborted = 1'b0;
     e.complete_ok = 1'b0;
     e.id = sym_id;
+    e.cells_prog = p2 ? c.cells_p2 : c.cells_data;
     if (expect_stream && c.c != 0) exp_q.push_back(e);
 
     start_done = done_seen;
@@ -619,15 +638,17 @@ module tb_pmap;
         if (done_seen != start_done || pmap_work_done) break;
         started = reads_this_buffer + (fft_rd_en ? 1 : 0);
         fft_work_abort = 1'b1;
+        fft_drop = 1'b1;
         fft_work_valid = 1'b0;
         aborted = 1'b1;
         // every symbol taken back ends with an abort beat, also one whose
-        // readout has not started, so that the drop is counted downstream
+        // readout has not started
         if (c.c == 0) exp_q.push_back(e);
         exp_q[exp_q.size()-1].aborted = 1'b1;
         exp_q[exp_q.size()-1].complete_ok = (started == c.c);
         @(negedge clk);
         fft_work_abort = 1'b0;
+        fft_drop = 1'b0;
         break;
       end
     end
@@ -687,6 +708,111 @@ module tb_pmap;
       t++;
     end
     if (exp_q.size() != 0) fail($sformatf("%0d symbols never arrived", exp_q.size()));
+    repeat (2) @(negedge clk);
+    if (drops_seen != drops_expected || drop_cells_seen != drop_cells_expected) begin
+      fail($sformatf(
+           "%0d drops of %0d cells reported, expected %0d of %0d",
+           drops_seen,
+           drop_cells_seen,
+           drops_expected,
+           drop_cells_expected
+           ));
+      drops_seen = drops_expected;
+      drop_cells_seen = drop_cells_expected;
+    end
+  endtask
+
+  // TAKEBACKS WHILE THE STREAM STALLS
+  // Symbol A is taken back while its abort beat waits behind a full output.
+  // B becomes valid and is taken back before pmap reaches it, C is taken back
+  // before its transform ends, and D likewise but marked DISCARD. Each of A,
+  // B and C is counted once, with its own programmed cell count.
+  task automatic stalled_takebacks();
+    sym_cfg_t c;
+    sym_cfg_t other;
+    beat_t beats[$];
+    sym_exp_t e;
+    int count;
+    logic [DLN_DESC_W-1:0] desc_a = '0;
+    logic [DLN_DESC_W-1:0] desc_b = '0;
+    logic [DLN_DESC_W-1:0] desc_c = '0;
+    logic [DLN_DESC_W-1:0] desc_d = '0;
+    do new_group(300); while (cfg.c < 40);
+    c = cfg;
+    ready_percent = 0;
+    cell_tag = $urandom();
+    count = model_symbol(c, 1, 1'b0, cell_tag, beats);
+    c.cells_data = count;
+    c.cells_p2 = count + 7;
+    other = c;
+    other.cells_data = count + 3;
+    other.cells_p2 = count + 5;
+    cfg_sym0 = pack_cfg(c);
+    cfg_sym1 = pack_cfg(other);
+    desc_a[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd1;
+    desc_b[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd0;
+    desc_b[DLN_DESC_P2] = 1'b1;
+    desc_b[DLN_DESC_BANK] = 1'b1;
+    desc_c[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd3;
+    desc_c[DLN_DESC_BANK] = 1'b1;
+    desc_d[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd4;
+    desc_d[DLN_DESC_DISCARD] = 1'b1;
+    e.beats = beats;
+    e.desc = desc_a;
+    e.aborted = 1'b1;
+    e.complete_ok = 1'b0;
+    e.id = sym_id;
+    e.cells_prog = count;
+    exp_q.push_back(e);
+    sym_id++;
+
+    @(negedge clk);
+    next_read_addr = c.k0;
+    reads_this_buffer = 0;
+    fft_work_desc = desc_a;
+    fft_work_valid = 1'b1;
+    while (reads_this_buffer < 8) @(negedge clk);
+    repeat (30) @(negedge clk);
+    if (reads_this_buffer >= c.c) fail("stalled readout finished");
+    fft_work_abort = 1'b1;
+    fft_drop = 1'b1;
+    fft_work_valid = 1'b0;
+    @(negedge clk);
+    fft_work_abort = 1'b0;
+    fft_drop = 1'b0;
+
+    // B waits unread, then the swap takes it back and shows C's descriptor
+    repeat (5) @(negedge clk);
+    fft_work_desc  = desc_b;
+    fft_work_valid = 1'b1;
+    repeat (40) @(negedge clk);
+    fft_work_abort = 1'b1;
+    fft_drop = 1'b1;
+    fft_work_valid = 1'b0;
+    fft_work_desc = desc_c;
+    @(negedge clk);
+    fft_work_abort = 1'b0;
+    fft_drop = 1'b0;
+    drops_expected++;
+    drop_cells_expected += count + 5;
+
+    // C and D are taken back before their transforms end
+    repeat (10) @(negedge clk);
+    fft_drop = 1'b1;
+    fft_work_desc = desc_d;
+    @(negedge clk);
+    fft_drop = 1'b0;
+    drops_expected++;
+    drop_cells_expected += count + 3;
+    repeat (10) @(negedge clk);
+    fft_drop = 1'b1;
+    fft_work_desc = '0;
+    @(negedge clk);
+    fft_drop = 1'b0;
+
+    repeat (20) @(negedge clk);
+    ready_percent = 100;
+    drain_stream();
   endtask
 
   // new configuration group with its own tables
@@ -880,6 +1006,8 @@ module tb_pmap;
       force_abort_mode = -1;
       drain_stream();
     end
+
+    stalled_takebacks();
 
     // configuration errors
     ready_percent = 100;
