@@ -340,8 +340,22 @@ module dln_sync #(
   end
 
   // PREAMBLE ARRIVAL IN TRACKING
+  // At lock the preamble of the accepted decode is measured against the grid
+  // at once, so the first output frame already has the window it implies.
+  reg         pa_on_q;
   wire        pa_miss;
   wire [15:0] pa_move;
+  wire        pa_seed = trk_on_q & ~pa_on_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pa_on_q <= 1'b0;
+    end else if (sw_rst) begin
+      pa_on_q <= 1'b0;
+    end else begin
+      pa_on_q <= trk_on_q;
+    end
+  end
 
   dln_sync_arrival u_arrival (
       .clk           (clk),
@@ -349,9 +363,12 @@ module dln_sync #(
       .clear         (sw_rst | ~trk_on_q | trk_end_q),
       .pre_peak      (pre_peak),
       .pre_peak_index(pre_peak_index),
+      .seed          (pa_seed),
+      .seed_index    (acq_pre_index_q),
       .expect_cur    (grd_pre_q),
       .expect_prev   (grd_pre_prev_q),
       .tolerance     (cfg_track_tol),
+      .seed_tolerance(cfg_sync_tol),
       .avg_shift     (cfg_avg_shift),
       .new_frame     (grd_new_frame),
       .miss          (pa_miss),

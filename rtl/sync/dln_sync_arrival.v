@@ -5,9 +5,12 @@ module dln_sync_arrival (
     input  wire        clear,
     input  wire        pre_peak,
     input  wire [31:0] pre_peak_index,
+    input  wire        seed,            // lock, the accepted preamble is measured
+    input  wire [31:0] seed_index,
     input  wire [31:0] expect_cur,      // expected start of the current frame
     input  wire [31:0] expect_prev,
     input  wire [15:0] tolerance,
+    input  wire [ 7:0] seed_tolerance,
     input  wire [ 3:0] avg_shift,       // average over 2^avg_shift preambles
     input  wire        new_frame,       // the pending move is taken
     output wire        miss,
@@ -18,14 +21,19 @@ module dln_sync_arrival (
   localparam integer ACC_W = 34;  // error sum over up to 2^15 frames
 
   // DISTANCE TO THE NEARER EXPECTED START
+  // A preamble peak in the seed cycle is the fresher measurement and wins.
   reg               arr_valid1_q;
+  reg               arr_seed1_q;
   reg  [      31:0] arr_cur_q;
   reg  [      31:0] arr_prev_q;
   reg               arr_valid2_q;
+  reg               arr_seed2_q;
   reg  [DIST_W-1:0] arr_err_q;
   reg  [DIST_W-2:0] arr_mag_q;
   wire [DIST_W-1:0] err_next;
   wire [DIST_W-2:0] mag_next;
+  wire              arr_meas = pre_peak | seed;
+  wire [      31:0] arr_meas_index = pre_peak ? pre_peak_index : seed_index;
 
   dln_sync_nearest #(
       .DIST_W(DIST_W)
@@ -37,21 +45,30 @@ module dln_sync_arrival (
   );
 
   // BLOCK AVERAGE
+  // The first block after lock holds one measurement, because the window
+  // left by the symbol peaks can be a sample or two late and every frame
+  // output before the first move would carry that error. The symbol peaks
+  // kept the grid within the lock tolerance, so a seed beyond it is a stale
+  // or poor decode and is dropped without ending tracking.
   reg [ACC_W-1:0] arr_acc_q;
   reg [15:0] arr_frames_q;
   reg [15:0] arr_move_q;
+  reg arr_primed_q;  // first block done
 
-  wire arr_miss = arr_valid2_q & ({1'b0, arr_mag_q} > {{(DIST_W - 16) {1'b0}}, tolerance});
-  wire arr_take = arr_valid2_q & ~arr_miss;
+  wire [15:0] arr_limit = arr_seed2_q ? {8'd0, seed_tolerance} : tolerance;
+  wire arr_over = arr_valid2_q & ({1'b0, arr_mag_q} > {{(DIST_W - 16) {1'b0}}, arr_limit});
+  wire arr_miss = arr_over & ~arr_seed2_q;
+  wire arr_take = arr_valid2_q & ~arr_over;
+  wire [3:0] block_shift = arr_primed_q ? avg_shift : 4'd0;
   wire [ACC_W-1:0] acc_sum = arr_acc_q + {{(ACC_W - DIST_W) {arr_err_q[DIST_W-1]}}, arr_err_q};
   wire [15:0] frames_next = arr_frames_q + 16'd1;
-  wire [15:0] frames_goal = 16'd1 << avg_shift;
+  wire [15:0] frames_goal = 16'd1 << block_shift;
   wire block_done = arr_take & (frames_next == frames_goal);
-  wire [ ACC_W-1:0] acc_round = (avg_shift == 4'd0) ? {ACC_W{1'b0}} :
-      ({{(ACC_W - 1) {1'b0}}, 1'b1} << (avg_shift - 4'd1));
+  wire [ ACC_W-1:0] acc_round = (block_shift == 4'd0) ? {ACC_W{1'b0}} :
+      ({{(ACC_W - 1) {1'b0}}, 1'b1} << (block_shift - 4'd1));
   // the average is bounded by the tolerance, so its low half is the move
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACC_W-1:0] acc_avg = $signed(acc_sum + acc_round) >>> avg_shift;
+  wire [ACC_W-1:0] acc_avg = $signed(acc_sum + acc_round) >>> block_shift;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] move_step = block_done ? acc_avg[15:0] : 16'd0;
   wire [15:0] move_base = new_frame ? 16'd0 : arr_move_q;
@@ -59,27 +76,35 @@ module dln_sync_arrival (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arr_valid1_q <= 1'b0;
+      arr_seed1_q  <= 1'b0;
       arr_cur_q    <= 32'd0;
       arr_prev_q   <= 32'd0;
       arr_valid2_q <= 1'b0;
+      arr_seed2_q  <= 1'b0;
       arr_err_q    <= {DIST_W{1'b0}};
       arr_mag_q    <= {(DIST_W - 1) {1'b0}};
       arr_acc_q    <= {ACC_W{1'b0}};
       arr_frames_q <= 16'd0;
       arr_move_q   <= 16'd0;
+      arr_primed_q <= 1'b0;
     end else if (clear) begin
       arr_valid1_q <= 1'b0;
+      arr_seed1_q  <= 1'b0;
       arr_valid2_q <= 1'b0;
+      arr_seed2_q  <= 1'b0;
       arr_acc_q    <= {ACC_W{1'b0}};
       arr_frames_q <= 16'd0;
       arr_move_q   <= 16'd0;
+      arr_primed_q <= 1'b0;
     end else begin
-      arr_valid1_q <= pre_peak;
-      if (pre_peak) begin
-        arr_cur_q  <= pre_peak_index - expect_cur;
-        arr_prev_q <= pre_peak_index - expect_prev;
+      arr_valid1_q <= arr_meas;
+      arr_seed1_q  <= seed & ~pre_peak;
+      if (arr_meas) begin
+        arr_cur_q  <= arr_meas_index - expect_cur;
+        arr_prev_q <= arr_meas_index - expect_prev;
       end
       arr_valid2_q <= arr_valid1_q;
+      arr_seed2_q  <= arr_seed1_q;
       if (arr_valid1_q) begin
         arr_err_q <= err_next;
         arr_mag_q <= mag_next;
@@ -87,6 +112,7 @@ module dln_sync_arrival (
       if (block_done) begin
         arr_acc_q    <= {ACC_W{1'b0}};
         arr_frames_q <= 16'd0;
+        arr_primed_q <= 1'b1;
       end else if (arr_take) begin
         arr_acc_q    <= acc_sum;
         arr_frames_q <= frames_next;

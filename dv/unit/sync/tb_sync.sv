@@ -45,6 +45,7 @@ module tb_sync;
     int      avg_shift;
     bit      search;
     int      gi_jitter;
+    int      gi_bias;           // symbol peaks reported late by this many samples
     real     ppm;
     int      frames;
     int      jump_frame;
@@ -168,7 +169,8 @@ module tb_sync;
 
   // Expected window error per frame under the arrival averaging of the
   // specification: blocks of 2^TRACK[19:16] preambles measured in tracking,
-  // the rounded block average moving the windows from the next frame on.
+  // the rounded block average moving the windows from the next frame on. The
+  // accepted preamble measured at lock is a block of its own before them.
   int expect_err[MAX_FRAMES];
   int arrival_sum = 0, arrival_count = 0;
   bit lock_seen = 0, lost_seen = 0, rate_seen = 0;
@@ -184,7 +186,8 @@ module tb_sync;
     err = (sc.pre_error < 0) ? -sc.pre_error : sc.pre_error;
     // a start beyond N/8 is never measured, and the grid waits for the next decode
     if (err > ((1 << sc.log2) >> 3)) return 1 << 20;
-    return ((err + sc.gi_jitter > sc.sync_tol) ? 1 : 0) + ((sc.gi_jitter > 0) ? 2 : 0);
+    return ((err + sc.gi_jitter + sc.gi_bias > sc.sync_tol) ? 1 : 0) +
+        ((sc.gi_jitter > 0 || sc.gi_bias != 0) ? 2 : 0);
   endfunction
 
   // scheduled unit events, keyed by the stream index at which they fire
@@ -229,7 +232,7 @@ module tb_sync;
       pre_at[start+PRE_LEN+PRE_LAT] = k;
       sig_at[start+PRE_LEN+PRE_LAT+SIG_LAT] = k;
       for (int s = 0; s < l; s++) begin
-        gi_at[useful[k][s]+n+GI_LAT+s%3] = useful[k][s] +
+        gi_at[useful[k][s]+n+GI_LAT+s%3] = useful[k][s] + sc.gi_bias +
             ((sc.gi_jitter == 0) ? 0 : $urandom_range(0, 2 * sc.gi_jitter) - sc.gi_jitter);
       end
       nominal += PRE_LEN + l * (n + g);
@@ -371,7 +374,7 @@ module tb_sync;
   function automatic bit in_guard(input longint x);
     int b, slack;
     if (sc.ppm != 0.0) return 1;
-    slack = sc.gi_jitter + 1 + ((sc.jump < 0) ? -sc.jump : sc.jump);
+    slack = sc.gi_jitter + sc.gi_bias + 1 + ((sc.jump < 0) ? -sc.jump : sc.jump);
     for (int k = 0; k < sc.frames; k++) begin
       b = (sc.backoff < frame_guard[k]) ? sc.backoff : frame_guard[k];
       // the late preamble that ends tracking moves the true guard away
@@ -489,15 +492,17 @@ module tb_sync;
     end else if (settled) begin
       if ((win_err < 0 ? -win_err : win_err) > max_err_settled)
         max_err_settled = (win_err < 0 ? -win_err : win_err);
-      check((win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + 1, $sformatf(
+      check((win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + sc.gi_bias + 1, $sformatf(
             "%s: window of frame %0d symbol %0d off by %0d", sc.name, win_frame, win_sym, win_err));
     end else begin
       check(
-          (win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + 1 + (sc.jump < 0 ? -sc.jump : sc.jump),
+          (win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + sc.gi_bias + 1 + (sc.jump < 0 ? -sc.jump : sc.jump),
           $sformatf("%s: window during the move off by %0d", sc.name, win_err));
       if (win_frame == sc.jump_frame) jump_seen = jump_seen || (win_err == -sc.jump);
     end
-    if (sc.ppm == 0.0 && sc.gi_jitter == 0) begin
+    // With biased symbol peaks the grid leaves acquisition off, and the
+    // preamble of the accepted decode, measured at lock, sets every output window.
+    if (sc.ppm == 0.0 && sc.gi_jitter == 0 && (sc.gi_bias == 0 || out_started)) begin
       check(win_err == expect_err[win_frame], $sformatf(
             "%s: window of frame %0d off by %0d, the averaged moves give %0d",
             sc.name,
@@ -660,6 +665,7 @@ module tb_sync;
     s.avg_shift        = 1;
     s.search           = 1;
     s.gi_jitter        = 0;
+    s.gi_bias          = 0;
     s.ppm              = 0.0;
     s.frames           = 11;
     s.jump_frame       = -1;
@@ -743,6 +749,18 @@ module tb_sync;
     s.avg_shift = 0;
     s.jump_frame = 5;
     s.jump = -2;
+    run_scenario(s);
+
+    // symbol peaks two samples late leave the grid a sample late at lock
+    // with no backoff; the first output frame must already be on time
+    s           = base("late_peaks");
+    s.guard     = 128;
+    s.np2       = 1;
+    s.backoff   = 0;
+    s.avg_shift = 2;
+    s.search    = 0;
+    s.gi_bias   = 2;
+    s.frames    = 8;
     run_scenario(s);
 
     // sample-clock offset measured from the drift of the corrections
