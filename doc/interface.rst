@@ -469,7 +469,10 @@ Register map
      - TRACK
      - RW
      - 0x00020040
-     - [15:0] TOLERANCE in samples; [19:16] arrival averaging, 2^x frames
+     - [15:0] TOLERANCE in samples; [19:16] arrival averaging, 2^x frames.
+       At lock the preamble of the accepted decode is measured against the
+       symbol timing, and its error alone moves the windows from the next
+       frame on; later preambles are averaged in blocks of 2^x
    * - 0x078
      - TRK
      - RW
