@@ -185,6 +185,25 @@ def main():
         ("decode", 4, True, True, None),
     ], decode_delay=1650)
 
+    # the guard equals the shortest listed entry, so the correlator window
+    # covers the whole guard and the plateau shrinks to a single sample: 8
+    # samples at 1K and 16 at 2K, on the DVB-T2 list of seven fractions; at 1K
+    # the decode comes more than a symbol after the preamble, so the symbol
+    # counter starts past a whole symbol just as the guard changes
+    t2_list = [32, 128, 256, 304, 512, 608, 1024]
+    make_case(rng, "shortest_guard_8_1k", 10, t2_list, 0, 8, 4, -0.3, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, 11),
+    ], init_entry=2, jitter=[(1, 2), (2, -3)], decode_delay=1650)
+    make_case(rng, "shortest_guard_16_2k", 11, t2_list, 0, 6, 4, 0.2, 26.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, 10),
+    ], init_log2=10, init_entry=4, jitter=[(1, -1), (2, 2)])
+
 
 if __name__ == "__main__":
     main()

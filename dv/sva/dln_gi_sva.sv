@@ -15,7 +15,14 @@ module dln_gi_sva (
     input logic [14:0] gi_guard_len,
     input logic [ 2:0] gi_known,
     input logic [11:0] gi_nsym,
-    input logic        gi_param_change
+    input logic        gi_param_change,
+
+    // correlator internals
+    input logic               corr_clear,
+    input logic        [ 5:0] corr_mul_slots,
+    input logic signed [39:0] corr_sum_re,
+    input logic signed [39:0] corr_sum_im,
+    input logic signed [39:0] corr_sum_diff
 );
 
   localparam int SLOT = 6;  // shortest sample spacing
@@ -78,6 +85,21 @@ module dln_gi_sva (
       params, 2
   ));
 
+  // CORRELATOR
+  // Six multiplier slots per sample fit the shortest spacing only if samples
+  // never overlap in them, and the window energy |S| is normalised by is a
+  // sum of squares that bounds both parts of S.
+  wire signed [40:0] corr_energy = corr_sum_diff + 2 * corr_sum_re;
+  wire signed [40:0] corr_half = corr_energy >>> 1;
+  a_multiplier_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(corr_mul_slots));
+  a_energy_positive :
+  assert property (@(posedge clk) disable iff (!rst_n || corr_clear) corr_energy >= 0);
+  a_correlation_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || corr_clear)
+      (corr_sum_re <= corr_half + 1) && (-corr_sum_re <= corr_half + 1) &&
+      (corr_sum_im <= corr_half + 1) && (-corr_sum_im <= corr_half + 1));
+
   // ESTIMATES
   a_frac_needs_guard :
   assert property (@(posedge clk) disable iff (!rst_n) gi_frac_valid |-> gi_known[1]);
@@ -103,5 +125,10 @@ bind dln_gi dln_gi_sva u_gi_sva (
     .gi_guard_len   (gi_guard_len),
     .gi_known       (gi_known),
     .gi_nsym        (gi_nsym),
-    .gi_param_change(gi_param_change)
+    .gi_param_change(gi_param_change),
+    .corr_clear     (u_corr.corr_clear),
+    .corr_mul_slots (u_corr.slot_q[11:6]),
+    .corr_sum_re    (u_corr.sum_re_q),
+    .corr_sum_im    (u_corr.sum_im_q),
+    .corr_sum_diff  (u_corr.sum_diff_q)
 );

@@ -66,6 +66,7 @@ module dln_gi #(
   localparam integer FRAC_PEAKS_LOG2 = 2;  // peaks averaged for the fractional offset
   localparam integer CHAIN = 4;  // longest span of a guard estimate, in symbols
   localparam [HIST_W-1:0] GUARD_WEIGHT_MIN = 12'd2;
+  localparam [GLEN_W-1:0] SHORT_WINDOW = 15'd32;
   localparam [11:0] NSYM_INIT = 12'd4095;
   localparam [3:0] LIST_LEN_MAX = LIST[3:0];
   localparam [3:0] RESET_LOG2 = 4'd11;
@@ -158,6 +159,7 @@ module dln_gi #(
   wire [31:0] corr_peak_index;
   wire [31:0] corr_mid_index;
   wire [15:0] corr_peak_angle;
+  wire [17:0] corr_peak_level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,7 +180,6 @@ module dln_gi #(
       .corr_run       (!sync_tracking && fft_dl_ready),
       .corr_log2      (size_q),
       .corr_window    (corr_window),
-      .corr_plateau   (!known_q[KNOWN_GUARD]),
       .fe_valid       (fe_valid),
       .fe_i           (fe_i),
       .fe_q           (fe_q),
@@ -191,24 +192,9 @@ module dln_gi #(
       .corr_peak      (corr_peak),
       .corr_peak_index(corr_peak_index),
       .corr_mid_index (corr_mid_index),
-      .corr_peak_angle(corr_peak_angle)
+      .corr_peak_angle(corr_peak_angle),
+      .corr_peak_level(corr_peak_level)
   );
-
-  // SYMBOL PEAKS
-  reg peak_q;
-  reg [31:0] peak_index_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      peak_q       <= 1'b0;
-      peak_index_q <= 32'd0;
-    end else begin
-      peak_q <= corr_peak && !corr_clear;
-      if (corr_peak) begin
-        peak_index_q <= corr_peak_index - {{(32 - LEN_W) {1'b0}}, len_n} + 32'd1;
-      end
-    end
-  end
 
   // GUARD ESTIMATE OVER UP TO FOUR SYMBOLS
   // A short correlator window leaves the middle of each plateau uncertain by
@@ -217,6 +203,7 @@ module dln_gi #(
   // many symbols as the span.
   reg prev_mid_valid_q;
   reg [31:0] chain_mid_q[0:CHAIN-1];  // latest first
+  reg [17:0] chain_level_q;  // magnitude of the latest peak
   reg [2:0] chain_len_q;  // regular periods ending at the latest peak
   reg [GLEN_W-1:0] chain_interval_q;  // latest period less N
   reg match_run_q;
@@ -228,6 +215,10 @@ module dln_gi #(
 
   wire [31:0] len_n_wide = {{(32 - LEN_W) {1'b0}}, len_n};
   wire [31:0] mid_distance = corr_mid_index - chain_mid_q[0] - len_n_wide;
+  // A second region less than a symbol after the latest one is a noise
+  // crossing or the true plateau after one, so only the stronger stays.
+  wire too_close = prev_mid_valid_q && mid_distance[31];
+  wire replace_head = too_close && (corr_peak_level > chain_level_q);
   wire distance_ok = (mid_distance[31:GLEN_W] == 0) && (mid_distance[GLEN_W-1:0] <= len_n[LEN_W-1:1]);
   // a period far from the one before it, such as a spurious region next to a
   // preamble, starts a new run
@@ -256,6 +247,28 @@ module dln_gi #(
   reg [2:0] match_vote_entry_q;
   reg [2:0] match_vote_weight_q;
 
+  // SYMBOL PEAKS
+  // Only the first region of a symbol period goes to the timing, so a noise
+  // crossing inside a symbol is not reported. With a window of a few samples
+  // the middle of the region marks the peak better than its largest sample,
+  // because the energy of single samples shifts the largest one.
+  reg peak_q;
+  reg [31:0] peak_index_q;
+  wire short_window = (corr_window < SHORT_WINDOW);
+  wire [31:0] peak_at = short_window ? corr_mid_index : corr_peak_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_q       <= 1'b0;
+      peak_index_q <= 32'd0;
+    end else begin
+      peak_q <= corr_peak && !corr_clear && !too_close;
+      if (corr_peak && !too_close) begin
+        peak_index_q <= peak_at - {{(32 - LEN_W) {1'b0}}, len_n} + 32'd1;
+      end
+    end
+  end
+
   integer chain_index;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,6 +276,7 @@ module dln_gi #(
         chain_mid_q[chain_index] <= 32'd0;
       end
       prev_mid_valid_q    <= 1'b0;
+      chain_level_q       <= 18'd0;
       chain_len_q         <= 3'd0;
       chain_interval_q    <= {GLEN_W{1'b0}};
       match_run_q         <= 1'b0;
@@ -282,8 +296,13 @@ module dln_gi #(
       match_vote_q     <= 1'b0;
     end else begin
       match_vote_q <= 1'b0;
-      if (corr_peak) begin
+      if (corr_peak && replace_head) begin
+        chain_mid_q[0] <= corr_mid_index;
+        chain_level_q  <= corr_peak_level;
+        chain_len_q    <= 3'd0;
+      end else if (corr_peak && !too_close) begin
         prev_mid_valid_q <= 1'b1;
+        chain_level_q    <= corr_peak_level;
         chain_mid_q[0]   <= corr_mid_index;
         for (chain_index = 1; chain_index < CHAIN; chain_index = chain_index + 1) begin
           chain_mid_q[chain_index] <= chain_mid_q[chain_index-1];
@@ -363,6 +382,7 @@ module dln_gi #(
   reg frame_run_q;
   reg signed [SYM_W-1:0] frame_position_q;
   reg [COUNT_W-1:0] frame_count_q;
+  reg [1:0] frame_settle_q;
   reg final_run_q;
   reg final_done_q;
   reg signed [SYM_W-1:0] final_position_q;
@@ -374,7 +394,10 @@ module dln_gi #(
   wire signed [SYM_W-1:0] elapsed_signed = $signed({1'b0, elapsed});
   wire signed [SYM_W-1:0] symbol_signed = $signed({{(SYM_W - LEN_W - 1) {1'b0}}, symbol_len});
   wire signed [SYM_W-1:0] frame_position_step = frame_position_q + {{(SYM_W - 1) {1'b0}}, fe_valid};
-  wire frame_wrap_up = (frame_position_step >= symbol_signed);
+  // The guard length follows an adoption two cycles late, and the preamble
+  // decode can come more than a symbol after the preamble end, so the counter
+  // waits for the new length before it takes off whole symbols.
+  wire frame_wrap_up = (frame_settle_q == 2'd0) && (frame_position_step >= symbol_signed);
   wire final_wrap_down = (final_position_q < 0) && (final_count_q != 0);
   wire signed [SYM_W-1:0] final_rest = symbol_signed - final_position_q;
   wire final_round = (final_position_q > 0) && (final_rest < $signed(
@@ -399,6 +422,7 @@ module dln_gi #(
       frame_run_q <= 1'b0;
       frame_position_q <= {SYM_W{1'b0}};
       frame_count_q <= {COUNT_W{1'b0}};
+      frame_settle_q <= 2'd0;
       final_run_q <= 1'b0;
       final_done_q <= 1'b0;
       final_position_q <= {SYM_W{1'b0}};
@@ -408,7 +432,8 @@ module dln_gi #(
       final_run_q  <= 1'b0;
       final_done_q <= 1'b0;
     end else begin
-      final_done_q <= 1'b0;
+      final_done_q   <= 1'b0;
+      frame_settle_q <= {frame_settle_q[0], frame_restart};
 
       // live count since the last preamble
       if (frame_restart) begin
@@ -492,7 +517,7 @@ module dln_gi #(
   wire [15:0] frac_mean = frac_first_q + frac_sum_next[FRAC_PEAKS_LOG2+:16];
   wire [31:0] frac_mean_wide = {{16{frac_mean[15]}}, frac_mean};
   wire [4:0] frac_shift = 5'd16 - {1'b0, size_q};
-  wire frac_collect = corr_peak && !corr_clear && known_q[KNOWN_GUARD] && !frac_sent_q;
+  wire frac_collect = corr_peak && !corr_clear && !too_close && known_q[KNOWN_GUARD] && !frac_sent_q;
   wire frac_last = (frac_peaks_q == (1 << FRAC_PEAKS_LOG2) - 1);
 
   always @(posedge clk or negedge rst_n) begin

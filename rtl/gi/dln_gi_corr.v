@@ -9,7 +9,6 @@ module dln_gi_corr #(
 
     input wire [ 3:0] corr_log2,
     input wire [14:0] corr_window,
-    input wire        corr_plateau, // guard unknown, window at the shortest guard
 
     // SAMPLE STREAM
     input wire        fe_valid,
@@ -28,7 +27,8 @@ module dln_gi_corr #(
     output wire        corr_peak,
     output wire [31:0] corr_peak_index,  // sample of the maximum
     output wire [31:0] corr_mid_index,   // middle of the region above threshold
-    output wire [15:0] corr_peak_angle
+    output wire [15:0] corr_peak_angle,
+    output wire [17:0] corr_peak_level   // largest magnitude of the region
 );
 
   // shared include files define more than this unit uses
@@ -38,8 +38,10 @@ module dln_gi_corr #(
 
   // PARAMETERS
   localparam integer DL_AW = FFT_MAX_LOG2 + 1;  // two symbol buffers
-  localparam integer SLOTS = 14;
+  localparam integer SLOTS = 16;
   localparam integer PROD_W = 25;
+  localparam integer DIFF_W = 13;
+  localparam integer ENERGY_W = 26;
   localparam integer SUM_W = 40;
   localparam integer CORDIC_W = 18;
   localparam integer ANGLE_W = 16;
@@ -47,12 +49,13 @@ module dln_gi_corr #(
   localparam integer CORDIC_PER_STAGE = 2;
   localparam integer CORDIC_LAT = (CORDIC_ITER + CORDIC_PER_STAGE - 1) / CORDIC_PER_STAGE + 2;
   localparam integer MAG_W = CORDIC_W;
-  localparam integer SCALE_EXTRA = 5;  // full-scale OFDM stays below saturation
-  localparam integer AVG_W = MAG_W + 18;
-  localparam integer THR_W = MAG_W + 2;
-  localparam [THR_W-1:0] THR_FLOOR = 20'd64;
-  localparam [5:0] BELOW_LAST = 6'd3;  // four samples below threshold close a peak region
-  localparam [5:0] PLATEAU_LAST = 6'd31;
+  // |S| never exceeds half the window energy, which this shift keeps below 2^17
+  localparam integer SCALE_EXTRA = 6;
+  localparam integer HALF_W = MAG_W + 1;
+  localparam integer AVG_W = HALF_W + 18;
+  localparam integer LEVEL_W = HALF_W + 2;
+  localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd32;
+  localparam [2:0] BELOW_LAST = 3'd3;  // four samples below close a region
   localparam integer CNT_W = 18;
   localparam integer RING = 8;
   localparam integer RING_AW = 3;
@@ -66,9 +69,12 @@ module dln_gi_corr #(
   localparam integer SL_CAP_A = 5;
   localparam integer SL_CAP_B = 6;
   localparam integer SL_CAP_C = 7;
-  localparam integer SL_SUM = 11;
-  localparam integer SL_SCALE = 12;
-  localparam integer SL_CORDIC = 13;
+  localparam integer SL_DIFF_NEW = 7;
+  localparam integer SL_DIFF_OLD = 8;
+  localparam integer SL_OK = 11;
+  localparam integer SL_SUM = 13;
+  localparam integer SL_SCALE = 14;
+  localparam integer SL_CORDIC = 15;
 
   // DERIVED LENGTHS
   function [3:0] ceil_log2;
@@ -91,9 +97,9 @@ module dln_gi_corr #(
   wire [DL_AW-1:0] len_w = window_wide[DL_AW-1:0];
   wire [CNT_W-1:0] cnt_new_ok = {{(CNT_W - DL_AW) {1'b0}}, len_n};
   wire [CNT_W-1:0] cnt_old_ok = cnt_new_ok + {{(CNT_W - 15) {1'b0}}, corr_window};
-  wire [CNT_W-1:0] cnt_warm = cnt_old_ok + {cnt_new_ok[CNT_W-3:0], 2'b00};  // threshold settled
+  wire [CNT_W-1:0] cnt_warm = cnt_old_ok + cnt_new_ok;  // average energy settled
   wire [4:0] scale_shift = {1'b0, ceil_log2(corr_window)} + SCALE_EXTRA[4:0];
-  wire [4:0] avg_shift = {1'b0, corr_log2} + 5'd1;
+  wire [4:0] avg_shift = {1'b0, corr_log2} - 5'd1;  // time constant of half a symbol
 
   // SLOT SEQUENCE
   wire slot_start = fe_valid && corr_run;
@@ -160,13 +166,15 @@ module dln_gi_corr #(
   reg old_ok_s0;
   reg new_ok_s5;
   reg old_ok_s5;
+  reg new_ok_s11;
+  reg old_ok_s11;
 
   always @(posedge clk) begin
     if (slot_start) begin
       sample_i_s0 <= fe_i;
       sample_q_s0 <= fe_q;
-      new_ok_s0   <= (fill_count_q >= cnt_new_ok);
-      old_ok_s0   <= (fill_count_q >= cnt_old_ok);
+      new_ok_s0   <= !corr_clear && (fill_count_q >= cnt_new_ok);
+      old_ok_s0   <= !corr_clear && (fill_count_q >= cnt_old_ok);
     end
     if (slot_q[1]) begin
       sample_i_s1 <= sample_i_s0;
@@ -175,6 +183,10 @@ module dln_gi_corr #(
     if (slot_q[SL_CAP_A]) begin
       new_ok_s5 <= new_ok_s0;
       old_ok_s5 <= old_ok_s0;
+    end
+    if (slot_q[SL_OK]) begin
+      new_ok_s11 <= new_ok_s5;
+      old_ok_s11 <= old_ok_s5;
     end
   end
 
@@ -201,82 +213,127 @@ module dln_gi_corr #(
     end
   end
 
-  // PRODUCTS, TWO MULTIPLIERS OVER FOUR SLOTS
-  reg signed [11:0] mul_a_left;
-  reg signed [11:0] mul_a_right;
-  reg signed [11:0] mul_b_left;
-  reg signed [11:0] mul_b_right;
-  reg signed [23:0] mul_a_q;
-  reg signed [23:0] mul_b_q;
+  // DIFFERENCES FOR THE ENERGY
+  // |a|^2 + |b|^2 = |a - b|^2 + 2 Re(a conj(b)), so the window energy of both
+  // correlated samples costs one squared magnitude per sample and its pair.
+  reg signed [DIFF_W-1:0] diff_new_i;
+  reg signed [DIFF_W-1:0] diff_new_q;
+  reg signed [DIFF_W-1:0] diff_old_i;
+  reg signed [DIFF_W-1:0] diff_old_q;
+
+  always @(posedge clk) begin
+    if (slot_q[SL_DIFF_NEW]) begin
+      diff_new_i <= {sample_i_s1[11], sample_i_s1} - {dl_new_i[11], dl_new_i};
+      diff_new_q <= {sample_q_s1[11], sample_q_s1} - {dl_new_q[11], dl_new_q};
+    end
+    if (slot_q[SL_DIFF_OLD]) begin
+      diff_old_i <= {dl_old_i[11], dl_old_i} - {dl_oldn_i[11], dl_oldn_i};
+      diff_old_q <= {dl_old_q[11], dl_old_q} - {dl_oldn_q[11], dl_oldn_q};
+    end
+  end
+
+  // PRODUCTS, TWO MULTIPLIERS OVER SIX SLOTS
+  reg signed [DIFF_W-1:0] mul_a_left;
+  reg signed [DIFF_W-1:0] mul_a_right;
+  reg signed [DIFF_W-1:0] mul_b_left;
+  reg signed [DIFF_W-1:0] mul_b_right;
+  reg signed [2*DIFF_W-1:0] mul_a_q;
+  reg signed [2*DIFF_W-1:0] mul_b_q;
   reg signed [PROD_W-1:0] product_new_re;
   reg signed [PROD_W-1:0] product_new_im;
   reg signed [PROD_W-1:0] product_old_re;
   reg signed [PROD_W-1:0] product_old_im;
+  reg [ENERGY_W-1:0] energy_new;
+  reg [ENERGY_W-1:0] energy_old;
 
-  wire signed [PROD_W-1:0] mul_sum = {mul_a_q[23], mul_a_q} + {mul_b_q[23], mul_b_q};
-  wire signed [PROD_W-1:0] mul_diff = {mul_a_q[23], mul_a_q} - {mul_b_q[23], mul_b_q};
+  // a sum of two squares stays below 2^26 and a correlation term below 2^24
+  wire signed [ENERGY_W-1:0] mul_sum = mul_a_q + mul_b_q;
+  wire signed [PROD_W-1:0] mul_diff = mul_a_q[PROD_W-1:0] - mul_b_q[PROD_W-1:0];
+  wire mul_slot = slot_q[6] || slot_q[7] || slot_q[8] || slot_q[9] || slot_q[10] || slot_q[11];
 
-  // r[n] * conj(r[n-N]) then r[n-W] * conj(r[n-W-N])
+  // r[n] * conj(r[n-N]), r[n-W] * conj(r[n-W-N]), then both squared differences
   always @* begin
-    mul_a_left  = sample_i_s1;
-    mul_a_right = dl_new_i;
-    mul_b_left  = sample_q_s1;
-    mul_b_right = dl_new_q;
+    mul_a_left  = {sample_i_s1[11], sample_i_s1};
+    mul_a_right = {dl_new_i[11], dl_new_i};
+    mul_b_left  = {sample_q_s1[11], sample_q_s1};
+    mul_b_right = {dl_new_q[11], dl_new_q};
     if (slot_q[7]) begin
-      mul_a_left  = sample_q_s1;
-      mul_a_right = dl_new_i;
-      mul_b_left  = sample_i_s1;
-      mul_b_right = dl_new_q;
+      mul_a_left  = {sample_q_s1[11], sample_q_s1};
+      mul_a_right = {dl_new_i[11], dl_new_i};
+      mul_b_left  = {sample_i_s1[11], sample_i_s1};
+      mul_b_right = {dl_new_q[11], dl_new_q};
     end else if (slot_q[8]) begin
-      mul_a_left  = dl_old_i;
-      mul_a_right = dl_oldn_i;
-      mul_b_left  = dl_old_q;
-      mul_b_right = dl_oldn_q;
+      mul_a_left  = {dl_old_i[11], dl_old_i};
+      mul_a_right = {dl_oldn_i[11], dl_oldn_i};
+      mul_b_left  = {dl_old_q[11], dl_old_q};
+      mul_b_right = {dl_oldn_q[11], dl_oldn_q};
     end else if (slot_q[9]) begin
-      mul_a_left  = dl_old_q;
-      mul_a_right = dl_oldn_i;
-      mul_b_left  = dl_old_i;
-      mul_b_right = dl_oldn_q;
+      mul_a_left  = {dl_old_q[11], dl_old_q};
+      mul_a_right = {dl_oldn_i[11], dl_oldn_i};
+      mul_b_left  = {dl_old_i[11], dl_old_i};
+      mul_b_right = {dl_oldn_q[11], dl_oldn_q};
+    end else if (slot_q[10]) begin
+      mul_a_left  = diff_new_i;
+      mul_a_right = diff_new_i;
+      mul_b_left  = diff_new_q;
+      mul_b_right = diff_new_q;
+    end else if (slot_q[11]) begin
+      mul_a_left  = diff_old_i;
+      mul_a_right = diff_old_i;
+      mul_b_left  = diff_old_q;
+      mul_b_right = diff_old_q;
     end
   end
 
   always @(posedge clk) begin
-    if (slot_q[6] || slot_q[7] || slot_q[8] || slot_q[9]) begin
+    if (mul_slot) begin
       mul_a_q <= mul_a_left * mul_a_right;
       mul_b_q <= mul_b_left * mul_b_right;
     end
     if (slot_q[7]) begin
-      product_new_re <= mul_sum;
+      product_new_re <= mul_sum[PROD_W-1:0];
     end
     if (slot_q[8]) begin
       product_new_im <= mul_diff;
     end
     if (slot_q[9]) begin
-      product_old_re <= mul_sum;
+      product_old_re <= mul_sum[PROD_W-1:0];
     end
     if (slot_q[10]) begin
       product_old_im <= mul_diff;
+    end
+    if (slot_q[11]) begin
+      energy_new <= mul_sum;
+    end
+    if (slot_q[12]) begin
+      energy_old <= mul_sum;
     end
   end
 
   // RUNNING SUMS
   reg signed [SUM_W-1:0] sum_re_q;
   reg signed [SUM_W-1:0] sum_im_q;
-  wire signed [SUM_W-1:0] add_re = new_ok_s5 ? {{(SUM_W - PROD_W) {product_new_re[PROD_W-1]}}, product_new_re} : {SUM_W{1'b0}};
-  wire signed [SUM_W-1:0] add_im = new_ok_s5 ? {{(SUM_W - PROD_W) {product_new_im[PROD_W-1]}}, product_new_im} : {SUM_W{1'b0}};
-  wire signed [SUM_W-1:0] sub_re = old_ok_s5 ? {{(SUM_W - PROD_W) {product_old_re[PROD_W-1]}}, product_old_re} : {SUM_W{1'b0}};
-  wire signed [SUM_W-1:0] sub_im = old_ok_s5 ? {{(SUM_W - PROD_W) {product_old_im[PROD_W-1]}}, product_old_im} : {SUM_W{1'b0}};
+  reg signed [SUM_W-1:0] sum_diff_q;
+  wire signed [SUM_W-1:0] add_diff = new_ok_s11 ? {{(SUM_W - ENERGY_W) {1'b0}}, energy_new} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] sub_diff = old_ok_s11 ? {{(SUM_W - ENERGY_W) {1'b0}}, energy_old} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] add_re = new_ok_s11 ? {{(SUM_W - PROD_W) {product_new_re[PROD_W-1]}}, product_new_re} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] add_im = new_ok_s11 ? {{(SUM_W - PROD_W) {product_new_im[PROD_W-1]}}, product_new_im} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] sub_re = old_ok_s11 ? {{(SUM_W - PROD_W) {product_old_re[PROD_W-1]}}, product_old_re} : {SUM_W{1'b0}};
+  wire signed [SUM_W-1:0] sub_im = old_ok_s11 ? {{(SUM_W - PROD_W) {product_old_im[PROD_W-1]}}, product_old_im} : {SUM_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_re_q <= {SUM_W{1'b0}};
-      sum_im_q <= {SUM_W{1'b0}};
+      sum_re_q   <= {SUM_W{1'b0}};
+      sum_im_q   <= {SUM_W{1'b0}};
+      sum_diff_q <= {SUM_W{1'b0}};
     end else if (corr_clear) begin
-      sum_re_q <= {SUM_W{1'b0}};
-      sum_im_q <= {SUM_W{1'b0}};
+      sum_re_q   <= {SUM_W{1'b0}};
+      sum_im_q   <= {SUM_W{1'b0}};
+      sum_diff_q <= {SUM_W{1'b0}};
     end else if (slot_q[SL_SUM]) begin
-      sum_re_q <= sum_re_q + add_re - sub_re;
-      sum_im_q <= sum_im_q + add_im - sub_im;
+      sum_re_q   <= sum_re_q + add_re - sub_re;
+      sum_im_q   <= sum_im_q + add_im - sub_im;
+      sum_diff_q <= sum_diff_q + add_diff - sub_diff;
     end
   end
 
@@ -302,11 +359,19 @@ module dln_gi_corr #(
 
   reg signed [CORDIC_W-1:0] scaled_re_q;
   reg signed [CORDIC_W-1:0] scaled_im_q;
+  reg [HALF_W-1:0] scaled_half_q;
+
+  // half the energy of both windows, on the scale of the correlation
+  wire signed [SUM_W-1:0] energy_sum = sum_diff_q + {sum_re_q[SUM_W-2:0], 1'b0};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] energy_half = energy_sum >>> (scale_shift + 5'd1);  // below 2^18
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (slot_q[SL_SCALE]) begin
-      scaled_re_q <= scale_sat(sum_re_q, scale_shift);
-      scaled_im_q <= scale_sat(sum_im_q, scale_shift);
+      scaled_re_q   <= scale_sat(sum_re_q, scale_shift);
+      scaled_im_q   <= scale_sat(sum_im_q, scale_shift);
+      scaled_half_q <= energy_half[SUM_W-1] ? {HALF_W{1'b0}} : energy_half[HALF_W-1:0];
     end
   end
 
@@ -338,6 +403,17 @@ module dln_gi_corr #(
       .out_angle(cordic_angle)
   );
 
+  // ENERGY ALONGSIDE THE CORDIC
+  reg [HALF_W-1:0] half_pipe_q[0:CORDIC_LAT-1];
+  integer pipe_index;
+
+  always @(posedge clk) begin
+    half_pipe_q[0] <= scaled_half_q;
+    for (pipe_index = 1; pipe_index < CORDIC_LAT; pipe_index = pipe_index + 1) begin
+      half_pipe_q[pipe_index] <= half_pipe_q[pipe_index-1];
+    end
+  end
+
   // SAMPLE INDEX RING
   // Samples stay in flight for longer than one sample slot, so their indices
   // wait in a ring that the CORDIC outputs read in order.
@@ -368,10 +444,13 @@ module dln_gi_corr #(
     end
   end
 
+  // a restart keeps its sample, which goes to the first entry
+  wire [RING_AW-1:0] ring_wr_addr = corr_clear ? {RING_AW{1'b0}} : ring_wr_q;
+
   always @(posedge clk) begin
     if (slot_start) begin
-      ring_index_q[ring_wr_q] <= fe_index;
-      ring_warm_q[ring_wr_q]  <= (fill_count_q >= cnt_warm);
+      ring_index_q[ring_wr_addr] <= fe_index;
+      ring_warm_q[ring_wr_addr]  <= !corr_clear && (fill_count_q >= cnt_warm);
     end
   end
 
@@ -380,10 +459,23 @@ module dln_gi_corr #(
   wire out_warm = ring_warm_q[ring_rd_q];
   wire [MAG_W-1:0] out_mag = cordic_mag[CORDIC_W] ? {MAG_W{1'b0}} : cordic_mag[MAG_W-1:0];
 
-  // ADAPTIVE THRESHOLD, EXPONENTIAL FORGETTING
+  wire [HALF_W-1:0] out_half = half_pipe_q[CORDIC_LAT-1];
+
+  // ENERGY-NORMALISED PLATEAU TEST
+  // The magnitude carries the vectoring gain of 1.647, so comparing it with
+  // half the energy marks the samples whose normalised correlation is above
+  // 0.61. Edges found this way do not move with the signal level. A short
+  // window crosses 0.61 on random data every few tens of samples, so a region
+  // also needs one sample above 0.9 (1.484 times half the energy).
+  wire [HALF_W+1:0] coherent_level = {2'b00, out_half} + {3'b000, out_half[HALF_W-1:1]} -
+      {8'd0, out_half[HALF_W-1:6]};
+  wire norm_above = ({1'b0, out_mag} > out_half);
+  wire norm_coherent = ({3'b000, out_mag} > coherent_level);
+
+  // AVERAGE ENERGY, EXPONENTIAL FORGETTING
   reg [AVG_W-1:0] avg_acc_q;
   wire [AVG_W-1:0] avg_value = avg_acc_q >> avg_shift;
-  wire [THR_W-1:0] threshold = {avg_value[MAG_W-1:0], 1'b0} + THR_FLOOR;
+  wire [HALF_W-1:0] avg_half = avg_value[HALF_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,34 +483,29 @@ module dln_gi_corr #(
     end else if (corr_clear) begin
       avg_acc_q <= {AVG_W{1'b0}};
     end else if (out_valid) begin
-      avg_acc_q <= avg_acc_q + {{(AVG_W - MAG_W) {1'b0}}, out_mag} - avg_value;
+      avg_acc_q <= avg_acc_q + {{(AVG_W - HALF_W) {1'b0}}, out_half} - avg_value;
     end
   end
 
-  // PRECISE MAXIMUM OVER EACH REGION ABOVE THRESHOLD
+  // PRECISE MAXIMUM OVER EACH PLATEAU REGION
   reg peak_above_q;
   reg [31:0] peak_rise_q;
   reg [31:0] peak_last_q;
   reg [31:0] peak_max_index_q;
   reg [MAG_W-1:0] peak_max_q;
   reg [ANGLE_W-1:0] peak_angle_q;
-  reg [5:0] peak_below_q;
+  reg [2:0] peak_below_q;
+  reg peak_coherent_q;
   reg peak_out_q;
   reg [31:0] peak_out_index_q;
   reg [31:0] peak_out_mid_q;
   reg [15:0] peak_out_angle_q;
+  reg [MAG_W-1:0] peak_out_level_q;
 
-  // A region counts as a symbol peak only if its maximum clears 1.75 times the
-  // threshold, because noise alone crosses the threshold briefly.
-  wire [THR_W+1:0] accept_level = {2'b00, threshold} + {3'b000, threshold[THR_W-1:1]} +
-      {4'b0000, threshold[THR_W-1:2]};
-  wire peak_strong = ({4'b0000, peak_max_q} > accept_level);
-  wire mag_above = ({2'b00, out_mag} > threshold);
-  // A window of a few samples on a long guard gives a noisy plateau that dips
-  // below the threshold, so while the guard is unknown a region closes only
-  // after 32 samples below it. Longer windows barely dip, and a longer gap
-  // would merge noise crossings into the region and move its middle.
-  wire [5:0] below_last = corr_plateau ? PLATEAU_LAST : BELOW_LAST;
+  // a symbol peak also clears half the average half energy (0.81 with the gain)
+  wire [LEVEL_W-1:0] accept_level = {2'b00, avg_half} - {5'b00000, avg_half[HALF_W-1:3]} -
+      {6'b000000, avg_half[HALF_W-1:4]} + LEVEL_FLOOR;
+  wire peak_strong = peak_coherent_q && ({3'b000, peak_max_q} > accept_level);
   // the sample index wraps, so the middle is taken from the region length
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
@@ -433,11 +520,13 @@ module dln_gi_corr #(
       peak_max_index_q <= 32'd0;
       peak_max_q       <= {MAG_W{1'b0}};
       peak_angle_q     <= {ANGLE_W{1'b0}};
-      peak_below_q     <= 6'd0;
+      peak_below_q     <= 3'd0;
+      peak_coherent_q  <= 1'b0;
       peak_out_q       <= 1'b0;
       peak_out_index_q <= 32'd0;
       peak_out_mid_q   <= 32'd0;
       peak_out_angle_q <= 16'd0;
+      peak_out_level_q <= {MAG_W{1'b0}};
     end else if (corr_clear) begin
       peak_above_q <= 1'b0;
       peak_out_q   <= 1'b0;
@@ -445,14 +534,15 @@ module dln_gi_corr #(
       peak_out_q <= 1'b0;
       if (out_valid && out_warm) begin
         if (!peak_above_q) begin
-          if (mag_above) begin
+          if (norm_above) begin
             peak_above_q     <= 1'b1;
             peak_rise_q      <= out_index;
             peak_last_q      <= out_index;
             peak_max_index_q <= out_index;
             peak_max_q       <= out_mag;
             peak_angle_q     <= cordic_angle;
-            peak_below_q     <= 6'd0;
+            peak_below_q     <= 3'd0;
+            peak_coherent_q  <= norm_coherent;
           end
         end else begin
           if (out_mag > peak_max_q) begin
@@ -460,18 +550,22 @@ module dln_gi_corr #(
             peak_max_index_q <= out_index;
             peak_angle_q     <= cordic_angle;
           end
-          if (mag_above) begin
-            peak_below_q <= 6'd0;
+          if (norm_coherent) begin
+            peak_coherent_q <= 1'b1;
+          end
+          if (norm_above) begin
+            peak_below_q <= 3'd0;
             peak_last_q  <= out_index;
           end else begin
             peak_below_q <= peak_below_q + 1'b1;
           end
-          if (!mag_above && (peak_below_q >= below_last)) begin
+          if (!norm_above && (peak_below_q >= BELOW_LAST)) begin
             peak_above_q     <= 1'b0;
             peak_out_q       <= peak_strong;
             peak_out_index_q <= peak_max_index_q;
             peak_out_mid_q   <= peak_mid;
             peak_out_angle_q <= peak_angle_q;
+            peak_out_level_q <= peak_max_q;
           end
         end
       end
@@ -491,5 +585,6 @@ module dln_gi_corr #(
   assign corr_peak_index = peak_out_index_q;
   assign corr_mid_index  = peak_out_mid_q;
   assign corr_peak_angle = peak_out_angle_q;
+  assign corr_peak_level = peak_out_level_q;
 
 endmodule

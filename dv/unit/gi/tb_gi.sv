@@ -4,7 +4,7 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 4;
+  localparam integer CASES = 6;
   localparam integer MAX_SAMPLES = 200000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
@@ -20,7 +20,9 @@ module tb_gi;
       "list4_sixteenth_1k",
       "list7_19_128_1k",
       "list2_quarter_2k",
-      "list7_short_frames_1k"
+      "list7_short_frames_1k",
+      "shortest_guard_8_1k",
+      "shortest_guard_16_2k"
   };
 
   // CLOCK AND RESET
