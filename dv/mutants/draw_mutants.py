@@ -83,7 +83,7 @@ def main():
         keys = [f"{u}\t{p}\t{n}" for u, p, n, k in pool if k == kind]
         picked += [(kind, key) for key in shuf(keys, count // 2, seed + kind)]
     rows = existing or ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(rows)
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows[1:]] + [0]) + 1
     for kind, key in picked:
         unit, path, number = key.split("\t")
         text = (ROOT / path).read_text().splitlines()[int(number) - 1]
