@@ -27,8 +27,9 @@ Findings of the first review
      - Two shadow banks. Each descriptor carries its bank tag from the first
        fill after the adopting preamble, and each unit switches when the
        tagged symbol reaches it.
-     - ``unit_csr`` (adoption into the banks); the top-level case is
-       ``top_bank_switch``
+     - ``unit_csr`` (adoption into the banks, passes); ``top_bank_switch``
+       fails at 1K because the decode comes after the first window is filled,
+       see DR-16
    * - DR-2
      - Small build tracking 8K with 60 symbols. The transmitter changes to
        16K with 30 symbols of the same frame length. Every preamble lands on
@@ -36,7 +37,7 @@ Findings of the first review
      - critical
      - In tracking, a strong decode whose size differs, is unmapped or is
        above the build's maximum ends tracking. Only a weak decode is ignored.
-     - ``unit_sync``; top level ``top_unmapped_size``
+     - ``unit_sync`` and ``top_unmapped_size`` (both pass)
    * - DR-3
      - Programmed count 64 and a symbol with 65 or 63 data cells. A plain
        drop-and-flush outputs misaligned cells or pairs reads of the previous
@@ -45,20 +46,20 @@ Findings of the first review
      - Stop writing at the first extra cell or notice the shortfall at the
        end; finish the previous symbol read-only, discard the bad one, write
        the next one write-only.
-     - ``unit_fdi``; top level ``top_count_mismatch``
+     - ``unit_fdi``, ``top_count_extra`` and ``top_count_short`` (all pass)
    * - DR-4
      - 1K with an integer offset of +20 carriers. A search of plus or minus
        16 preamble carriers misses half of the offsets of requirement 3(c).
      - critical
      - Search up to plus or minus 32 preamble carriers, several offsets per
        pass, decode within 16,000 cycles of the capture.
-     - ``unit_sig``
+     - ``unit_sig`` (offsets to plus and minus 32, decode time, passes)
    * - DR-5
      - True offset +3.3 preamble carriers. Writing each estimate over the
        frequency word makes the correction toggle every frame.
      - major
      - Every acquisition estimate is a residual and is added to the word.
-     - ``unit_trk``
+     - ``unit_trk`` (passes)
    * - DR-6
      - 32K extended, GI 1/128, +45 ppm. Nothing estimates the rate in
        acquisition, the window drifts during the integer search, and a
@@ -67,21 +68,22 @@ Findings of the first review
      - sync estimates the rate from the drift of its corrections and trk
        preloads it before the first fill; at least four sub-bands; whole-sample
        window moves from the averaged preamble error.
-     - ``unit_sync`` (rate estimate); the 32K case has no test yet
+     - ``unit_sync`` (rate estimates at 45 and -38 ppm, passes); the rate
+       loop is not built and the 32K case has no test yet
    * - DR-7
      - 32K with a sink ready 40 % of cycles. A drop-on-full output buffer
        loses most of every symbol while the work buffer sits idle.
      - major
      - The elastic buffer's fill level backpressures the symbol path. Cells
        are dropped only as whole symbols when a readout misses its swap.
-     - ``unit_fdi``; top level ``top_backpressure_drop``
+     - ``unit_fdi`` and ``top_backpressure_drop`` (both pass)
    * - DR-8
      - PP2 at 32K with integer offset 20. Scattered pilots repeat every 12
        carriers, so 20, 8 and -4 look the same to a search on them.
      - major
      - The search walks the continual-pilot list, whose entries carry their
        PRBS bits, within one symbol.
-     - ``unit_trk``
+     - ``unit_trk`` (passes)
    * - DR-9
      - 1K, GI 1/16. The pair of the last data symbol and the next P2 is three
        times further apart than a normal pair, so the loops read too high.
@@ -95,7 +97,7 @@ Findings of the first review
      - minor
      - Signatures as 256 x 24 bit-interleaved words, capture banks one
        sample per word, preamble transform at half rate.
-     - ``make synth`` memory count (not run yet)
+     - ``make synth`` memory count: 2,801,664 and 813,056 bits
 
 Findings of the second review
 -----------------------------
@@ -118,14 +120,15 @@ Findings of the second review
      - Each Farrow branch is a longer constant-coefficient filter designed
        for a passband to 0.425 of the sample rate. The model's resampler is
        ideal.
-     - ``unit_fe``
+     - ``unit_fe`` (48.9 dB MER at plus and minus 50 ppm against an ideal
+       resampler, passes)
    * - DR-12
      - Independent even and odd interleaver sequences break the in-place
        exchange, because each symbol composes another permutation.
      - major
      - The in-place exchange is used only for mutually inverse sequences.
        Independent ones are written linearly and drained in a read-only pass.
-     - ``unit_fdi`` (both modes)
+     - ``unit_fdi`` (both modes, passes) and ``make formal`` (bounded)
    * - DR-13
      - A fade moves the carrier by nearly one carrier in tracking. The fine
        loop settles one carrier off, every preamble still decodes, and lock
@@ -141,7 +144,8 @@ Findings of the second review
      - major
      - A symbol that can no longer finish before its swap is abandoned at
        fdi's input while its readout continues at full rate, so every symbol's
-       pilots reach chest and trk. Not built yet.
+       pilots reach chest and trk. Not built yet; the rule is in the
+       specification.
      - No test yet
    * - DR-15
      - A one-sample window move turns the outer carriers by up to 153
@@ -149,13 +153,15 @@ Findings of the second review
      - major
      - Window moves take effect only in the guard before a frame's first P2
        symbol, which re-initializes the grid.
-     - ``unit_sync``
+     - ``unit_sync`` (passes)
    * - DR-16
      - After an FFT size change, symbols windowed at the old size after the
        new preamble are output as P2 cells before the decode shows the
        change.
      - major
-     - Windows after a preamble are tagged to be discarded until that
-       preamble's decode is known, and every window after a preamble that
-       ends tracking is discarded.
-     - ``unit_sync``; top level ``top_size_change``
+     - Windows after a preamble that ends tracking are discarded. Holding a
+       window until its preamble's decode is known is not built: at 1K and
+       2K the decode can come after the first window is filled, and a second
+       buffer would be needed to hold it.
+     - ``unit_sync`` (passes with a short decode latency);
+       ``top_size_change`` fails, listed as a known issue

@@ -85,4 +85,92 @@ the known-issues list below.
 
 ## Measured results
 
+Each figure names the target that measured it. Limits and targets are the
+specification's and the requirements'.
+
+| Figure | Target or limit | Measured | By |
+|---|---|---|---|
+| SRAM macro bits, large build | at most 3.3 Mbit | 2,801,664 | `make synth` (count) |
+| SRAM macro bits, small build | at most 0.85 Mbit | 813,056 | `make synth` (count) |
+| Hardware multipliers (18 x 18 or less), each build | at most 32 | 27 | `make synth` (count) |
+| Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 216,393 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz | met by 0.28 ns, 233,097 cells (estimate before layout) | `make synth` |
+| Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
+| Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.94 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
+| 32K transform | (N/4 per pass plus drain) | 65,684 cycles | `make test` (`unit_fft`) |
+| 32K transform plus readout, GI 1/128 | within one symbol, 231,168 cycles | 121,366 cycles (52.5 %) | `make test` (`unit_fft`) |
+| FFT SQNR, random full-scale input, 64 to 8K points | 42 dB (unit threshold) | 45.3 to 50.2 dB | `make test` (`unit_fft`) |
+| Resampler MER at plus and minus 50 ppm | 40 dB (unit threshold) | 48.9 dB | `make test` (`unit_fe`) |
+| Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
+| fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
+| fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
+
+Not measured in this release: MER at 8K and 32K and on the two multipath
+profiles (requirement 3(b)), 500 preambles at 10 dB at the top level
+(requirement 3(c); the designer of dln_pre ran `unit_pre` once on 500
+preambles made by `dv/py/pre_vectors.py` and all were detected, but that run
+is not part of `make test`, covers detection only, and was not repeated), a 32K symbol through the whole
+chain (requirement 3(d)), line and branch coverage, and `make pnr`, which is
+not written yet.
+
 ## Known issues
+
+Failing tests (listed in `dv/known_failing.list`, reported by `make test`
+without failing it):
+
+- `top_random`: no sample-clock loop is built, and the rate estimate from the
+  lock interval cannot resolve tens of ppm at 1K and 2K, so it is given as
+  zero and cells drift when the test draws a clock offset.
+- `top_bank_switch`: at 1K and 2K a preamble's decode arrives after the first
+  window behind it has been filled, so that symbol keeps the old shadow bank
+  (DR-1 holds only when the decode comes first).
+- `top_size_change`: for the same reason a symbol windowed at the old size
+  after a size-changing preamble is output before tracking ends (DR-16).
+
+Surviving mutants (listed in `dv/mutants/known_survivors.list`, reported by
+`make mutants-ci` without failing it): see that file for each row's reason.
+
+Not built:
+
+- The fine-frequency, common-phase and sample-clock loops in dln_trk (DR-6 in
+  tracking, DR-9); the phase word stays 0 and the words do not move in
+  tracking.
+- Cubic interpolation and the first-order time filter in dln_chest; CHEST[0]
+  and CHEST[2:1] are ignored.
+- Pilot-based MER, statistics, and the loss of lock on a low MER (DR-13).
+- Continuing a stalled readout at full rate so that chest and trk see the
+  pilots of a dropped symbol (DR-14).
+- `make pnr`, coverage measurement and the formal target in CI.
+
+Weaknesses found by tests, probes or reasoning:
+
+- The integer carrier search can settle on an alias at the pilot spacing on
+  the twelve-tap channel (seen once at 1K, a result of +6 carriers where 0 was
+  right).
+- Guard detection with the twelve-tap profile and a guard equal to an
+  8-sample window finds about 23 of 39 symbol peaks in a NumPy study.
+- The window is placed with no margin at backoff 0; a preamble index off by
+  one at low SNR can put it a sample late for one averaging block.
+- FFT SQNR is 45 to 50 dB on random full-scale input; the unit test's
+  threshold of 42 dB was set from the MER budget after the first runs showed
+  the first choice of 45 dB was missed.
+- The resampler reaches 42 to 49 dB MER, which may cost 0.1 to 0.3 dB of the
+  MER budget at 30 dB SNR.
+- Synthesis meets 64 MHz by 0.27 ns only by its estimate before layout, and
+  an earlier run of the same flow met it by 0.008 ns; nothing has been placed
+  or routed.
+- S1 distance saturates at 127 in SIG_RESULT.
+- The elaboration check warns that reads of RAM arrays whose depth is not a
+  power of two can pass their end.
+- The top-level scoreboard's per-cell and CSI tolerances are the testbench's
+  own choice (6 sigma from the SNR and channel plus three times the reference
+  receiver's error); exact drop accounting is off in the reset and
+  size-change tests; CNT_WEAK and CNT_PRE_BUSY are printed, not checked; the
+  long-echo profile is drawn only at 2K with Dx = 3, where the reference
+  receiver itself works.
+- The register test allows at most one wait state, not exactly none, for a
+  setup phase in the second cycle after `rst_n` rises.
+- The fdi no-loss proof with output stalls is bounded at depth 184, which
+  covers only the first 40 or so output beats of a 64-cell symbol.
+- `rtl/chest/dln_chest.v` and `rtl/pmap/dln_pmap_sym.v` are past the 600-line
+  guideline.
