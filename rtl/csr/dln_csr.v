@@ -422,93 +422,47 @@ module dln_csr #(
   wire [CNT_REGS-1:0] cnt_clear;
   wire [        31:0] cnt_value [0:CNT_REGS-1];
 
+  // event counters; each event is counted once (pmap and fdi both see a
+  // mismatched symbol, and fdi, which drops it, counts it)
+  wire [CNT_REGS-1:0] cnt_event;
+  assign cnt_event[CNT_IN_OVF]     = fe_ovf;
+  assign cnt_event[CNT_PRE_BUSY]   = pre_busy_miss;
+  assign cnt_event[CNT_WEAK]       = irq_events[DLN_IRQ_WEAK];
+  assign cnt_event[CNT_DECODE_ERR] = irq_events[DLN_IRQ_DECODE_ERR];
+  assign cnt_event[CNT_MISMATCH]   = fdi_count_err;
+  assign cnt_event[CNT_DROP_SYM]   = fdi_drop_sym;
+  assign cnt_event[CNT_DROP_CELL]  = fdi_drop_sym;
+  assign cnt_event[CNT_LOCK_LOST]  = sync_lock_lost;
+
   genvar counter;
   generate
-    for (counter = 0; counter < CNT_REGS; counter = counter + 1) begin : g_cnt_clear
+    for (counter = 0; counter < CNT_REGS; counter = counter + 1) begin : g_cnt
       assign cnt_clear[counter] = wr_cnt & (apb_cnt_index == counter);
+
+      // the cell counter adds a symbol's count, the others one per event
+      if (counter == CNT_DROP_CELL) begin : g_cells
+        dln_csr_counter #(
+            .INC_W(16)
+        ) u_counter (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .clear    (cnt_clear[counter]),
+            .increment(cnt_event[counter] ? fdi_drop_cells : 16'h0),
+            .count    (cnt_value[counter])
+        );
+      end else begin : g_events
+        dln_csr_counter #(
+            .INC_W(1)
+        ) u_counter (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .clear    (cnt_clear[counter]),
+            .increment(cnt_event[counter]),
+            .count    (cnt_value[counter])
+        );
+      end
     end
   endgenerate
-
-  dln_csr_counter #(
-      .INC_W(1)
-  ) u_cnt_in_ovf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_IN_OVF]),
-      .increment(fe_ovf),
-      .count    (cnt_value[CNT_IN_OVF])
-  );
-
-  dln_csr_counter #(
-      .INC_W(1)
-  ) u_cnt_pre_busy (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_PRE_BUSY]),
-      .increment(pre_busy_miss),
-      .count    (cnt_value[CNT_PRE_BUSY])
-  );
-
-  dln_csr_counter #(
-      .INC_W(1)
-  ) u_cnt_weak (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_WEAK]),
-      .increment(irq_events[DLN_IRQ_WEAK]),
-      .count    (cnt_value[CNT_WEAK])
-  );
-
-  dln_csr_counter #(
-      .INC_W(1)
-  ) u_cnt_decode_err (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_DECODE_ERR]),
-      .increment(irq_events[DLN_IRQ_DECODE_ERR]),
-      .count    (cnt_value[CNT_DECODE_ERR])
-  );
-
-  // pmap and fdi both see a mismatched symbol; fdi, which drops it, counts it
-  dln_csr_counter #(
-      .INC_W(1)
-  ) u_cnt_mismatch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_MISMATCH]),
-      .increment(fdi_count_err),
-      .count    (cnt_value[CNT_MISMATCH])
-  );
-
-  dln_csr_counter #(
-      .INC_W(1)
-  ) u_cnt_drop_sym (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_DROP_SYM]),
-      .increment(fdi_drop_sym),
-      .count    (cnt_value[CNT_DROP_SYM])
-  );
-
-  dln_csr_counter #(
-      .INC_W(16)
-  ) u_cnt_drop_cell (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_DROP_CELL]),
-      .increment(fdi_drop_sym ? fdi_drop_cells : 16'h0),
-      .count    (cnt_value[CNT_DROP_CELL])
-  );
-
-  dln_csr_counter #(
-      .INC_W(1)
-  ) u_cnt_lock_lost (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (cnt_clear[CNT_LOCK_LOST]),
-      .increment(sync_lock_lost),
-      .count    (cnt_value[CNT_LOCK_LOST])
-  );
 
   // READBACK CAPTURE
   reg [31:0] csr_pre_frac_q;
