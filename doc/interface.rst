@@ -436,9 +436,10 @@ Register map
    * - 0x05C
      - SIG
      - RW
-     - 0x00502820
+     - 0x0C502820
      - [5:0] search range in preamble carriers, up to 32; [14:8] S1
-       threshold; [24:16] S2 threshold
+       threshold; [24:16] S2 threshold; [30:26] narrow range in preamble
+       carriers, up to 10, used once a decode has been accepted
    * - 0x060
      - SIG_SCR
      - RW
@@ -477,7 +478,16 @@ Register map
      - TRK
      - RW
      - 0
-     - [5:0] integer search range in carriers, up to 32; [8] SEARCH_ENABLE
+     - [5:0] integer search range in carriers, up to 32; [8] SEARCH_ENABLE;
+       [9] LOOP_ENABLE; [15:12] frequency proportional shift; [19:16]
+       frequency integral shift; [23:20] rate proportional shift; [27:24]
+       rate integral shift; [31:28] common-phase shift (Tracking loops)
+   * - 0x07C
+     - MER_CTRL
+     - RW
+     - 0
+     - [3:0] MER averaging, 2^x symbols; [23:8] LOSS_THRESHOLD in MER units;
+       [31:24] LOSS_COUNT in symbols, 0 turns the MER loss of lock off
    * - 0x100
      - PILOT
      - RW, banked
@@ -611,7 +621,19 @@ Register map
      - RO
      - 0
      - Sample index of the start of the last decoded preamble
-   * - 0x240 .. 0x25C
+   * - 0x22C
+     - MER
+     - RO
+     - 0
+     - [15:0] pilot error power over reference power x 2^16, saturated;
+       [16] valid. The MER in dB is ``10*log10(65536 / value)``
+   * - 0x230
+     - LOCK_CAUSE
+     - RO
+     - 0
+     - [2:0] cause of the last loss of lock: 1 timing miss, 2 size change,
+       3 unmapped size, 4 low MER
+   * - 0x240 .. 0x268
      - CNT_*
      - RC
      - 0
@@ -640,7 +662,10 @@ Register map
 
 The counters are CNT_IN_OVF (0x240), CNT_PRE_BUSY (0x244), CNT_WEAK (0x248),
 CNT_DECODE_ERR (0x24C), CNT_MISMATCH (0x250), CNT_DROP_SYM (0x254),
-CNT_DROP_CELL (0x258) and CNT_LOCK_LOST (0x25C). Each event is counted once,
+CNT_DROP_CELL (0x258), CNT_LOCK_LOST (0x25C), CNT_SYM_OUT (0x260, symbols
+output whole, counted at ``tlast``), CNT_FRAMES (0x264, frame starts in
+TRACK) and CNT_PRE_MISS (0x268, frame starts in TRACK whose preamble window
+passed with no peak). Each event is counted once,
 so a mismatched symbol adds one to CNT_MISMATCH.
 
 Table lengths are 2,048 CP entries and 512 TR entries in the large build, 512

@@ -50,15 +50,15 @@ localparam integer DLN_A_GI45 = 3;
 localparam integer DLN_A_GI67 = 4;
 localparam integer DLN_A_PRE_LEN = 5;  // [10:0] C length, reset 542; [26:16] B length, reset 482
 localparam integer DLN_A_PRE_THR = 6;  // [4:0] forgetting shift, reset 10; [15:8] factor x 16, reset 48; [31:16] floor, reset 64
-localparam integer DLN_A_SIG = 7;  // [5:0] search range, reset 32; [14:8] S1 threshold, reset 40; [24:16] S2 threshold, reset 80
+localparam integer DLN_A_SIG = 7;  // [5:0] search range, reset 32; [14:8] S1 threshold, reset 40; [24:16] S2 threshold, reset 80; [30:26] narrow range, reset 3
 localparam integer DLN_A_SIG_SCR = 8;  // [15:0] scrambler taps, [31:16] init; reset 0 (no scrambling)
 localparam integer DLN_A_SIZE_MAP0 = 9;  // S2 0..7, 4 bits each, log2 size or 0 unmapped
 localparam integer DLN_A_SIZE_MAP1 = 10;  // S2 8..15
 localparam integer DLN_A_NP2 = 11;  // P2 symbols per frame, 4 bits per size, 1K in [3:0] to 32K in [23:20]
 localparam integer DLN_A_SYNC = 12;  // [7:0] lock count, reset 4; [15:8] tolerance in samples, reset 8; [31:16] window backoff, reset 0
 localparam integer DLN_A_TRACK = 13;  // [15:0] preamble tolerance, reset 64; [19:16] averaging shift, reset 2
-localparam integer DLN_A_TRK = 14;  // [5:0] integer search range, reset 0; [8] search enable; loop shifts in [31:12]
-localparam integer DLN_A_SPARE = 15;
+localparam integer DLN_A_TRK = 14;  // [5:0] integer search range, reset 0; [8] search enable; [9] loop enable; loop shifts in [31:12]
+localparam integer DLN_A_MER_CTRL = 15;  // [3:0] averaging, 2^x symbols; [23:8] loss threshold; [31:24] loss count, 0 off
 
 // SYMBOL-PATH REGISTERS (live copy at DLN_SYM_BASE + 4w, adopted into a shadow bank at a preamble)
 localparam [15:0] DLN_SYM_BASE = 16'h0100;
@@ -96,6 +96,8 @@ localparam [15:0] DLN_REG_SIG_OFFSET = 16'h021C;  // [6:0] integer offset, [19:1
 localparam [15:0] DLN_REG_GI_FRAC = 16'h0220;
 localparam [15:0] DLN_REG_TRK_OFFSET = 16'h0224;  // [6:0] integer offset found in the symbol search
 localparam [15:0] DLN_REG_PRE_INDEX = 16'h0228;
+localparam [15:0] DLN_REG_MER = 16'h022C;  // [15:0] pilot error to reference power x 2^16, [16] valid
+localparam [15:0] DLN_REG_LOCK_CAUSE = 16'h0230;  // [2:0] cause of the last loss of lock
 
 // COUNTERS (read; a write of any value clears; saturate at all ones)
 localparam [15:0] DLN_REG_CNT_IN_OVF = 16'h0240;
@@ -106,6 +108,9 @@ localparam [15:0] DLN_REG_CNT_MISMATCH = 16'h0250;
 localparam [15:0] DLN_REG_CNT_DROP_SYM = 16'h0254;
 localparam [15:0] DLN_REG_CNT_DROP_CELL = 16'h0258;
 localparam [15:0] DLN_REG_CNT_LOCK_LOST = 16'h025C;
+localparam [15:0] DLN_REG_CNT_SYM_OUT = 16'h0260;
+localparam [15:0] DLN_REG_CNT_FRAMES = 16'h0264;
+localparam [15:0] DLN_REG_CNT_PRE_MISS = 16'h0268;
 
 // TABLE APERTURES (one 32-bit word per entry)
 localparam [15:0] DLN_TBL_CP_BASE = 16'h2000;  // [14:0] carrier, [15] PRBS bit
