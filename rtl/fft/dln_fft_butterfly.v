@@ -83,13 +83,19 @@ module dln_fft_butterfly #(
 
   // The pass shift keeps outputs inside 12 bits. Saturation covers rounding up
   // to 2048 and stale words that a short fill leaves outside the measured maximum.
+  // Ties round to even: the untwiddled outputs tie often, and rounding them up
+  // left a bias that piled up in the bins next to DC at 8K and above.
   function [MANT_W-1:0] round_shift;
     input signed [PROD_W-1:0] value;
     input [4:0] shift;
+    reg signed [PROD_W-1:0] unit;
+    reg signed [PROD_W-1:0] below_half;
     reg signed [PROD_W-1:0] biased;
     reg signed [PROD_W-1:0] scaled;
     begin
-      biased = value + ($signed({{(PROD_W - 1) {1'b0}}, 1'b1}) <<< (shift - 5'd1));
+      unit = $signed({{(PROD_W - 1) {1'b0}}, 1'b1});
+      below_half = (unit <<< (shift - 5'd1)) - unit;
+      biased = value + below_half + {{(PROD_W - 1) {1'b0}}, value[{1'b0, shift}]};
       scaled = biased >>> shift;
       if (scaled > $signed(34'sd2047)) begin
         round_shift = {1'b0, {(MANT_W - 1) {1'b1}}};
