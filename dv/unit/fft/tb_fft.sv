@@ -9,6 +9,7 @@ module tb_fft #(
   localparam int DL_LAT = 3;
   localparam int CAP_DEPTH = 256;
   localparam string CASE_DIR = "dv/tests/cases/fft/";
+  localparam string GENERATOR = "python3 dv/py/fft_vectors.py --large --out ";
   // The chain may lose 0.5 dB of MER at 30 dB SNR, so all implementation noise
   // stays 39 dB under the signal. Half of that noise power goes to the FFT.
   localparam real SQNR_MIN_DB = 42.0;
@@ -16,6 +17,9 @@ module tb_fft #(
   // Small inputs end at exponent 0, where the output grid itself limits the
   // SQNR. The bound is then the SQNR of ideal rounding to that grid, less a margin.
   localparam real GRID_MARGIN_DB = 4.0;
+  // A bin whose error stands far out of the error's spread is a bias or a bad
+  // twiddle, which the SQNR over all bins hides at 8K and above.
+  localparam real OUTLIER_SIGMA = 6.0;
   localparam longint WATCHDOG_CYCLES = 5_000_000;
   localparam int N = 32768;
   localparam int SYMBOL_CYCLES = 231168;  // 33,024 samples x 7 cycles, GI 1/128
@@ -172,9 +176,22 @@ module tb_fft #(
   logic [23:0] pre_in_mem[1024];
   logic [63:0] pre_out_mem[1024];
 
-  task automatic load_case(input string name);
-    $readmemh({CASE_DIR, name, ".in.hex"}, in_mem);
-    $readmemh({CASE_DIR, name, ".out.hex"}, out_mem);
+  string large_dir = "build/cases/fft/";
+
+  task automatic load_case(input string name, input string dir = CASE_DIR);
+    int fd = $fopen({dir, name, ".out.hex"}, "r");
+    if (fd == 0) $fatal(1, "case %s not found in %s", name, dir);
+    $fclose(fd);
+    $readmemh({dir, name, ".in.hex"}, in_mem);
+    $readmemh({dir, name, ".out.hex"}, out_mem);
+  endtask
+
+  // 16K and 32K vectors are written at start-up from the committed generator
+  task automatic make_large_cases();
+    int status;
+    void'($value$plusargs("LARGE_CASES=%s", large_dir));
+    status = $system({GENERATOR, large_dir});
+    if (status != 0) $fatal(1, "vector generator failed with status %0d", status);
   endtask
 
   function automatic real mant(input logic [11:0] value);
@@ -192,6 +209,7 @@ module tb_fft #(
     real sqnr;
     real grid_sqnr;
     real bound;
+    real spread;
     for (int b = 0; b < n; b++) begin
       logic [23:0] got;
       logic [63:0] expected = preamble ? pre_out_mem[b] : out_mem[b];
@@ -217,8 +235,13 @@ module tb_fft #(
     sqnr = (err == 0.0) ? 200.0 : 10.0 * $log10(sig / err);
     grid_sqnr = (grid == 0.0) ? 200.0 : 10.0 * $log10(sig / grid);
     bound = (grid_sqnr - GRID_MARGIN_DB < sqnr_min) ? grid_sqnr - GRID_MARGIN_DB : sqnr_min;
-    $display("- case %s N=%0d exp=%2d worst error %6.2f LSB  SQNR %6.1f dB (min %4.1f)", name, n,
-             exponent, worst, sqnr, bound);
+    spread = $sqrt(err / (2.0 * n)) / scale;
+    $display("- case %s N=%0d exp=%2d worst error %6.2f LSB (%4.1f sigma)  SQNR %6.1f dB (min %4.1f)", name, n,
+             exponent, worst, (spread == 0.0) ? 0.0 : worst / spread, sqnr, bound);
+    if (worst > OUTLIER_SIGMA * spread + 1.0) begin
+      errors++;
+      $error("%s: worst error %0.2f LSB is %0.1f times the rms error", name, worst, worst / spread);
+    end
     if (sqnr < bound) begin
       errors++;
       $error("%s: SQNR %0.1f dB below %0.1f dB", name, sqnr, bound);
@@ -310,13 +333,13 @@ module tb_fft #(
   endfunction
 
   // one symbol from fill to checked spectrum
-  task automatic run_symbol(input string kind, input int log2);
+  task automatic run_symbol(input string kind, input int log2, input string dir = CASE_DIR);
     string name = $sformatf("%s_%0d", kind, 1 << log2);
     int n = 1 << log2;
     logic [31:0] desc = make_desc(log2);
     longint cycles;
     longint budget = longint'(passes(log2)) * (n / 4 + 40) + 40;
-    load_case(name);
+    load_case(name, dir);
     fill(n, desc, 1'b1, '0);
     wait_valid(cycles);
     if (fft_work_desc[19:0] !== desc[19:0] || fft_work_desc[31:25] !== desc[31:25]) begin
@@ -741,6 +764,13 @@ module tb_fft #(
     for (int log2 = 6; log2 <= 11; log2++) run_symbol("random", log2);
     foreach (KINDS[k]) foreach (SIZES[s]) run_symbol(KINDS[k], SIZES[s]);
     run_symbol("random", 13);
+    if (FFT_MAX_LOG2 == 15) begin
+      make_large_cases();
+      for (int log2 = 14; log2 <= 15; log2++) begin
+        run_symbol("random", log2, large_dir);
+        run_symbol("low", log2, large_dir);
+      end
+    end
 
     $display("- swap, abort and drop");
     swap_tests();
