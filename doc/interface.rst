@@ -231,8 +231,11 @@ than the transmitter's.
 Every acquisition estimate is added to the current word (the preamble's coarse
 fractional offset and its integer offset, the guard correlator's fractional
 offset, the timing drift's rate estimate and the integer search), never
-written over it. The words are readable in FREQ_WORD, PHASE_WORD and
-RATE_WORD.
+written over it. The preamble's coarse fractional offset is added only in
+SEARCH and GUARD. From the guard's adoption on, a decode adds its integer
+offset alone, so the word does not move while the guard correlator measures
+its finer fraction, nor after it. The words are readable in FREQ_WORD,
+PHASE_WORD and RATE_WORD.
 
 Acquisition and tracking
 ------------------------

@@ -106,9 +106,14 @@ module dln_trk #(
 
   // FREQUENCY AND RATE WORDS
   // Every estimate is a residual measured after the front end, so each is added.
+  // The preamble's coarse fraction is taken only until the guard is adopted. A
+  // later one would move the word while the guard correlator measures its finer
+  // fraction, or after it, by far more than that estimate's error at 16K and 32K.
   wire sig_take = sig_done && sig_strong && sig_size_ok && !sync_tracking;
+  wire sig_frac_take = (sync_state == DLN_ST_SEARCH) || (sync_state == DLN_ST_GUARD);
+  wire [31:0] sig_frac_term = sig_frac_take ? sig_frac_word : 32'd0;
   wire [31:0] sig_term = sig_take ?
-                         sig_frac_word + {{3{sig_int_offset[6]}}, sig_int_offset, 22'd0} : 32'd0;
+                         sig_frac_term + {{3{sig_int_offset[6]}}, sig_int_offset, 22'd0} : 32'd0;
   wire [31:0] gi_term = gi_frac_valid ? gi_frac_word : 32'd0;
   wire [31:0] search_term = search_done ? search_word : 32'd0;
 

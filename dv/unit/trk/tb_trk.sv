@@ -144,8 +144,10 @@ module tb_trk;
     gi_frac_word = $urandom_range(32'h00100000, 0) - 32'h00080000;
     sync_rate_valid = do_rate;
     sync_rate_est = 24'($urandom_range(4000, 0) - 2000);
+    // the preamble's fraction counts only until the guard is adopted
     if (do_sig && is_strong && size_ok && !sync_tracking) begin
-      model_freq = model_freq + sig_frac_word + (32'(signed'(sig_off)) <<< 22);
+      if (sync_state == DLN_ST_SEARCH || sync_state == DLN_ST_GUARD) model_freq = model_freq + sig_frac_word;
+      model_freq = model_freq + (32'(signed'(sig_off)) <<< 22);
     end
     if (do_gi) model_freq = model_freq + gi_frac_word;
     if (do_rate) model_rate = model_rate + sync_rate_est;
@@ -158,6 +160,13 @@ module tb_trk;
   endtask
 
   task automatic word_rules();
+    // the preamble's estimates in every acquisition state
+    for (int st = DLN_ST_SEARCH; st <= DLN_ST_OFFSET; st++) begin
+      sync_state = 3'(st);
+      pulse_estimates(1, 1, 1, 0, 0);
+      pulse_estimates(1, 1, 1, 1, 0);
+    end
+    sync_state = DLN_ST_SYNC;
     // every kind alone, then together, then gated by strength, size and tracking
     pulse_estimates(1, 1, 1, 0, 0);
     pulse_estimates(1, 1, 1, 0, 0);
