@@ -2,7 +2,8 @@ Test plan
 =========
 
 Every test below is in ``dv/tests.list`` and runs in Verilator and in the
-simulator under ``make test``. Expected values come from the specification,
+simulator under ``make test``, except the top-level runs from 4K on, which run
+in Verilator only because they take minutes. Expected values come from the specification,
 the real-arithmetic model in ``dv/top`` or NumPy, never from the RTL. A test
 prints ``TEST PASSED`` only when every check ran and passed, and each has a
 cycle watchdog.
@@ -34,8 +35,11 @@ Unit tests
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, rate estimates
    * - ``unit_fft``
-     - 64 to 8K points against NumPy, radix-2 pass, block floating point,
-       preamble transform, fill, swap and abort, the delay-line port
+     - 64 to 32K points against NumPy (16K and 32K on full-scale and
+       low-level random input, written at start-up by the vector script),
+       SQNR and the worst bin against the error's spread, radix-2 pass,
+       block floating point, preamble transform, fill, swap and abort, the
+       delay-line port
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load
@@ -68,6 +72,17 @@ Top-level tests
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
      - The chain end to end on a flat channel, every cell compared, MER
        within 0.5 dB of the reference receiver
+   * - ``top_e2e_4k`` to ``top_e2e_32k``, ``top_e2e_4k_small``,
+       ``top_e2e_8k_small``
+     - The chain at 4K to 32K on a flat channel, six frames, MER within
+       0.5 dB, every symbol from the end of its window to its last carrier
+       at fdi within one symbol period
+   * - ``top_e2e_8k_ext``, ``top_e2e_16k_ext``, ``top_e2e_32k_ext``
+     - Extended carriers with Ksp of 6 and an integer offset of nearly 32
+       preamble carriers, the edge of the preamble search
+   * - ``top_e2e_32k_gi128``
+     - 32K at the shortest guard, 1/128, where a symbol period is 231,168
+       cycles (requirement 3(d))
    * - ``top_random``
      - Random size, guard, pilot pattern, tables, offsets, channel and
        backpressure

@@ -351,6 +351,83 @@ module tb;
                                                                       env.sb.cells - cells_before));
   endtask
 
+  // SIZE RUNS FROM 4K
+  // A PRBS period shorter than the carrier count makes the P2 pilots add up to
+  // peaks that clip the 12-bit input from 4K on, while the reference receiver
+  // sees the signal unclipped, so these runs take a maximal 16-bit PRBS.
+  function automatic void long_prbs();
+    env.tab.prbs_len = 16;
+    env.tab.prbs_taps = maximal_taps(env.rng, 16);
+    env.tab.prbs_init = (env.rng.bits32() & 32'hFFFF) | 32'h8000;
+    env.tab.compute_w(env.tab.w.size());
+  endfunction
+
+  // extended carriers: 2 x extra carriers more, the scattered pilots kept on the normal grid
+  function automatic void extend_carriers(dln_cfg c, int extra);
+    int nr = c.nr;
+    c.c += 2 * extra;
+    c.derive(env.rng);
+    if (c.nr != nr) $fatal(1, "model: the extended carriers change the interleaver length");
+    foreach (c.cd_phase[r])
+      if (c.cd_phase[r] != c.cd_data) $fatal(1, "model: extended data-symbol phases differ in cell count");
+  endfunction
+
+  // window end to fdi taking the symbol's last carrier, per symbol, once cells flow
+  longint window_end[$];
+  logic [15:0] window_desc[$];
+  longint window_worst = 0;
+  int window_symbols = 0;
+  bit window_armed = 0;
+
+  always @(posedge clk) begin
+    if (dut.ch_valid && dut.ch_ready && dut.ch_last) window_armed <= 1;
+    if (dut.sync_fill_done && window_armed) begin
+      window_end.push_back(tif.cycle);
+      window_desc.push_back(dut.sync_fill_desc[15:0]);
+    end
+    if (dut.ch_valid && dut.ch_ready && dut.ch_last) begin
+      while (window_desc.size() > 0 && window_desc[0] != dut.ch_desc[15:0]) begin
+        void'(window_end.pop_front());
+        void'(window_desc.pop_front());
+      end
+      if (window_desc.size() > 0) begin
+        if (tif.cycle - window_end[0] > window_worst) window_worst = tif.cycle - window_end[0];
+        window_symbols++;
+        void'(window_end.pop_front());
+        void'(window_desc.pop_front());
+      end
+    end
+  end
+
+  // flat channel at 4K to 32K, optionally extended and at an integer offset near the preamble search's edge
+  task automatic t_e2e_size(int lg, int extra = 0, int offset = 0);
+    dln_cfg c = flat_cfg(lg);
+    dln_cfg list[$] = '{c};
+    int period;
+    // the Dx grid holds 4,864 carriers
+    if (lg == 15) begin
+      c.dx = 6;
+      c.dy = 2;
+    end
+    // the scattered pilots stay where the normal carrier numbering puts them
+    if (extra > 0) c.ksp = (c.dx * c.dy - extra % (c.dx * c.dy)) % (c.dx * c.dy);
+    c.cfo_int = offset;
+    c.cfo_frac_milli = (offset > 0) ? 300 : (offset < 0) ? -300 : 0;
+    env.setup(list, 1);
+    long_prbs();
+    if (extra > 0) extend_carriers(c, extra);
+    env.mer_margin = 0.5;
+    env.tx.add_idle(env.rng.range(300, 1500));
+    add_frames(c, frames);
+    env.tx.add_frame(c, -1, 1);
+    run_plan();
+    env.wait_done();
+    period = 7 * (c.n + c.g);
+    $display("window end to the last carrier at fdi: worst %0d cycles over %0d symbols, symbol period %0d",
+             window_worst, window_symbols, period);
+    tb_check(window_symbols > 0 && window_worst <= period, "a symbol took longer than its period to reach fdi");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -365,6 +442,13 @@ module tb;
         case (test)
           "e2e_1k": t_e2e(10);
           "e2e_2k": t_e2e(11);
+          "e2e_4k": t_e2e_size(12);
+          "e2e_8k": t_e2e_size(13);
+          "e2e_16k": t_e2e_size(14);
+          "e2e_32k": t_e2e_size(15);
+          "e2e_8k_ext": t_e2e_size(13, 54, 255);
+          "e2e_16k_ext": t_e2e_size(14, 150, -511);
+          "e2e_32k_ext": t_e2e_size(15, 294, 1023);
           "random": t_random();
           "drop": t_drop();
           "mismatch_extra": t_mismatch(1);
