@@ -2,8 +2,7 @@ Test plan
 =========
 
 Every test below is in ``dv/tests.list`` and runs in Verilator and in the
-simulator under ``make test``, except the top-level runs from 4K on, which run
-in Verilator only because they take minutes. Expected values come from the specification,
+simulator under ``make test``. Expected values come from the specification,
 the real-arithmetic model in ``dv/top`` or NumPy, never from the RTL. A test
 prints ``TEST PASSED`` only when every check ran and passed, and each has a
 cycle watchdog.
