@@ -34,8 +34,8 @@ What runs in this release, each item exercised by `make test`:
 - Symbol timing, distance detector, lock, window placement, fill, descriptors
   with shadow-bank tags, and the tracking checks at each preamble (dln_sync).
 - Memory-based in-place FFT from 1K to 32K with block floating point,
-  CORDIC twiddles and ping-pong buffers (dln_fft; 1K and 2K run at the top
-  level, 64 points to 8K in its unit test).
+  CORDIC twiddles and ping-pong buffers (dln_fft; 1K to 32K run at the top
+  level, 64 points to 32K in its unit test).
 - Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN (dln_pmap).
 - Least-squares pilots, Dx-grid hold, linear interpolation, one shared
   reciprocal and CSI (dln_chest).
@@ -95,22 +95,27 @@ specification's and the requirements'.
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 27 | `make synth` (count) |
 | Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 216,393 cells (estimate before layout) | `make synth` |
 | Clock, small build, slow corner | 64 MHz | met by 0.28 ns, 233,097 cells (estimate before layout) | `make synth` |
-| Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
-| Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.94 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
+| Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.90 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
+| Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.97 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
+| Equalized-cell MER, 4K flat channel, 30 dB SNR | within 0.5 dB | 29.11 dB against 29.26 dB | `make test` (`top_e2e_4k`) |
+| Equalized-cell MER, 8K flat channel, 30 dB SNR | within 0.5 dB | 28.89 dB against 29.07 dB | `make test` (`top_e2e_8k`) |
+| Equalized-cell MER, 16K flat channel, 30 dB SNR | within 0.5 dB | 29.09 dB against 29.29 dB | `make test` (`top_e2e_16k`) |
+| Equalized-cell MER, 32K flat channel, 30 dB SNR | within 0.5 dB | 28.80 dB against 29.01 dB | `make test` (`top_e2e_32k`) |
+| Equalized-cell MER, extended carriers at 8K, 16K and 32K, offset near 32 preamble carriers | within 0.5 dB | 28.83, 29.00 and 28.71 dB against 29.01, 29.19 and 28.93 dB | `make test` (`top_e2e_8k_ext` to `top_e2e_32k_ext`) |
 | 32K transform | (N/4 per pass plus drain) | 65,684 cycles | `make test` (`unit_fft`) |
-| 32K transform plus readout, GI 1/128 | within one symbol, 231,168 cycles | 121,366 cycles (52.5 %) | `make test` (`unit_fft`) |
-| FFT SQNR, random full-scale input, 64 to 8K points | 42 dB (unit threshold) | 45.3 to 50.2 dB | `make test` (`unit_fft`) |
+| 32K, GI 1/128, end of a window to its last carrier at fdi, worst symbol | within one symbol, 231,168 cycles | 154,211 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
+| FFT SQNR, random full-scale input, 64 to 32K points | 42 dB (unit threshold) | 45.5 to 50.6 dB | `make test` (`unit_fft`) |
+| FFT SQNR, low-level random input (rms 24 LSB), 16K and 32K | 42 dB (unit threshold) | 46.8 and 45.3 dB | `make test` (`unit_fft`) |
 | Resampler MER at plus and minus 50 ppm | 40 dB (unit threshold) | 48.9 dB | `make test` (`unit_fe`) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 
-Not measured in this release: MER at 8K and 32K and on the two multipath
-profiles (requirement 3(b)), 500 preambles at 10 dB at the top level
+Not measured in this release: MER on the two multipath profiles
+(requirement 3(b)), 500 preambles at 10 dB at the top level
 (requirement 3(c); the designer of dln_pre ran `unit_pre` once on 500
 preambles made by `dv/py/pre_vectors.py` and all were detected, but that run
-is not part of `make test`, covers detection only, and was not repeated), a 32K symbol through the whole
-chain (requirement 3(d)), line and branch coverage, and `make pnr`, which is
+is not part of `make test`, covers detection only, and was not repeated), line and branch coverage, and `make pnr`, which is
 not written yet.
 
 ## Known issues
@@ -157,6 +162,15 @@ Weaknesses found by tests, probes or reasoning:
   8-sample window finds about 23 of 39 symbol peaks in a NumPy study.
 - The window is placed with no margin at backoff 0; a preamble index off by
   one at low SNR can put it a sample late for one averaging block.
+- The model draws a PRBS of 9 to 16 bits with random taps, whose period can
+  be shorter than the carrier count. The P2 pilots then add up to peaks that
+  clip the 12-bit input from 4K on, while the reference receiver sees the
+  signal unclipped, which cost up to 13 dB of MER against it. The runs from
+  4K on therefore load a maximal 16-bit PRBS, and `top_random` draws only 1K
+  and 2K.
+- At 32K the first data symbol after P2 reaches fdi at about 3.2 cycles per
+  carrier (88,500 cycles after its transform, against 54,600 for the other
+  symbols), and it is the worst case of the 3(d) figure.
 - FFT SQNR is 45 to 50 dB on random full-scale input; the unit test's
   threshold of 42 dB was set from the MER budget after the first runs showed
   the first choice of 45 dB was missed.
