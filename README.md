@@ -165,7 +165,7 @@ Weaknesses found by tests, probes or reasoning:
 - The model draws a PRBS of 9 to 16 bits with random taps, whose period can
   be shorter than the carrier count. The P2 pilots then add up to peaks that
   clip the 12-bit input from 4K on, while the reference receiver sees the
-  signal unclipped, which cost up to 13 dB of MER against it. The runs from
+  signal unclipped, which cost 5 dB of MER at 4K and 8 dB at 8K. The runs from
   4K on therefore load a maximal 16-bit PRBS, and `top_random` draws only 1K
   and 2K.
 - At 32K the first data symbol after P2 reaches fdi at about 3.2 cycles per
