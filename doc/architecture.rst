@@ -86,9 +86,21 @@ sync places every FFT window and fills it through ``sync_fill_valid``,
 last sample it pulses ``sync_fill_done`` with ``sync_fill_desc``. The
 descriptor fields are in ``dln_defs.vh`` (DLN_DESC_*). ``sync_tracking`` rises
 when the buffers leave gi, at lock, and falls when tracking ends.
-``sync_adopt`` pulses at every strong, mapped decode that the controller
-accepts. csr then copies the live symbol registers into the idle bank, and sync
-toggles the bank tag of every descriptor after it. ``sync_rate_valid`` pulses
+``sync_adopt`` pulses with ``sync_adopt_bank`` at every strong, mapped decode
+that the controller accepts in acquisition and at every frame start it
+confirms in tracking. csr then copies the live symbol registers into that
+bank. sync asks for an adoption only into a bank whose ``csr_bank_busy`` bit is
+low. csr counts per bank the symbols tagged (``sync_tag`` at a fill, or
+``fft_tag`` when a held symbol is released) and not yet ended (``fdi_end`` at
+the last or abort beat that fdi takes, ``fft_end`` for a symbol dropped
+before pmap saw it).
+
+In tracking sync keeps one record per bank for the frame that uses it: the
+expected preamble start, whether the start is confirmed, whether the verdict
+is known and whether the adoption is done. ``sync_open`` has one bit per bank
+that is high while that frame's symbols must be held, and ``sync_discard``
+one bit per bank whose frame ended tracking. A descriptor filled while its
+bank's bit of ``sync_open`` is high has DLN_DESC_HOLD set. ``sync_rate_valid`` pulses
 with ``sync_rate_est``, the residual rate to add to the rate word, before the
 first fill.
 
@@ -103,6 +115,13 @@ bin (0 is the lowest frequency), in any cycle while ``fft_work_valid`` is high,
 and returns ``fft_rd_data`` ``DLN_RD_LAT`` cycles later. If a fill completes
 while the work buffer is still valid, fft pulses ``fft_work_abort``, drops
 ``fft_work_valid``, and pulses ``fft_drop``.
+
+A descriptor with DLN_DESC_HOLD set keeps ``fft_work_valid`` low after the
+transform. When its bank's bit of ``sync_open`` falls, fft clears the bit and
+pulses ``fft_tag``, or, when the bank's ``sync_discard`` bit is high, sets
+DLN_DESC_DISCARD instead, so pmap releases the buffer without a cell. A held
+symbol met by the next swap is dropped like any other, without
+``fft_work_abort``.
 
 When ``trk_search_active`` is high, pmap reads nothing and passes
 ``trk_rd_en`` and ``trk_rd_addr`` to the readout port, and ``trk_cp_en`` with

@@ -27,9 +27,8 @@ Findings of the first review
      - Two shadow banks. Each descriptor carries its bank tag from the first
        fill after the adopting preamble, and each unit switches when the
        tagged symbol reaches it.
-     - ``unit_csr`` (adoption into the banks, passes); ``top_bank_switch``
-       fails at 1K because the decode comes after the first window is filled,
-       see DR-16
+     - ``unit_csr`` (adoption into the banks); ``top_bank_switch`` (1K,
+       the banked registers change between two frames)
    * - DR-2
      - Small build tracking 8K with 60 symbols. The transmitter changes to
        16K with 30 symbols of the same frame length. Every preamble lands on
@@ -52,7 +51,7 @@ Findings of the first review
        16 preamble carriers misses half of the offsets of requirement 3(c).
      - critical
      - Search up to plus or minus 32 preamble carriers, several offsets per
-       pass, decode within 16,000 cycles of the capture.
+       pass, decode within the bound of the specification's decode time.
      - ``unit_sig`` (offsets to plus and minus 32, decode time, passes)
    * - DR-5
      - True offset +3.3 preamble carriers. Writing each estimate over the
@@ -159,9 +158,59 @@ Findings of the second review
        new preamble are output as P2 cells before the decode shows the
        change.
      - major
-     - Windows after a preamble that ends tracking are discarded. Holding a
-       window until its preamble's decode is known is not built: at 1K and
-       2K the decode can come after the first window is filled, and a second
-       buffer would be needed to hold it.
-     - ``unit_sync`` (passes with a short decode latency);
-       ``top_size_change`` fails, listed as a known issue
+     - The readout of every symbol windowed after a preamble waits until that
+       preamble's decode is known, with the transformed symbol kept in the
+       work buffer. If the decode ends tracking those symbols are discarded
+       without a cell.
+     - ``unit_fft`` (hold, release and discard); ``top_size_change`` (1K to
+       2K in tracking)
+
+Findings of the review of the preamble-decode hold
+--------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - 1K, shortest guard, tracking. A preamble is not detected, is hidden by
+       a false maximum, or finds the capture banks busy. No decode ever comes,
+       so every symbol of the frame is held and then dropped.
+     - critical
+     - The hold ends at the first of a decode of the preamble inside the
+       window, a busy preamble inside the window, or the window passing in
+       sync's sample time with no preamble. The last two are counted, and a
+       decode of a capture outside the window ends no hold.
+     - ``unit_sync`` (busy and missing preamble end the hold, CNT_PRE_MISS
+       event)
+   * - DR-18
+     - Firmware writes new banked registers for frame k with the cell count
+       unchanged, and preamble k decodes weak. Nothing is adopted, so frame
+       k is read with frame k-1's bank.
+     - major
+     - The live registers are adopted at every frame start that sync
+       confirms, not only at a strong decode.
+     - ``unit_sync`` (adoption at a weak decode and at a missing preamble)
+   * - DR-19
+     - 1K, one symbol per frame, registers changed every frame, output
+       stalled. A later adoption writes the bank of a symbol that fdi has not
+       finished, so its cells use the new settings.
+     - major
+     - csr counts per bank the symbols not yet ended. An adoption into a bank
+       in use waits, with the new frame's held symbols, which are dropped and
+       counted if the wait outlasts their swap.
+     - ``unit_csr`` (adoption waits for a bank in use)
+   * - DR-20
+     - The single decode bound of 16,000 cycles from the capture is too long
+       at 1K and is broken at 32K, where the preamble transform waits for the
+       previous symbol's transform.
+     - major
+     - The specification states the decode bound from the later of the
+       capture and the end of the running symbol transform, with the full
+       and the narrow search range, and the hold deadline per size.
+     - ``unit_sig`` (cycles of a full and a narrow decode against the bound)

@@ -294,14 +294,137 @@ when TRK.SEARCH_ENABLE is 1 or to TRACK otherwise. The integer search takes at
 most two symbols, outputs no cells, and adds its result to the frequency word.
 Output starts with the first P2 symbol of the next frame.
 
-In TRACK every strong decode is checked. Tracking ends when a preamble arrives
-more than TRACK.TOLERANCE samples from its expected place, or when a strong
-decode's size differs from the current one or is unmapped. A weak decode
-increments CNT_WEAK and is ignored, and so is a preamble that finds the capture
-banks busy (CNT_PRE_BUSY). When tracking ends, STATE.LOCK clears, IRQ bits
-LOCK_LOST is set, CNT_LOCK_LOST increments, symbols whose window precedes the
-ending preamble finish their output, and acquisition restarts at GUARD with
-the controller's reset rules.
+Preambles in tracking
+~~~~~~~~~~~~~~~~~~~~~
+
+In TRACK the symbol timing gives every frame an expected preamble start ``E``,
+the first sample after the window of the frame's last symbol. The preamble
+window of that frame is ``E - TRACK.TOLERANCE`` to ``E + TRACK.TOLERANCE``. A
+preamble is inside the window when its start (the value PRE_INDEX would show)
+is inside it. sync measures time in received samples, so every deadline below
+is a sample index.
+
+Tracking ends at the first of these events, and the state goes to GUARD:
+
+- a preamble detected more than TRACK.TOLERANCE samples from the nearer of
+  the expected starts of the current and the previous frame (a timing miss),
+- a strong decode whose size differs from the current one, is unmapped or is
+  above the build's maximum, whatever the preamble's start.
+
+A weak decode increments CNT_WEAK and is ignored, and so is a preamble that
+finds the capture banks busy (CNT_PRE_BUSY). When tracking ends, STATE.LOCK
+clears, IRQ bit LOCK_LOST is set, CNT_LOCK_LOST increments, symbols whose window
+precedes the ending preamble finish their output, and acquisition restarts at
+GUARD with the controller's reset rules.
+
+The frame start is confirmed at the first of these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Counted
+   * - A preamble detected inside the window, its capture taken
+     -
+   * - A preamble detected inside the window that finds the capture banks busy
+     - CNT_PRE_BUSY
+   * - No preamble detected inside the window by the sample index
+       ``E + TRACK.TOLERANCE + 2048 + 512`` (preamble length and detection
+       latency)
+     - CNT_PRE_MISS
+
+Every confirmed frame start adopts the live banked registers into the idle
+bank (Shadow banks, below), whether or not the preamble decodes strong, so
+firmware that writes new values before a frame's preamble sees them used for
+that frame's symbols. A frame start that is not confirmed ends tracking.
+
+Held symbols
+~~~~~~~~~~~~
+
+Every symbol of a frame in TRACK, that is every window that begins after
+``E``, is held until that frame's verdict is known. A held symbol is transformed and then
+kept in the FFT's work buffer, and its readout (and so every cell of it) waits.
+The verdict is known, and the hold ends, at the first of:
+
+- the decode of the preamble whose capture confirmed the frame start
+  (a decode of a capture outside the window ends no hold and adopts nothing),
+- a preamble inside the window that finds the capture banks busy,
+- the sample index ``E + TRACK.TOLERANCE + 2048 + 512`` with no preamble
+  detected inside the window,
+- the sample index ``E + TRACK.TOLERANCE + W`` (table below) with a preamble
+  detected inside the window whose decode has not come; this cannot happen
+  while the decode meets its bound.
+
+What a held symbol becomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Held symbol
+   * - Strong decode of the current size, weak decode, busy preamble, no
+       preamble
+     - Read out and output with the bank adopted at the frame start, once that
+       adoption has taken place
+   * - Tracking ends (timing miss, or a strong decode of another, unmapped or
+       too large size)
+     - Discarded without a cell, not counted as a drop; the symbols windowed
+       before the preamble finish
+   * - Still held when the fill of the next symbol completes
+     - Dropped whole, OUT_DROP, CNT_DROP_SYM, CNT_DROP_CELL
+
+The symbols of the integer search (OFFSET) output no cells and are not held.
+
+Decode time
+~~~~~~~~~~~
+
+The decode of a preamble ends within ``D`` cycles of its reference point:
+``D`` is 7,600 cycles with the full search range and 5,400 with the narrow
+one. The reference point is the later of the capture (``pre_cap_ready``) and
+the end of the symbol transform that is running at the capture, because the
+preamble transform takes the engine only when it is idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FFT size
+     - Reference point
+     - ``W`` in samples
+   * - 1K, 2K
+     - the capture, about 2,700 samples after the preamble's start
+     - 4,400
+   * - 4K, 8K
+     - the capture
+     - 4,400
+   * - 16K
+     - the end of the previous symbol's transform, about 4,200 samples after
+       the preamble's start
+     - 5,400
+   * - 32K
+     - the end of the previous symbol's transform, about 9,400 samples after
+       the preamble's start
+     - 10,600
+
+At 1K with the shortest guard the first window behind the preamble ends about
+3,080 samples after the preamble's start and the next one about 4,110 samples
+after it. A decode that meets the bound is then known early enough that the
+held symbol (about 1,750 cycles of readout) is read out before the next fill
+completes, with the full search range too, as long as the output is not
+stalled. At every larger size the held symbol's readout ends before the next
+swap with a wide margin.
+
+Search range
+~~~~~~~~~~~~
+
+sig searches the integer offset over plus or minus SIG[5:0] preamble carriers
+(at most 32). Once a decode has been accepted (strong, mapped, and its integer
+offset added to the frequency word), every later preamble is searched over
+plus or minus SIG[30:26] carriers (the narrow range, at most 10), in
+acquisition and in tracking, because the frequency word already removes the
+integer offset. The full range returns at a weak decode in acquisition made
+with the narrow range, at every end of tracking, at a software reset and while
+ENABLE is 0. A narrow decode takes one pass of the offset evaluator.
+SIG_OFFSET shows the offset found within the range used.
 
 Cell output
 -----------
@@ -675,11 +798,28 @@ Shadow banks
 ~~~~~~~~~~~~
 
 Registers marked banked are written into a live copy and read back from it.
-At each strong decode of a preamble with a mapped size, the live copy is
-adopted into the idle one of two banks. The symbols whose windows follow that
-preamble use the new bank, and the symbols before it, including the one still
-in the FFT, finish with the old one. A write in the same cycle as an adoption
-reaches the next adoption.
+The symbol path reads them from one of two banks, and every symbol carries the
+bank it uses from its window to its last cell. An adoption copies the whole
+live copy into a bank. Adoptions happen:
+
+- in acquisition, at every strong decode of a mapped size that the controller
+  accepts, into the bank not used last;
+- in tracking, at every confirmed frame start (Preambles in tracking, above),
+  into the bank not used by the previous frame. A frame's symbols use the bank
+  adopted at its start, and the symbols before it, including those still in
+  the FFT, finish with the previous frame's bank.
+
+A bank is in use while a symbol that carries it has not ended. A symbol ends
+when its last cell or its abort has passed the de-interleaver's input, when it
+is dropped, or when it is discarded. An adoption into a bank in use waits
+until the bank is free, and the held symbols of the new frame wait with it.
+If they are still held when the next fill completes, they are dropped and
+counted as drops (Held symbols, above). A cell is never read with another
+frame's bank.
+
+A register write in the same cycle as an adoption reaches the next adoption.
+An adoption that waits for its bank copies the live values of the cycle in
+which it takes place.
 
 Interrupts
 ----------
@@ -737,6 +877,8 @@ Errors
      - Sample dropped; IN_OVF, CNT_IN_OVF
    * - Preamble while the capture banks are busy
      - Preamble ignored; PRE_BUSY, CNT_PRE_BUSY
+   * - In TRACK, no preamble inside a frame's preamble window
+     - Frame start confirmed, its held symbols are output; CNT_PRE_MISS
    * - Decode above a distance threshold
      - Parameters unchanged; WEAK, CNT_WEAK
    * - Strong decode with an unmapped size or one above the build
