@@ -20,6 +20,7 @@ rtl/sync/dln_sync.v
 rtl/sync/dln_sync_rate.v
 rtl/sync/dln_sync_nearest.v
 rtl/sync/dln_sync_arrival.v
+rtl/sync/dln_sync_frame.v
 rtl/fft/dln_fft.v
 rtl/fft/dln_fft_butterfly.v
 rtl/fft/dln_fft_engine.v

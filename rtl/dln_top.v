@@ -124,6 +124,13 @@ module dln_top #(
   wire                    sync_rate_valid;
   wire [            23:0] sync_rate_est;
   wire                    sync_adopt;
+  wire                    sync_adopt_bank;
+  wire                    sync_tag;
+  wire                    sync_tag_bank;
+  wire [             1:0] sync_open;
+  wire [             1:0] sync_discard;
+  wire                    sync_frame;
+  wire                    sync_pre_miss;
   wire [             2:0] sync_state;
   wire                    sync_lock;
   wire                    sync_lock_lost;
@@ -138,6 +145,8 @@ module dln_top #(
   wire [            23:0] fft_rd_data;
   wire                    pmap_work_done;
   wire                    fft_drop;
+  wire                    fft_tag;
+  wire                    fft_tag_bank;
 
   // INTEGER SEARCH PORTS
   wire                    trk_search_active;
@@ -164,6 +173,8 @@ module dln_top #(
   wire [  DLN_DESC_W-1:0] pm_desc;
   wire                    pmap_drop_sym;
   wire [            15:0] pmap_drop_cells;
+  wire                    pmap_drop_bank;
+  wire                    pmap_drop_held;
   wire                    pmap_count_err;
   wire                    pmap_cfg_err;
   wire [             5:0] pmap_cfg_cause;
@@ -191,6 +202,11 @@ module dln_top #(
   wire [            15:0] fdi_drop_cells;
   wire                    fdi_count_err;
   wire                    fdi_cfg_err;
+  wire                    fdi_end;
+  wire                    fdi_end_bank;
+
+  // BANKS IN USE
+  wire [             1:0] csr_bank_busy;
 
   // TABLE PORTS
   wire                    tbl_pmap_req;
@@ -228,6 +244,18 @@ module dln_top #(
       .cfg_sym0        (cfg_sym0),
       .cfg_sym1        (cfg_sym1),
       .sync_adopt      (sync_adopt),
+      .sync_adopt_bank (sync_adopt_bank),
+      .sync_tag        (sync_tag),
+      .sync_tag_bank   (sync_tag_bank),
+      .fft_tag         (fft_tag),
+      .fft_tag_bank    (fft_tag_bank),
+      .pmap_drop_sym   (pmap_drop_sym),
+      .pmap_drop_bank  (pmap_drop_bank),
+      .pmap_drop_held  (pmap_drop_held),
+      .fdi_end         (fdi_end),
+      .fdi_end_bank    (fdi_end_bank),
+      .cfg_err_bank    (fft_work_desc[DLN_DESC_BANK]),
+      .csr_bank_busy   (csr_bank_busy),
       .tbl_pmap_req    (tbl_pmap_req),
       .tbl_pmap_we     (tbl_pmap_we),
       .tbl_pmap_addr   (tbl_pmap_addr),
@@ -263,6 +291,9 @@ module dln_top #(
       .sync_state      (sync_state),
       .sync_lock       (sync_lock),
       .sync_lock_lost  (sync_lock_lost),
+      .sync_frame      (sync_frame),
+      .sync_pre_miss   (sync_pre_miss),
+      .out_sym_end     (m_axis_tvalid & m_axis_tready & m_axis_tlast),
       .trk_freq_word   (trk_freq_word),
       .trk_phase_word  (trk_phase_word),
       .trk_rate_word   (trk_rate_word),
@@ -330,6 +361,8 @@ module dln_top #(
       .rst_n          (rst_sync_n),
       .sw_rst         (sw_rst),
       .cfg_acq        (cfg_acq),
+      .sync_tracking  (sync_tracking),
+      .sync_stop      (sync_stop),
       .tbl_req        (tbl_sig_req),
       .tbl_we         (tbl_sig_we),
       .tbl_addr       (tbl_sig_addr),
@@ -408,6 +441,7 @@ module dln_top #(
       .fe_index       (fe_index),
       .pre_peak       (pre_peak),
       .pre_peak_index (pre_peak_index),
+      .pre_busy_miss  (pre_busy_miss),
       .sig_done       (sig_done),
       .sig_strong     (sig_strong),
       .sig_size_ok    (sig_size_ok),
@@ -422,6 +456,7 @@ module dln_top #(
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
       .fft_drop       (fft_drop),
+      .csr_bank_busy  (csr_bank_busy),
       .sync_fill_valid(sync_fill_valid),
       .sync_fill_addr (sync_fill_addr),
       .sync_fill_data (sync_fill_data),
@@ -432,6 +467,13 @@ module dln_top #(
       .sync_rate_valid(sync_rate_valid),
       .sync_rate_est  (sync_rate_est),
       .sync_adopt     (sync_adopt),
+      .sync_adopt_bank(sync_adopt_bank),
+      .sync_tag       (sync_tag),
+      .sync_tag_bank  (sync_tag_bank),
+      .sync_open      (sync_open),
+      .sync_discard   (sync_discard),
+      .sync_frame     (sync_frame),
+      .sync_pre_miss  (sync_pre_miss),
       .sync_state     (sync_state),
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
@@ -450,6 +492,8 @@ module dln_top #(
       .sync_fill_data (sync_fill_data),
       .sync_fill_done (sync_fill_done),
       .sync_fill_desc (sync_fill_desc),
+      .sync_open      (sync_open),
+      .sync_discard   (sync_discard),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -472,7 +516,9 @@ module dln_top #(
       .fft_rd_addr    (fft_rd_addr),
       .fft_rd_data    (fft_rd_data),
       .work_done      (pmap_work_done | trk_work_done),
-      .fft_drop       (fft_drop)
+      .fft_drop       (fft_drop),
+      .fft_tag        (fft_tag),
+      .fft_tag_bank   (fft_tag_bank)
   );
 
   dln_pmap #(
@@ -516,6 +562,8 @@ module dln_top #(
       .pm_desc          (pm_desc),
       .pmap_drop_sym    (pmap_drop_sym),
       .pmap_drop_cells  (pmap_drop_cells),
+      .pmap_drop_bank   (pmap_drop_bank),
+      .pmap_drop_held   (pmap_drop_held),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
       .pmap_cfg_cause   (pmap_cfg_cause)
@@ -629,7 +677,9 @@ module dln_top #(
       .fdi_drop_sym   (fdi_drop_sym),
       .fdi_drop_cells (fdi_drop_cells),
       .fdi_count_err  (fdi_count_err),
-      .fdi_cfg_err    (fdi_cfg_err)
+      .fdi_cfg_err    (fdi_cfg_err),
+      .fdi_end        (fdi_end),
+      .fdi_end_bank   (fdi_end_bank)
   );
 
 endmodule

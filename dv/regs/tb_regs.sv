@@ -211,7 +211,7 @@ module tb_regs;
     add_reg("GI67", 16'h050, KindRw, 32'h20, 32'h07FF07FF, 32'hFFFFFFFF);
     add_reg("PRE_LEN", 16'h054, KindRw, 32'h01E2021E, 32'h07FF07FF, 32'hFFFFFFFF);
     add_reg("PRE_THR", 16'h058, KindRw, 32'h0040300A, 32'hFFFFFF1F, 32'hFFFFFFFF);
-    add_reg("SIG", 16'h05C, KindRw, 32'h00502820, 32'h01FF7F3F, 32'hFFFFFFFF);
+    add_reg("SIG", 16'h05C, KindRw, 32'h0C502820, 32'h7DFF7F3F, 32'hFFFFFFFF);
     add_reg("SIG_SCR", 16'h060, KindRw, 32'h0, 32'hFFFFFFFF, 32'hFFFFFFFF);
     add_reg("SIZE_MAP0", 16'h064, KindRw, 32'h0, 32'hFFFFFFFF, 32'hFFFFFFFF);
     add_reg("SIZE_MAP1", 16'h068, KindRw, 32'h0, 32'hFFFFFFFF, 32'hFFFFFFFF);
@@ -258,6 +258,9 @@ module tb_regs;
     add_reg("CNT_DROP_SYM", 16'h254, KindCount, 32'h0, 32'h0, 32'hFFFFFFFF);
     add_reg("CNT_DROP_CELL", 16'h258, KindCount, 32'h0, 32'h0, 32'hFFFFFFFF);
     add_reg("CNT_LOCK_LOST", 16'h25C, KindCount, 32'h0, 32'h0, 32'hFFFFFFFF);
+    add_reg("CNT_SYM_OUT", 16'h260, KindCount, 32'h0, 32'h0, 32'hFFFFFFFF);
+    add_reg("CNT_FRAMES", 16'h264, KindCount, 32'h0, 32'h0, 32'hFFFFFFFF);
+    add_reg("CNT_PRE_MISS", 16'h268, KindCount, 32'h0, 32'h0, 32'hFFFFFFFF);
   endfunction
 
   function automatic void model_reset();
@@ -627,7 +630,7 @@ module tb_regs;
       1: return 16'(16'h07C + 4 * $urandom_range(0, 32));
       2: return 16'(16'h144 + 4 * $urandom_range(0, 46));
       3: return 16'(16'h22C + 4 * $urandom_range(0, 4));
-      4: return 16'(16'h260 + 4 * $urandom_range(0, 1703));
+      4: return 16'(16'h26C + 4 * $urandom_range(0, 1700));
       5: return 16'(16'h5480 + 4 * $urandom_range(0, 735));
       6: return 16'(16'h6000 + 4 * $urandom_range(0, 10239));
       7: return 16'(AddrTr + 4 * TrLength + 4 * $urandom_range(0, 1023 - TrLength));

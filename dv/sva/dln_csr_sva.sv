@@ -10,6 +10,10 @@ module dln_csr_sva (
     input logic        irq,
     input logic        sw_rst,
     input logic        sync_adopt,
+    input logic        sync_adopt_bank,
+    input logic [ 1:0] csr_bank_busy,
+    input logic [ 3:0] csr_use0,
+    input logic [ 3:0] csr_use1,
     input logic        tbl_pmap_req,
     input logic        tbl_pmap_we,
     input logic [15:0] tbl_pmap_addr,
@@ -24,8 +28,7 @@ module dln_csr_sva (
     input logic [ 9:0] csr_irq_enable_q,
     input logic        csr_enable_q,
     input logic        ctrl_soft_reset,
-    input logic        ctrl_disable,
-    input logic        csr_bank_next_q
+    input logic        ctrl_disable
 );
 
   // RESET
@@ -100,24 +103,28 @@ module dln_csr_sva (
   else $error("csr: software reset longer than one cycle");
 
   // SHADOW BANKS
-  csr_bank_toggle :
+  csr_adopt_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_adopt && !sw_rst |=> csr_bank_next_q != $past(
-      csr_bank_next_q
-  ))
-  else $error("csr: adoption did not move the bank pointer");
+      sync_adopt && !sw_rst |-> !csr_bank_busy[sync_adopt_bank])
+  else $error("csr: adoption into a bank in use");
 
-  csr_bank_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !sync_adopt && !sw_rst |=> $stable(
-      csr_bank_next_q
-  ))
-  else $error("csr: bank pointer moved without an adoption");
+  // a count that wraps has seen an end without its tag
+  csr_use_no_wrap0 :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_use0 <= 4'd8)
+  else $error("csr: symbols in use of bank 0 out of range");
+
+  csr_use_no_wrap1 :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_use1 <= 4'd8)
+  else $error("csr: symbols in use of bank 1 out of range");
 
   cover_table_wait :
   cover property (@(posedge clk) disable iff (!rst_n) tbl_pmap_req && !tbl_pmap_ack);
 
   cover_adopt_bank1 :
-  cover property (@(posedge clk) disable iff (!rst_n) sync_adopt && csr_bank_next_q);
+  cover property (@(posedge clk) disable iff (!rst_n) sync_adopt && sync_adopt_bank);
+
+  cover_both_banks_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_bank_busy == 2'b11);
 
   wire unused_ok = &{1'b0, prdata, 1'b0};
 
@@ -134,6 +141,10 @@ bind dln_csr dln_csr_sva u_csr_sva (
     .irq             (irq),
     .sw_rst          (sw_rst),
     .sync_adopt      (sync_adopt),
+    .sync_adopt_bank (sync_adopt_bank),
+    .csr_bank_busy   (csr_bank_busy),
+    .csr_use0        (csr_use_q[0]),
+    .csr_use1        (csr_use_q[1]),
     .tbl_pmap_req    (tbl_pmap_req),
     .tbl_pmap_we     (tbl_pmap_we),
     .tbl_pmap_addr   (tbl_pmap_addr),
@@ -148,6 +159,5 @@ bind dln_csr dln_csr_sva u_csr_sva (
     .csr_irq_enable_q(csr_irq_enable_q),
     .csr_enable_q    (csr_enable_q),
     .ctrl_soft_reset (ctrl_soft_reset),
-    .ctrl_disable    (ctrl_disable),
-    .csr_bank_next_q (csr_bank_next_q)
+    .ctrl_disable    (ctrl_disable)
 );

@@ -29,6 +29,9 @@ module dln_fft_sva #(
     input logic signed [                   4:0] eng_s,
     input logic        [                   3:0] eng_log2,
     input logic                                 fft_work_valid,
+    input logic        [                  31:0] work_desc,
+    input logic        [                   1:0] sync_open,
+    input logic                                 fft_tag,
     input logic                                 fft_work_abort,
     input logic                                 fft_drop,
     input logic                                 work_done,
@@ -218,6 +221,22 @@ module dln_fft_sva #(
       sw_rst
   ));
 
+  // HELD SYMBOL
+  a_held_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) work_desc[27] |-> !fft_work_valid);
+  a_held_not_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) !(work_desc[27] && work_desc[25]));
+  wire work_open = sync_open[work_desc[15]];
+  a_release_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+      $fell(work_desc[27]) && !$past(swap) |-> !$past(work_open));
+  a_tag_not_at_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_tag |-> !$past(swap));
+  c_held_released :
+  cover property (@(posedge clk) fft_tag);
+  c_held_dropped :
+  cover property (@(posedge clk) swap && work_desc[27]);
+
   // PREAMBLE AND EXPONENT
   a_symbol_waits_one_preamble :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst) waits_q <= 2'd1);
@@ -248,6 +267,9 @@ bind dln_fft dln_fft_sva #(
     .mode          (fft_mode_q),
     .work_state    (fft_work_state_q),
     .fill_sel      (fft_fill_sel_q),
+    .work_desc     (fft_work_desc_q),
+    .sync_open     (sync_open),
+    .fft_tag       (fft_tag),
     .fill_valid    (fill_valid_q),
     .fill_buf      (fill_buf_q),
     .swap          (swap),

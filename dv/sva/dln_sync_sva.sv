@@ -11,6 +11,11 @@ module dln_sync_sva (
     input logic        sync_fe_update,
     input logic        sync_rate_valid,
     input logic        sync_adopt,
+    input logic        sync_adopt_bank,
+    input logic [ 1:0] csr_bank_busy,
+    input logic [ 1:0] sync_open,
+    input logic [ 1:0] sync_discard,
+    input logic        sync_tag,
     input logic [ 2:0] sync_state,
     input logic        sync_lock,
     input logic        sync_lock_lost,
@@ -132,6 +137,34 @@ module dln_sync_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sync_fill_done |-> sync_fill_desc[24:20] == 5'd0)
   else $error("sync: exponent field not zero");
 
+  // HOLD AND BANKS
+  sync_hold_not_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fill_done |-> !(sync_fill_desc[27] && sync_fill_desc[25]))
+  else $error("sync: descriptor both held and discarded");
+
+  sync_tag_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_tag |-> sync_fill_done && !sync_fill_desc[27] && !sync_fill_desc[25])
+  else $error("sync: tag without a descriptor to output");
+
+  sync_adopt_free :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_adopt |-> !csr_bank_busy[sync_adopt_bank])
+  else $error("sync: adoption into a bank in use");
+
+  sync_open_or_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) (sync_open & sync_discard) == 2'b00)
+  else $error("sync: a frame record both open and discarded");
+
+  sync_open_in_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) !sync_tracking && !$past(sync_tracking) |-> sync_open == 2'b00)
+  else $error("sync: frame record open outside tracking");
+
+  cover_held_descriptor :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_fill_done && sync_fill_desc[27]);
+
+  cover_two_open :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_open == 2'b11);
+
   cover_fill_done :
   cover property (@(posedge clk) disable iff (!rst_n) sync_fill_done);
 
@@ -152,6 +185,11 @@ bind dln_sync dln_sync_sva u_sync_sva (
     .sync_fe_update (sync_fe_update),
     .sync_rate_valid(sync_rate_valid),
     .sync_adopt     (sync_adopt),
+    .sync_adopt_bank(sync_adopt_bank),
+    .csr_bank_busy  (csr_bank_busy),
+    .sync_open      (sync_open),
+    .sync_discard   (sync_discard),
+    .sync_tag       (sync_tag),
     .sync_state     (sync_state),
     .sync_lock      (sync_lock),
     .sync_lock_lost (sync_lock_lost),

@@ -321,6 +321,7 @@ class dln_sb;
   bit in_sym;
   int last_seq;
   bit resync;
+  bit lock_lost;  // tracking ended; the output resumes at a P2 symbol of a later frame
   bit accounting;
   int first_seq;
   // tolerances
@@ -348,6 +349,7 @@ class dln_sb;
     drv = d;
     last_seq = -1;
     resync = 1;
+    lock_lost = 0;
     accounting = 1;
     first_seq = -1;
     in_sym = 0;
@@ -410,6 +412,13 @@ class dln_sb;
         field_errors++;
         return;
       end
+    end
+
+    // After a loss of lock the core skips the frames of the new acquisition,
+    // so the first P2 symbol after it is matched like the start of the output.
+    if (first && lock_lost && idx == 0) begin
+      lock_lost = 0;
+      resync = 1;
     end
 
     if (first) begin
@@ -667,6 +676,7 @@ endclass
 // STATE MONITOR
 // Polls STATE and checks that parameters are adopted only in the controller's order
 class dln_monitor;
+  dln_sb sb;
   dln_apb apb;
   dln_tx tx;
   dln_driver drv;
@@ -730,6 +740,8 @@ class dln_monitor;
     bit ok;
     if (st != prev_state) begin
       history = {history, $sformatf(" %0d@%0d", st, vif.cycle)};
+      if ((prev_state == ST_OFFSET || prev_state == ST_TRACK) && st == ST_GUARD && sb != null)
+        sb.lock_lost = 1;
       ok = 0;
       if (st == ST_IDLE || st == ST_SEARCH || st == ST_GUARD) ok = 1;
       if (st == prev_state + 1 && prev_state >= ST_SEARCH) ok = 1;
@@ -848,6 +860,7 @@ class dln_env;
     sb = new(tx, drv);
     sink = new(v, rng, sb);
     mon = new(v, apb, tx, drv);
+    mon.sb = sb;
     min_cells = 2000;
     allow_drops = 0;
     expect_drops = 0;

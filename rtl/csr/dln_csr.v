@@ -24,6 +24,20 @@ module dln_csr #(
     output wire [32*18-1:0] cfg_sym0,
     output wire [32*18-1:0] cfg_sym1,
     input  wire             sync_adopt,
+    input  wire             sync_adopt_bank,
+
+    // SYMBOLS PER BANK
+    input  wire       sync_tag,
+    input  wire       sync_tag_bank,
+    input  wire       fft_tag,
+    input  wire       fft_tag_bank,
+    input  wire       pmap_drop_sym,
+    input  wire       pmap_drop_bank,
+    input  wire       pmap_drop_held,
+    input  wire       fdi_end,
+    input  wire       fdi_end_bank,
+    input  wire       cfg_err_bank,
+    output wire [1:0] csr_bank_busy,
 
     // TABLE PORTS
     output wire        tbl_pmap_req,
@@ -63,6 +77,9 @@ module dln_csr #(
     input wire [ 2:0] sync_state,
     input wire        sync_lock,
     input wire        sync_lock_lost,
+    input wire        sync_frame,
+    input wire        sync_pre_miss,
+    input wire        out_sym_end,
     input wire [31:0] trk_freq_word,
     input wire [15:0] trk_phase_word,
     input wire [23:0] trk_rate_word,
@@ -85,10 +102,10 @@ module dln_csr #(
   // REGISTER COUNTS
   localparam integer ACQ_REGS = DLN_ACQ_WORDS - 1;  // the spare word is not a register
   localparam integer SYM_REGS = DLN_SYM_WORDS - 1;
-  localparam integer CNT_REGS = 8;
+  localparam integer CNT_REGS = 11;
   localparam integer CFGERR_W = 6;
   localparam [15:0] STATUS_LAST = DLN_REG_PRE_INDEX;
-  localparam [15:0] CNT_LAST = DLN_REG_CNT_LOCK_LOST;
+  localparam [15:0] CNT_LAST = DLN_REG_CNT_PRE_MISS;
   localparam [DLN_IRQ_W-1:0] IRQ_MASK = {DLN_IRQ_W{1'b1}};
 
   // counter order, by address
@@ -100,6 +117,9 @@ module dln_csr #(
   localparam integer CNT_DROP_SYM = 5;
   localparam integer CNT_DROP_CELL = 6;
   localparam integer CNT_LOCK_LOST = 7;
+  localparam integer CNT_SYM_OUT = 8;
+  localparam integer CNT_FRAMES = 9;
+  localparam integer CNT_PRE_MISS = 10;
 
   // table apertures
   localparam integer TBL_CP_END = {16'h0, DLN_TBL_CP_BASE} + 4 * DLN_CP_MAX;
@@ -118,7 +138,7 @@ module dln_csr #(
         DLN_A_GI01, DLN_A_GI23, DLN_A_GI45, DLN_A_GI67: acq_mask = 32'h07FF_07FF;
         DLN_A_PRE_LEN: acq_mask = 32'h07FF_07FF;
         DLN_A_PRE_THR: acq_mask = 32'hFFFF_FF1F;
-        DLN_A_SIG: acq_mask = 32'h01FF_7F3F;
+        DLN_A_SIG: acq_mask = 32'h7DFF_7F3F;
         DLN_A_NP2: acq_mask = 32'h00FF_FFFF;
         DLN_A_TRACK: acq_mask = 32'h000F_FFFF;
         DLN_A_TRK: acq_mask = 32'h0000_013F;
@@ -135,7 +155,7 @@ module dln_csr #(
         DLN_A_GI01, DLN_A_GI23, DLN_A_GI45, DLN_A_GI67: acq_reset = 32'h0000_0020;
         DLN_A_PRE_LEN: acq_reset = 32'h01E2_021E;
         DLN_A_PRE_THR: acq_reset = 32'h0040_300A;
-        DLN_A_SIG: acq_reset = 32'h0050_2820;
+        DLN_A_SIG: acq_reset = 32'h0C50_2820;
         DLN_A_NP2: acq_reset = 32'h0011_1111;
         DLN_A_SYNC: acq_reset = 32'h0000_0804;
         DLN_A_TRACK: acq_reset = 32'h0002_0040;
@@ -170,7 +190,7 @@ module dln_csr #(
   wire [31:0] apb_word_ext = {16'h0, apb_word};
   wire [3:0] apb_acq_index = paddr[5:2] - DLN_ACQ_BASE[5:2];
   wire [4:0] apb_sym_index = paddr[6:2] - DLN_SYM_BASE[6:2];
-  wire [2:0] apb_cnt_index = paddr[4:2] - DLN_REG_CNT_IN_OVF[4:2];
+  wire [3:0] apb_cnt_index = paddr[5:2] - DLN_REG_CNT_IN_OVF[5:2];
 
   wire dec_ctrl = (apb_word <= DLN_REG_CFG_ERR);
   wire dec_acq = (apb_word >= DLN_ACQ_BASE) && (apb_word_ext < ACQ_END);
@@ -310,25 +330,41 @@ module dln_csr #(
   assign cfg_acq = {32'h0, csr_acq_q};
 
   // SYMBOL REGISTERS AND SHADOW BANKS
-  // The first adoption after a reset fills bank 0 and every later one the
-  // other bank, matching the descriptor tag that sync toggles.
   reg [32*SYM_REGS-1:0] csr_live_q;
   reg [32*SYM_REGS-1:0] csr_bank0_q;
   reg [32*SYM_REGS-1:0] csr_bank1_q;
-  reg                   csr_bank_next_q;
+
+  wire adopt_bank0 = sync_adopt & ~sw_rst & ~sync_adopt_bank;
+  wire adopt_bank1 = sync_adopt & ~sw_rst & sync_adopt_bank;
+
+  // SYMBOLS IN USE PER BANK
+  // A symbol is counted from its tag to its end: written whole, dropped or
+  // refused at fdi, dropped by pmap, or refused by pmap for its configuration.
+  // A held symbol that pmap drops was never tagged.
+  localparam integer USE_W = 4;
+  reg [USE_W-1:0] csr_use_q[0:1];
+  integer use_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_bank_next_q <= 1'b0;
+      csr_use_q[0] <= {USE_W{1'b0}};
+      csr_use_q[1] <= {USE_W{1'b0}};
     end else if (sw_rst) begin
-      csr_bank_next_q <= 1'b0;
-    end else if (sync_adopt) begin
-      csr_bank_next_q <= ~csr_bank_next_q;
+      csr_use_q[0] <= {USE_W{1'b0}};
+      csr_use_q[1] <= {USE_W{1'b0}};
+    end else begin
+      for (use_bank = 0; use_bank < 2; use_bank = use_bank + 1) begin
+        csr_use_q[use_bank] <= csr_use_q[use_bank]
+            + {{(USE_W - 1) {1'b0}}, sync_tag && (sync_tag_bank == use_bank[0])}
+            + {{(USE_W - 1) {1'b0}}, fft_tag && (fft_tag_bank == use_bank[0])}
+            - {{(USE_W - 1) {1'b0}}, pmap_drop_sym && !pmap_drop_held && (pmap_drop_bank == use_bank[0])}
+            - {{(USE_W - 1) {1'b0}}, fdi_end && (fdi_end_bank == use_bank[0])}
+            - {{(USE_W - 1) {1'b0}}, pmap_cfg_err && (cfg_err_bank == use_bank[0])};
+      end
     end
   end
 
-  wire adopt_bank0 = sync_adopt & ~sw_rst & ~csr_bank_next_q;
-  wire adopt_bank1 = sync_adopt & ~sw_rst & csr_bank_next_q;
+  assign csr_bank_busy = {csr_use_q[1] != {USE_W{1'b0}}, csr_use_q[0] != {USE_W{1'b0}}};
 
   generate
     for (word = 0; word < SYM_REGS; word = word + 1) begin : g_sym
@@ -433,6 +469,9 @@ module dln_csr #(
   assign cnt_event[CNT_DROP_SYM]   = fdi_drop_sym;
   assign cnt_event[CNT_DROP_CELL]  = fdi_drop_sym;
   assign cnt_event[CNT_LOCK_LOST]  = sync_lock_lost;
+  assign cnt_event[CNT_SYM_OUT]    = out_sym_end;
+  assign cnt_event[CNT_FRAMES]     = sync_frame;
+  assign cnt_event[CNT_PRE_MISS]   = sync_pre_miss;
 
   genvar counter;
   generate
@@ -500,6 +539,18 @@ module dln_csr #(
   // zero words pad the indexed reads to whole powers of two
   wire [32*16-1:0] acq_read = {{(32 * (16 - ACQ_REGS)) {1'b0}}, csr_acq_q};
   wire [32*32-1:0] sym_read = {{(32 * (32 - SYM_REGS)) {1'b0}}, csr_live_q};
+  wire [32*16-1:0] cnt_read;
+
+  genvar cnt_word;
+  generate
+    for (cnt_word = 0; cnt_word < 16; cnt_word = cnt_word + 1) begin : g_cnt_read
+      if (cnt_word < CNT_REGS) begin : g_used
+        assign cnt_read[32*cnt_word+:32] = cnt_value[cnt_word];
+      end else begin : g_pad
+        assign cnt_read[32*cnt_word+:32] = 32'h0;
+      end
+    end
+  endgenerate
   // sync passes through IDLE for one cycle after a software reset; while
   // enabled that cycle already reads as SEARCH
   wire [ 2:0] state_shown = !csr_enable_q ? DLN_ST_IDLE :
@@ -515,7 +566,7 @@ module dln_csr #(
     end else if (dec_sym) begin
       csr_read_value = sym_read[32*apb_sym_index+:32];
     end else if (dec_cnt) begin
-      csr_read_value = cnt_value[apb_cnt_index];
+      csr_read_value = cnt_read[32*apb_cnt_index+:32];
     end else begin
       case (apb_word)
         DLN_REG_ID:         csr_read_value = DLN_ID_VALUE | FFT_MAX_LOG2;

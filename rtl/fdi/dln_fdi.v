@@ -31,7 +31,9 @@ module dln_fdi #(
     output reg              fdi_drop_sym,
     output reg  [     15:0] fdi_drop_cells,
     output reg              fdi_count_err,
-    output reg              fdi_cfg_err
+    output reg              fdi_cfg_err,
+    output wire             fdi_end,
+    output wire             fdi_end_bank
 );
 
   `include "dln_defs.vh"
@@ -294,7 +296,13 @@ module dln_fdi #(
   wire abort_only = (fdi_state_q == ST_DECIDE) && !new_bad_q && head_valid && head_abort;
   wire bad_start = (fdi_state_q == ST_DECIDE) && new_bad_q;
 
+  // A symbol's settings are latched once it is written whole, dropped here or
+  // refused; a symbol that pmap aborted ends with pmap's drop instead.
+  assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start;
+  assign fdi_end_bank = new_bank_q;
+
   assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only;
+
 
   // GENERATOR START
   // read pass of the stored symbol, exchange, or write pass of the next one

@@ -12,6 +12,8 @@ module dln_fft #(
     input  wire [23:0] sync_fill_data,
     input  wire        sync_fill_done,
     input  wire [31:0] sync_fill_desc,
+    input  wire [ 1:0] sync_open,
+    input  wire [ 1:0] sync_discard,
     input  wire        gi_dl_en,
     input  wire        gi_dl_we,
     input  wire [15:0] gi_dl_addr,
@@ -34,7 +36,9 @@ module dln_fft #(
     input  wire [14:0] fft_rd_addr,
     output wire [23:0] fft_rd_data,
     input  wire        work_done,
-    output reg         fft_drop
+    output reg         fft_drop,
+    output reg         fft_tag,
+    output reg         fft_tag_bank
 );
 
   `include "dln_defs.vh"
@@ -124,6 +128,14 @@ module dln_fft #(
   reg fft_pre_served_q;
 
   wire work_buf = ~fft_fill_sel_q;
+
+  // HELD SYMBOL
+  // A held symbol is transformed but not offered until sync gives the verdict
+  // on its frame. A discarded one is offered with the discard bit, so that
+  // pmap releases the buffer without a cell.
+  wire work_held = fft_work_desc_q[DLN_DESC_HOLD];
+  wire work_bank = fft_work_desc_q[DLN_DESC_BANK];
+  wire held_verdict = work_held && !sync_open[work_bank];
 
   // FILL INPUT
   // addresses past the buffer are dropped
@@ -225,6 +237,8 @@ module dln_fft #(
       fft_pre_exp       <= 5'd0;
       fft_work_abort    <= 1'b0;
       fft_drop          <= 1'b0;
+      fft_tag           <= 1'b0;
+      fft_tag_bank      <= 1'b0;
     end else if (sw_rst) begin
       fft_mode_q        <= MODE_DL;
       fft_work_state_q  <= WORK_EMPTY;
@@ -233,10 +247,12 @@ module dln_fft #(
       fft_pre_done      <= 1'b0;
       fft_work_abort    <= 1'b0;
       fft_drop          <= 1'b0;
+      fft_tag           <= 1'b0;
     end else begin
       fft_pre_done   <= 1'b0;
       fft_work_abort <= 1'b0;
       fft_drop       <= 1'b0;
+      fft_tag        <= 1'b0;
 
       // ownership
       case (fft_mode_q)
@@ -274,7 +290,7 @@ module dln_fft #(
         fft_work_log2_q   <= fill_log2;
         fft_work_metric_q <= fft_fill_metric_q | fill_metric;
         fft_drop          <= fft_work_state_q != WORK_EMPTY;
-        fft_work_abort    <= fft_work_state_q == WORK_VALID;
+        fft_work_abort    <= (fft_work_state_q == WORK_VALID) && !work_held;
       end else if (eng_sym_start) begin
         fft_work_state_q <= WORK_TRANSFORM;
       end else if (eng_done && !eng_pre_mode && fft_work_state_q == WORK_TRANSFORM) begin
@@ -282,6 +298,17 @@ module dln_fft #(
         fft_work_desc_q[DLN_DESC_EXP_LSB+:DLN_EXP_W] <= eng_exp;
       end else if (work_done && fft_work_state_q == WORK_VALID) begin
         fft_work_state_q <= WORK_EMPTY;
+      end
+
+      // verdict on a held symbol
+      if (!swap && held_verdict) begin
+        fft_work_desc_q[DLN_DESC_HOLD] <= 1'b0;
+        if (sync_discard[work_bank]) begin
+          fft_work_desc_q[DLN_DESC_DISCARD] <= 1'b1;
+        end else begin
+          fft_tag      <= 1'b1;
+          fft_tag_bank <= work_bank;
+        end
       end
 
       // preamble transform
@@ -295,7 +322,7 @@ module dln_fft #(
     end
   end
 
-  assign fft_work_valid = fft_work_state_q == WORK_VALID;
+  assign fft_work_valid = (fft_work_state_q == WORK_VALID) && !work_held;
   assign fft_work_desc  = fft_work_desc_q;
   assign fft_pre_active = eng_busy && eng_pre_mode;
 

@@ -51,6 +51,8 @@ module dln_pmap #(
     // EVENTS
     output wire        pmap_drop_sym,
     output wire [15:0] pmap_drop_cells,
+    output wire        pmap_drop_bank,
+    output wire        pmap_drop_held,
     output wire        pmap_count_err,
     output wire        pmap_cfg_err,
     output wire [ 5:0] pmap_cfg_cause
@@ -267,6 +269,8 @@ module dln_pmap #(
       .pm_desc        (pm_desc),
       .drop_sym       (pmap_drop_sym),
       .drop_cells     (pmap_drop_cells),
+      .drop_bank      (pmap_drop_bank),
+      .drop_held      (pmap_drop_held),
       .count_err      (pmap_count_err),
       .cfg_err        (pmap_cfg_err),
       .cfg_cause      (pmap_cfg_cause)

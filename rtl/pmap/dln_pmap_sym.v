@@ -49,6 +49,8 @@ module dln_pmap_sym #(
     // EVENTS
     output reg        drop_sym,
     output reg [15:0] drop_cells,
+    output reg        drop_bank,
+    output reg        drop_held,
     output reg        count_err,
     output reg        cfg_err,
     output reg [ 5:0] cfg_cause
@@ -313,6 +315,17 @@ module dln_pmap_sym #(
   wire drop_count = fft_drop && (drop_own ?
                     (!drop_closed && !drop_excess && !sym_desc_q[DLN_DESC_DISCARD]) :
                     !drop_desc_q[DLN_DESC_DISCARD]);
+
+  // bank of a dropped symbol, and whether sync had released it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_bank <= 1'b0;
+      drop_held <= 1'b0;
+    end else if (drop_count) begin
+      drop_bank <= drop_own ? sym_desc_q[DLN_DESC_BANK] : drop_desc_q[DLN_DESC_BANK];
+      drop_held <= !drop_own && drop_desc_q[DLN_DESC_HOLD];
+    end
+  end
 
   // SEQUENCER
   always @(posedge clk or negedge rst_n) begin

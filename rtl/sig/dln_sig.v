@@ -11,6 +11,10 @@ module dln_sig #(
     input wire [511:0] cfg_acq,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // ACQUISITION STATE
+    input wire sync_tracking,
+    input wire sync_stop,
+
     // TABLE PORT
     input  wire        tbl_req,
     input  wire        tbl_we,
@@ -61,6 +65,7 @@ module dln_sig #(
   localparam integer POS_W = 12;  // signed bin position with pre-roll
   localparam integer OFFSETS = 22;  // offsets evaluated per pass
   localparam integer RANGE_MAX = 32;
+  localparam integer NARROW_MAX = 10;  // one pass of the evaluator
   localparam integer OFF_W = 7;
   localparam integer ACC_W = 28;
   localparam integer POWER_DROP = 6;  // power LSBs dropped before accumulation
@@ -117,9 +122,20 @@ module dln_sig #(
   wire [SCR_W-1:0] cfg_scr_taps = cfg_scr_word[15:0];
   wire [SCR_W-1:0] cfg_scr_init = cfg_scr_word[31:16];
 
-  wire [5:0] cfg_range = (cfg_range_raw > RANGE_MAX[5:0]) ? RANGE_MAX[5:0] : cfg_range_raw;
-  wire signed [OFF_W-1:0] range_lo = -$signed({1'b0, cfg_range});
-  wire signed [OFF_W-1:0] range_hi = $signed({1'b0, cfg_range});
+  wire [4:0] cfg_narrow_raw = cfg_sig_word[30:26];
+
+  // SEARCH RANGE
+  // Once an accepted decode's integer offset is in the frequency word, later
+  // preambles sit near zero and one pass of the evaluator covers them. The
+  // range is taken at the capture so that a change mid-search has no effect.
+  reg narrow_q;  // narrow range for the next capture
+  reg [5:0] range_q;  // range of the running search
+
+  wire [5:0] full_range = (cfg_range_raw > RANGE_MAX[5:0]) ? RANGE_MAX[5:0] : cfg_range_raw;
+  wire [5:0] narrow_range = (cfg_narrow_raw > NARROW_MAX[4:0]) ? NARROW_MAX[5:0] :
+      {1'b0, cfg_narrow_raw};
+  wire signed [OFF_W-1:0] range_lo = -$signed({1'b0, range_q});
+  wire signed [OFF_W-1:0] range_hi = $signed({1'b0, range_q});
 
   // CONTROL STATE
   reg [ST_W-1:0] sig_state_q;
@@ -304,6 +320,7 @@ module dln_sig #(
       select_index_q    <= 5'd0;
       cap_index_q       <= 32'd0;
       cap_frac_q        <= 32'd0;
+      range_q           <= 6'd0;
     end else if (sw_rst) begin
       sig_state_q    <= ST_IDLE;
       cap_seen_q     <= 1'b0;
@@ -331,6 +348,7 @@ module dln_sig #(
       case (sig_state_q)
         ST_IDLE: begin
           if (cap_rise) begin
+            range_q       <= narrow_q ? narrow_range : full_range;
             cap_seen_q    <= 1'b1;
             sig_fft_req_q <= 1'b1;
             cap_index_q   <= pre_cap_index;
@@ -622,6 +640,24 @@ module dln_sig #(
       size_log2_q <= size_entry;
       size_ok_q   <= size_valid;
       strong_q    <= decode_strong;
+    end
+  end
+
+  // NARROW RANGE STATE
+  // An accepted decode is the one trk adds to the frequency word: strong,
+  // mapped and outside tracking. The result registers are valid with sig_done.
+  wire decode_accepted = sig_done_q && strong_q && size_ok_q && !sync_tracking;
+  wire decode_weak = sig_done_q && !strong_q && !sync_tracking;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      narrow_q <= 1'b0;
+    end else if (sw_rst || sync_stop) begin
+      narrow_q <= 1'b0;
+    end else if (decode_accepted) begin
+      narrow_q <= 1'b1;
+    end else if (decode_weak) begin
+      narrow_q <= 1'b0;
     end
   end
 

@@ -17,6 +17,7 @@ module dln_sync #(
     // PREAMBLE AND SIGNATURE
     input wire        pre_peak,
     input wire [31:0] pre_peak_index,
+    input wire        pre_busy_miss,
     input wire        sig_done,
     input wire        sig_strong,
     input wire        sig_size_ok,
@@ -34,6 +35,7 @@ module dln_sync #(
 
     input wire trk_search_done,
     input wire fft_drop,
+    input wire [1:0] csr_bank_busy,
 
     // FILL
     output wire        sync_fill_valid,
@@ -48,6 +50,13 @@ module dln_sync #(
     output wire        sync_rate_valid,
     output wire [23:0] sync_rate_est,
     output wire        sync_adopt,
+    output wire        sync_adopt_bank,
+    output wire        sync_tag,
+    output wire        sync_tag_bank,
+    output wire [ 1:0] sync_open,
+    output wire [ 1:0] sync_discard,
+    output wire        sync_frame,
+    output wire        sync_pre_miss,
     output wire [ 2:0] sync_state,
     output wire        sync_lock,
     output wire        sync_lock_lost,
@@ -376,18 +385,16 @@ module dln_sync #(
   );
 
   wire [31:0] move_ext = grd_new_frame ? {{16{pa_move[15]}}, pa_move} : 32'd0;
+  wire [31:0] end_ext = {{(32 - LEN_W) {1'b0}}, geo_end_q};
 
-  // SIGNATURE CHECKS AND ADOPTION
-  // The first adoption after a reset keeps tag 0 and later ones toggle it, so
-  // the tag names the bank that csr filled last.
+  // SIGNATURE CHECKS
   reg         sg_done_q;
   reg         sg_strong_q;
   reg         sg_valid_q;
   reg  [ 3:0] sg_log2_q;
   reg  [31:0] sg_index_q;
-  reg         adopt_q;
-  reg         adopt_any_q;
-  reg         bank_tag_q;
+  reg         sg_adopt_q;
+  reg         sg_tracking_q;  // the decode came in tracking
 
   wire        size_above;
   wire        sig_mapped = sig_size_ok & (sig_size_log2 >= MIN_LOG2) & ~size_above;
@@ -409,14 +416,11 @@ module dln_sync #(
       sg_valid_q  <= 1'b0;
       sg_log2_q   <= 4'd0;
       sg_index_q  <= 32'd0;
-      adopt_q     <= 1'b0;
-      adopt_any_q <= 1'b0;
-      bank_tag_q  <= 1'b0;
+      sg_adopt_q  <= 1'b0;
+      sg_tracking_q <= 1'b0;
     end else if (sw_rst) begin
-      sg_done_q   <= 1'b0;
-      adopt_q     <= 1'b0;
-      adopt_any_q <= 1'b0;
-      bank_tag_q  <= 1'b0;
+      sg_done_q  <= 1'b0;
+      sg_adopt_q <= 1'b0;
     end else begin
       sg_done_q <= sig_done;
       if (sig_done) begin
@@ -425,12 +429,9 @@ module dln_sync #(
         sg_log2_q   <= sig_size_log2;
         sg_index_q  <= sig_index;
       end
-      adopt_q <= sig_done & sig_strong & sig_mapped;
-      if (adopt_q) begin
-        adopt_any_q <= 1'b1;
-        if (adopt_any_q) begin
-          bank_tag_q <= ~bank_tag_q;
-        end
+      sg_adopt_q <= sig_done & sig_strong & sig_mapped;
+      if (sig_done) begin
+        sg_tracking_q <= trk_on_q;
       end
     end
   end
@@ -468,6 +469,42 @@ module dln_sync #(
     end
   end
 
+  // FRAME RECORDS AND BANKS
+  wire        fr_start = grd_new_frame & trk_on_q & ~trk_lose;
+  wire [31:0] fr_expect = grd_win_q + end_ext + move_ext;
+  wire        fr_bank;
+  wire [ 1:0] fr_open;
+  wire [ 1:0] fr_discard;
+  wire        fr_adopt;
+  wire        fr_adopt_bank;
+  wire        fr_miss;
+
+  dln_sync_frame u_frame (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (sw_rst),
+      .tracking      (trk_on_q),
+      .lose          (trk_lose),
+      .frame_start   (fr_start),
+      .frame_expect  (fr_expect),
+      .tolerance     (cfg_track_tol),
+      .size_log2     (geo_log2_q),
+      .sample_index  (smp_index_q),
+      .pre_peak      (pre_peak),
+      .pre_peak_index(pre_peak_index),
+      .pre_busy_miss (pre_busy_miss),
+      .decode        (sg_done_q),
+      .decode_index  (sg_index_q),
+      .acq_adopt     (sg_adopt_q & ~sg_tracking_q & ~trk_on_q),
+      .bank_busy     (csr_bank_busy),
+      .cur_bank      (fr_bank),
+      .open          (fr_open),
+      .discard       (fr_discard),
+      .adopt         (fr_adopt),
+      .adopt_bank    (fr_adopt_bank),
+      .pre_miss      (fr_miss)
+  );
+
   // GRID UPDATE
   // A decode that finds no measurement run in progress restarts the grid
   // from its preamble, so a grid started from a poor detection recovers.
@@ -477,7 +514,6 @@ module dln_sync #(
   wire [31:0] step_ext = {{(32 - LEN_W) {1'b0}}, geo_step_q};
   wire [31:0] frame_step_ext = {{(32 - LEN_W) {1'b0}}, geo_frame_step_q};
   wire [31:0] pre_to_win_ext = {{(32 - LEN_W) {1'b0}}, geo_pre_to_win_q};
-  wire [31:0] end_ext = {{(32 - LEN_W) {1'b0}}, geo_end_q};
   wire [31:0] win_base = grd_advance ? (grd_win_q + (sym_last ? frame_step_ext : step_ext)) :
       grd_win_q;
   wire [31:0] pre_base = grd_new_frame ? (grd_win_q + end_ext) : grd_pre_q;
@@ -533,6 +569,7 @@ module dln_sync #(
   reg  [ 3:0] ds_log2_q;
   reg         ds_discard_q;
   reg         ds_pair_q;
+  reg         ds_bank_q;
   reg         upd_pending_q;  // window done, update due at the next guard
   reg         upd_q;
 
@@ -567,6 +604,7 @@ module dln_sync #(
       ds_log2_q     <= 4'd0;
       ds_discard_q  <= 1'b0;
       ds_pair_q     <= 1'b0;
+      ds_bank_q     <= 1'b0;
       upd_pending_q <= 1'b0;
       upd_q         <= 1'b0;
     end else if (sw_rst || trk_lose || !trk_on_q) begin
@@ -602,18 +640,20 @@ module dln_sync #(
         ds_log2_q    <= geo_log2_q;
         ds_discard_q <= ~out_next;
         ds_pair_q    <= sym_pair;
+        ds_bank_q    <= fr_bank;
       end
       fl_last_q <= fl_end;
       fl_done_q <= fl_last_q;
       if (fl_last_q) begin
         fl_pair_q <= 1'b1;
         fl_desc_q <= {
-          5'd0,
+          4'd0,
+          ~ds_discard_q & fr_open[ds_bank_q],
           ds_pair_q,
           ds_discard_q,
           5'd0,
           ds_log2_q,
-          bank_tag_q,
+          ds_bank_q,
           ds_last_q,
           ds_first_q,
           ds_p2_q,
@@ -670,7 +710,14 @@ module dln_sync #(
   assign sync_fe_update  = upd_q;
   assign sync_rate_valid = rate_done & trk_on_q;
   assign sync_rate_est   = rate_word;
-  assign sync_adopt      = adopt_q;
+  assign sync_adopt      = fr_adopt;
+  assign sync_adopt_bank = fr_adopt_bank;
+  assign sync_tag        = fl_done_q & ~fl_desc_q[DLN_DESC_DISCARD] & ~fl_desc_q[DLN_DESC_HOLD];
+  assign sync_tag_bank   = fl_desc_q[DLN_DESC_BANK];
+  assign sync_open       = fr_open;
+  assign sync_discard    = fr_discard;
+  assign sync_frame      = fr_start & (trk_mode_q == DLN_ST_TRACK);
+  assign sync_pre_miss   = fr_miss;
   assign sync_state      = st_state_q;
   assign sync_lock       = trk_on_q;
   assign sync_lock_lost  = trk_end_q;

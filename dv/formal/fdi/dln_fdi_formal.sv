@@ -103,7 +103,9 @@ module dln_fdi_formal (
       .fdi_drop_sym   (drop_sym),
       .fdi_drop_cells (drop_cells),
       .fdi_count_err  (count_err),
-      .fdi_cfg_err    (cfg_err)
+      .fdi_cfg_err    (cfg_err),
+      .fdi_end        (),
+      .fdi_end_bank   ()
   );
 
   // REFERENCE ORDER

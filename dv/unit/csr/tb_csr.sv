@@ -55,7 +55,7 @@ module tb_csr;
     add_reg(16'h050, RW, 32'h0000_0020, 32'h07FF_07FF);  // GI67
     add_reg(16'h054, RW, 32'h01E2_021E, 32'h07FF_07FF);  // PRE_LEN
     add_reg(16'h058, RW, 32'h0040_300A, 32'hFFFF_FF1F);  // PRE_THR
-    add_reg(16'h05C, RW, 32'h0050_2820, 32'h01FF_7F3F);  // SIG
+    add_reg(16'h05C, RW, 32'h0C50_2820, 32'h7DFF_7F3F);  // SIG
     add_reg(16'h060, RW, 32'h0, 32'hFFFF_FFFF);  // SIG_SCR
     add_reg(16'h064, RW, 32'h0, 32'hFFFF_FFFF);  // SIZE_MAP0
     add_reg(16'h068, RW, 32'h0, 32'hFFFF_FFFF);  // SIZE_MAP1
@@ -81,7 +81,7 @@ module tb_csr;
     add_reg(16'h13C, RW, 32'h0, 32'hFFFF_FFFF);  // PERM_O0
     add_reg(16'h140, RW, 32'h0, 32'h00FF_FFFF);  // PERM_O1
     for (int a = 'h200; a <= 'h228; a += 4) add_reg(a[15:0], RO, 32'h0, 32'h0);
-    for (int a = 'h240; a <= 'h25C; a += 4) add_reg(a[15:0], RC, 32'h0, 32'h0);
+    for (int a = 'h240; a <= 'h268; a += 4) add_reg(a[15:0], RC, 32'h0, 32'h0);
   endfunction
 
   // CLOCK, RESET, DUT
@@ -104,7 +104,12 @@ module tb_csr;
   logic pready, pslverr, irq, sw_rst;
   logic [32*16-1:0] cfg_acq;
   logic [32*18-1:0] cfg_sym0, cfg_sym1;
-  logic sync_adopt = 1'b0;
+  logic sync_adopt = 1'b0, sync_adopt_bank = 1'b0;
+  logic sync_tag = 1'b0, sync_tag_bank = 1'b0, fft_tag = 1'b0, fft_tag_bank = 1'b0;
+  logic pmap_drop_sym = 1'b0, pmap_drop_bank = 1'b0, pmap_drop_held = 1'b0, fdi_end = 1'b0, fdi_end_bank = 1'b0;
+  logic cfg_err_bank = 1'b0;
+  logic [1:0] csr_bank_busy;
+  logic sync_frame = 1'b0, sync_pre_miss = 1'b0, out_sym_end = 1'b0;
   logic tbl_pmap_req, tbl_pmap_we, tbl_sig_req, tbl_sig_we;
   logic [15:0] tbl_pmap_addr, tbl_sig_addr;
   logic [31:0] tbl_pmap_wdata, tbl_sig_wdata;
@@ -150,6 +155,18 @@ module tb_csr;
       .cfg_sym0       (cfg_sym0),
       .cfg_sym1       (cfg_sym1),
       .sync_adopt     (sync_adopt),
+      .sync_adopt_bank(sync_adopt_bank),
+      .sync_tag       (sync_tag),
+      .sync_tag_bank  (sync_tag_bank),
+      .fft_tag        (fft_tag),
+      .fft_tag_bank   (fft_tag_bank),
+      .pmap_drop_sym  (pmap_drop_sym),
+      .pmap_drop_bank (pmap_drop_bank),
+      .pmap_drop_held (pmap_drop_held),
+      .fdi_end        (fdi_end),
+      .fdi_end_bank   (fdi_end_bank),
+      .cfg_err_bank   (cfg_err_bank),
+      .csr_bank_busy  (csr_bank_busy),
       .tbl_pmap_req   (tbl_pmap_req),
       .tbl_pmap_we    (tbl_pmap_we),
       .tbl_pmap_addr  (tbl_pmap_addr),
@@ -185,6 +202,9 @@ module tb_csr;
       .sync_state     (sync_state),
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
+      .sync_frame     (sync_frame),
+      .sync_pre_miss  (sync_pre_miss),
+      .out_sym_end    (out_sym_end),
       .trk_freq_word  (trk_freq_word),
       .trk_phase_word (trk_phase_word),
       .trk_rate_word  (trk_rate_word),
@@ -435,7 +455,7 @@ module tb_csr;
         16'h01FC,
         16'h022C,
         16'h023C,
-        16'h0260,
+        16'h026C,
         16'h1000,
         16'h1FFC,
         16'h4000 + 16'(4 * TR_ENTRIES),
@@ -543,7 +563,7 @@ module tb_csr;
 
   task automatic test_events_and_counters();
     write_ok(16'h008, 32'h3FF);
-    for (int a = 'h240; a <= 'h25C; a += 4) write_ok(a[15:0], 32'h0);
+    for (int a = 'h240; a <= 'h268; a += 4) write_ok(a[15:0], 32'h0);
     // decode outcomes
     @(negedge clk);
     sig_done = 1;
@@ -598,6 +618,16 @@ module tb_csr;
     read_expect(16'h240, 32'd1, "CNT_IN_OVF");
     pulse(pre_busy_miss);
     read_expect(16'h244, 32'd1, "CNT_PRE_BUSY");
+    pulse(out_sym_end);
+    pulse(out_sym_end);
+    read_expect(16'h260, 32'd2, "CNT_SYM_OUT");
+    pulse(sync_frame);
+    read_expect(16'h264, 32'd1, "CNT_FRAMES");
+    pulse(sync_pre_miss);
+    pulse(sync_pre_miss);
+    pulse(sync_pre_miss);
+    read_expect(16'h268, 32'd3, "CNT_PRE_MISS");
+    read_expect(16'h008, 32'h1C1, "no interrupt bit for the statistics counters");
     // clear against a same-cycle increment reads zero
     @(negedge clk);
     apb_setup(1'b1, 16'h240, 32'hFFFF_FFFF, 4'hF);
@@ -709,16 +739,71 @@ module tb_csr;
     write_ok(16'h008, 32'h3FF);
   endtask
 
-  // shadow banks: live copy, first adoption into bank 0, then alternating
+  // shadow banks: live copy, adoption into the bank that sync names
   function automatic logic [31:0] bank_word(input logic [32*18-1:0] bank, input int w);
     return bank[32*w+:32];
   endfunction
 
-  task automatic adopt_pulse();
+  task automatic adopt_pulse(input logic bank);
     @(negedge clk);
     sync_adopt = 1'b1;
+    sync_adopt_bank = bank;
     @(negedge clk);
     sync_adopt = 1'b0;
+  endtask
+
+  // one event of the symbol bookkeeping in one cycle
+  task automatic use_event(ref logic strobe, ref logic bank_sel, input logic bank);
+    @(negedge clk);
+    strobe = 1'b1;
+    bank_sel = bank;
+    @(negedge clk);
+    strobe = 1'b0;
+  endtask
+
+  // A bank is in use from the tag of a symbol to its end, counted per bank.
+  task automatic test_banks_in_use();
+    check(csr_bank_busy == 2'b00, "bank in use with no symbol tagged");
+    use_event(sync_tag, sync_tag_bank, 1'b0);
+    check(csr_bank_busy == 2'b01, "a tag at fill did not mark bank 0");
+    use_event(fft_tag, fft_tag_bank, 1'b1);
+    check(csr_bank_busy == 2'b11, "a released held symbol did not mark bank 1");
+    use_event(sync_tag, sync_tag_bank, 1'b0);
+    use_event(fdi_end, fdi_end_bank, 1'b0);
+    check(csr_bank_busy == 2'b11, "bank 0 free with one of two symbols left");
+    use_event(pmap_drop_sym, pmap_drop_bank, 1'b0);
+    check(csr_bank_busy == 2'b10, "bank 0 in use after both symbols ended");
+    // a held symbol that pmap drops was never tagged
+    pmap_drop_held = 1'b1;
+    use_event(pmap_drop_sym, pmap_drop_bank, 1'b1);
+    pmap_drop_held = 1'b0;
+    check(csr_bank_busy == 2'b10, "a dropped held symbol ended a tagged one");
+    // a configuration error ends the symbol of the bank it names
+    cfg_err_bank = 1'b1;
+    pulse(pmap_cfg_err);
+    check(csr_bank_busy == 2'b00, "bank 1 in use after its symbol was refused");
+    // a tag and two ends of different banks in one cycle
+    use_event(sync_tag, sync_tag_bank, 1'b1);
+    use_event(sync_tag, sync_tag_bank, 1'b0);
+    @(negedge clk);
+    sync_tag = 1'b1;
+    sync_tag_bank = 1'b1;
+    fdi_end = 1'b1;
+    fdi_end_bank = 1'b1;
+    pmap_drop_sym = 1'b1;
+    pmap_drop_bank = 1'b0;
+    @(negedge clk);
+    sync_tag = 1'b0;
+    fdi_end = 1'b0;
+    pmap_drop_sym = 1'b0;
+    check(csr_bank_busy == 2'b10, "events of one cycle miscounted");
+    use_event(fdi_end, fdi_end_bank, 1'b1);
+    check(csr_bank_busy == 2'b00, "bank 1 in use after its last symbol ended");
+    // a software reset forgets every symbol in flight
+    use_event(sync_tag, sync_tag_bank, 1'b0);
+    write_ok(16'h004, 32'h3);
+    check(csr_bank_busy == 2'b00, "bank in use after a software reset");
+    write_ok(16'h008, 32'h3FF);
   endtask
 
   task automatic test_banks();
@@ -732,19 +817,20 @@ module tb_csr;
     for (int w = 0; w < 17; w++)
       check(bank_word(cfg_sym0, w) == 0 && bank_word(cfg_sym1, w) == 0,
             "bank filled before any adoption");
-    adopt_pulse();
+    adopt_pulse(1'b1);
     for (int w = 0; w < 17; w++) begin
-      check(bank_word(cfg_sym0, w) == live[w], $sformatf("first adoption, bank 0 word %0d", w));
-      check(bank_word(cfg_sym1, w) == 0, $sformatf("first adoption touched bank 1 word %0d", w));
-      old0[w] = live[w];
+      check(bank_word(cfg_sym1, w) == live[w], $sformatf("adoption into bank 1, word %0d", w));
+      check(bank_word(cfg_sym0, w) == 0, $sformatf("adoption into bank 1 touched bank 0 word %0d", w));
+      old1[w] = live[w];
     end
-    check(bank_word(cfg_sym0, 17) == 0, "spare word of bank 0");
+    check(bank_word(cfg_sym1, 17) == 0, "spare word of bank 1");
     // a write in the cycle of the adoption reaches the next adoption only
     @(negedge clk);
     apb_setup(1'b1, 16'h10C, 32'h1234_5678, 4'hF);
     @(negedge clk);
     penable    = 1'b1;
     sync_adopt = 1'b1;
+    sync_adopt_bank = 1'b0;
     @(posedge clk);
     check(pready, "register write stalled");
     @(negedge clk);
@@ -752,22 +838,26 @@ module tb_csr;
     psel       = 1'b0;
     penable    = 1'b0;
     for (int w = 0; w < 17; w++) begin
-      check(bank_word(cfg_sym1, w) == live[w], $sformatf("second adoption, bank 1 word %0d", w));
-      check(bank_word(cfg_sym0, w) == old0[w], $sformatf(
-            "second adoption touched bank 0 word %0d", w));
-      old1[w] = live[w];
+      check(bank_word(cfg_sym0, w) == live[w], $sformatf("adoption into bank 0, word %0d", w));
+      check(bank_word(cfg_sym1, w) == old1[w], $sformatf(
+            "adoption into bank 0 touched bank 1 word %0d", w));
+      old0[w] = live[w];
     end
     live[3] = 32'h1234_5678 & 32'h7FFF_7FFF;
     read_expect(16'h10C, live[3], "live copy after same-cycle write");
-    adopt_pulse();
-    check(bank_word(cfg_sym0, 3) == live[3], "third adoption carries the same-cycle write");
-    check(bank_word(cfg_sym1, 3) == old1[3], "third adoption touched bank 1");
-    // a software reset returns the pointer to bank 0
+    // the same bank twice: adoptions need not alternate
+    adopt_pulse(1'b0);
+    check(bank_word(cfg_sym0, 3) == live[3], "next adoption carries the same-cycle write");
+    check(bank_word(cfg_sym1, 3) == old1[3], "adoption into bank 0 touched bank 1");
+    // a software reset leaves the banks alone
     write_ok(16'h004, 32'h3);
+    check(bank_word(cfg_sym0, 3) == live[3] && bank_word(cfg_sym1, 3) == old1[3],
+          "software reset changed a bank");
     write_ok(16'h110, 32'h0000_0ABC);
-    adopt_pulse();
-    check(bank_word(cfg_sym0, 4) == 32'h0000_0ABC, "first adoption after software reset, bank 0");
-    check(bank_word(cfg_sym1, 4) == old1[4], "first adoption after software reset touched bank 1");
+    adopt_pulse(1'b1);
+    check(bank_word(cfg_sym1, 4) == 32'h0000_0ABC, "adoption into bank 1 after software reset");
+    check(bank_word(cfg_sym0, 4) == old0[4], "adoption after software reset touched bank 0");
+    test_banks_in_use();
     // acquisition words reach cfg_acq
     for (int w = 0; w < 15; w++) begin
       check(cfg_acq[32*w+:32] == regs_reset(16'h040 + 16'(4 * w)), $sformatf("cfg_acq word %0d", w
@@ -805,7 +895,7 @@ module tb_csr;
         // the next transfer starts in the first cycle of the reset pulse
         apb_setup(1'b0, 16'h05C, 32'h0, 4'h0);
         apb_finish(data, err);
-        check(!err && data == (32'h0012_3456 & 32'h01FF_7F3F), "access right after software reset");
+        check(!err && data == (32'h0012_3456 & 32'h7DFF_7F3F), "access right after software reset");
         check(last_waits == 0, "access right after software reset stalled");
       end
       begin
@@ -824,7 +914,7 @@ module tb_csr;
     check(sw_rst, "sw_rst low while disabled");
     write_ok(16'h008, 32'h3FF);
     write_ok(16'h240, 32'h0);
-    write_ok(16'h05C, 32'h0050_2820);
+    write_ok(16'h05C, 32'h0C50_2820);
   endtask
 
   // hardware reset in mid-traffic: during a stalled table access, then an
@@ -894,21 +984,21 @@ module tb_csr;
   bit random_phase = 0;
   logic [9:0] model_status, model_enable;
   logic [5:0] model_cfg_err;
-  logic [31:0] model_count[8];
+  logic [31:0] model_count[11];
   logic model_lock_q;
   logic [31:0] value_at_setup;
   bit setup_seen;
 
   function automatic bit modelled(input logic [15:0] word);
     return word == 16'h008 || word == 16'h00C || word == 16'h010 ||
-        (word >= 16'h240 && word <= 16'h25C);
+        (word >= 16'h240 && word <= 16'h268);
   endfunction
 
   function automatic logic [31:0] model_value(input logic [15:0] word);
     if (word == 16'h008) return {22'h0, model_status};
     if (word == 16'h00C) return {22'h0, model_enable};
     if (word == 16'h010) return {26'h0, model_cfg_err};
-    if (word >= 16'h240 && word <= 16'h25C) return model_count[3'((word-16'h240)>>2)];
+    if (word >= 16'h240 && word <= 16'h268) return model_count[4'((word-16'h240)>>2)];
     return 32'h0;
   endfunction
 
@@ -964,7 +1054,10 @@ module tb_csr;
       model_count[5] = saturate(model_count[5], fdi_drop_sym);
       model_count[6] = saturate(model_count[6], fdi_drop_sym ? int'(fdi_drop_cells) : 0);
       model_count[7] = saturate(model_count[7], sync_lock_lost);
-      if (commit && word >= 16'h240 && word <= 16'h25C) model_count[3'((word-16'h240)>>2)] = 32'h0;
+      model_count[8] = saturate(model_count[8], out_sym_end);
+      model_count[9] = saturate(model_count[9], sync_frame);
+      model_count[10] = saturate(model_count[10], sync_pre_miss);
+      if (commit && word >= 16'h240 && word <= 16'h268) model_count[4'((word-16'h240)>>2)] = 32'h0;
       model_lock_q = sync_lock;
     end
   end

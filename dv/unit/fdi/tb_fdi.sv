@@ -70,7 +70,9 @@ module tb_fdi;
       .fdi_drop_sym   (fdi_drop_sym),
       .fdi_drop_cells (fdi_drop_cells),
       .fdi_count_err  (fdi_count_err),
-      .fdi_cfg_err    (fdi_cfg_err)
+      .fdi_cfg_err    (fdi_cfg_err),
+      .fdi_end        (),
+      .fdi_end_bank   ()
   );
 
   // REFERENCE MODEL

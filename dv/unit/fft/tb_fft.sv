@@ -65,6 +65,10 @@ module tb_fft #(
   logic [23:0] fft_rd_data;
   logic        work_done = 1'b0;
   logic        fft_drop;
+  logic [ 1:0] sync_open = 2'b00;
+  logic [ 1:0] sync_discard = 2'b00;
+  logic        fft_tag;
+  logic        fft_tag_bank;
 
   dln_fft #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
@@ -79,6 +83,8 @@ module tb_fft #(
       .sync_fill_data (sync_fill_data),
       .sync_fill_done (sync_fill_done),
       .sync_fill_desc (sync_fill_desc),
+      .sync_open      (sync_open),
+      .sync_discard   (sync_discard),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -101,7 +107,9 @@ module tb_fft #(
       .fft_rd_addr    (fft_rd_addr),
       .fft_rd_data    (fft_rd_data),
       .work_done      (work_done),
-      .fft_drop       (fft_drop)
+      .fft_drop       (fft_drop),
+      .fft_tag        (fft_tag),
+      .fft_tag_bank   (fft_tag_bank)
   );
 
   // CAPTURE BANK MODEL
@@ -123,6 +131,15 @@ module tb_fft #(
   int abort_count = 0;
   int drop_count = 0;
   int pre_done_count = 0;
+  int tag_count = 0;
+  logic last_tag_bank = 1'b0;
+  always @(posedge clk) begin
+    if (fft_tag) begin
+      tag_count <= tag_count + 1;
+      last_tag_bank <= fft_tag_bank;
+    end
+  end
+
   always @(posedge clk) begin
     if (fft_work_abort) abort_count <= abort_count + 1;
     if (fft_drop) drop_count <= drop_count + 1;
@@ -302,6 +319,7 @@ module tb_fft #(
     logic [31:0] desc = $urandom;
     desc[19:16] = 4'(log2);
     desc[24:20] = 5'd0;
+    desc[27] = 1'b0;
     return desc;
   endfunction
 
@@ -715,6 +733,101 @@ module tb_fft #(
     if (fft_work_valid) release_work();
   endtask
 
+  // HELD SYMBOLS
+  // A held symbol is transformed but not offered until its bank's frame
+  // leaves sync_open. It is then offered as filled, or with DISCARD set when
+  // the frame ended tracking, and a held symbol met by the next swap is
+  // dropped without an abort.
+  task automatic expect_true(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic logic [31:0] held_desc(input int log2, input logic bank);
+    logic [31:0] desc = make_desc(log2);
+    desc[15] = bank;
+    desc[25] = 1'b0;
+    desc[27] = 1'b1;
+    return desc;
+  endfunction
+
+  task automatic hold_tests();
+    logic [31:0] desc;
+    int tags, drops, aborts;
+    longint cycles;
+
+    // released with its bank
+    sync_open <= 2'b01;
+    desc = held_desc(8, 1'b0);
+    tags = tag_count;
+    load_case("random_256");
+    fill(256, desc, 1'b1, '0);
+    repeat (4 * (256 / 4 + 40) + 200) @(posedge clk);
+    expect_true(!fft_work_valid, "held symbol offered while its frame is open");
+    expect_true(tag_count == tags, "held symbol tagged while its frame is open");
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    expect_true(cycles < 8, $sformatf("held symbol offered %0d cycles after the verdict", cycles));
+    expect_true(!fft_work_desc[27] && !fft_work_desc[25], "released symbol keeps HOLD or has DISCARD");
+    expect_true(fft_work_desc[19:0] == desc[19:0], "released symbol's descriptor changed");
+    repeat (2) @(posedge clk);
+    expect_true(tag_count == tags + 1 && last_tag_bank == 1'b0, "release did not tag bank 0");
+    read_out(256, 1'b1);
+    check_spectrum("held_256", 256, int'(fft_work_desc[24:20]), 1'b0, SQNR_MIN_DB, 0.0);
+    release_work();
+
+    // released before the transform ends, offered when it ends
+    sync_open <= 2'b10;
+    desc = held_desc(11, 1'b1);
+    tags = tag_count;
+    load_case("random_2048");
+    fill(2048, desc, 1'b1, '0);
+    repeat (20) @(posedge clk);
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    expect_true(tag_count == tags + 1 && last_tag_bank == 1'b1, "early release did not tag bank 1");
+    read_out(2048, 1'b1);
+    check_spectrum("held_2048", 2048, int'(fft_work_desc[24:20]), 1'b0, SQNR_MIN_DB, 0.0);
+    release_work();
+
+    // discarded: offered with DISCARD, without a tag
+    sync_open <= 2'b10;
+    desc = held_desc(8, 1'b1);
+    tags = tag_count;
+    load_case("random_256");
+    fill(256, desc, 1'b1, '0);
+    repeat (600) @(posedge clk);
+    sync_open    <= 2'b00;
+    sync_discard <= 2'b10;
+    wait_valid(cycles);
+    expect_true(!fft_work_desc[27] && fft_work_desc[25], "discarded symbol not offered with DISCARD alone");
+    expect_true(tag_count == tags, "discarded symbol tagged");
+    release_work();
+    sync_discard <= 2'b00;
+
+    // a held symbol met by the next swap is dropped, neither aborted nor ended
+    sync_open <= 2'b01;
+    tags   = tag_count;
+    drops  = drop_count;
+    aborts = abort_count;
+    fill(256, held_desc(8, 1'b0), 1'b1, '0);
+    repeat (600) @(posedge clk);
+    desc = make_desc(8);
+    desc[25] = 1'b0;
+    fill(256, desc, 1'b1, '0);
+    repeat (3) @(posedge clk);
+    expect_true(drop_count == drops + 1, "held symbol not dropped at the swap");
+    expect_true(abort_count == aborts, "held symbol aborted at the swap");
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    expect_true(fft_work_desc[27] == 1'b0 && fft_work_desc[19:0] == desc[19:0],
+                "symbol after the dropped held one not offered as filled");
+    expect_true(tag_count == tags, "the dropped held symbol was tagged later");
+    release_work();
+  endtask
+
   // MAIN
   initial begin
     longint cycles;
@@ -744,6 +857,8 @@ module tb_fft #(
 
     $display("- swap, abort and drop");
     swap_tests();
+    $display("- held symbols");
+    hold_tests();
     $display("- preamble and symbol priority");
     priority_tests();
     if (FFT_MAX_LOG2 == 15) begin

@@ -56,6 +56,8 @@ module tb_fft_prelevel #(
       .sync_fill_data (24'd0),
       .sync_fill_done (1'b0),
       .sync_fill_desc (32'd0),
+      .sync_open      (2'b00),
+      .sync_discard   (2'b00),
       .gi_dl_en       (1'b0),
       .gi_dl_we       (1'b0),
       .gi_dl_addr     (16'd0),
@@ -78,7 +80,9 @@ module tb_fft_prelevel #(
       .fft_rd_addr    (15'd0),
       .fft_rd_data    (fft_rd_data),
       .work_done      (1'b0),
-      .fft_drop       (fft_drop)
+      .fft_drop       (fft_drop),
+      .fft_tag        (),
+      .fft_tag_bank   ()
   );
 
   // CAPTURE BANK MODEL

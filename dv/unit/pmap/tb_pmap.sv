@@ -96,6 +96,8 @@ module tb_pmap;
       .pm_desc          (pm_desc),
       .pmap_drop_sym    (pmap_drop_sym),
       .pmap_drop_cells  (pmap_drop_cells),
+      .pmap_drop_bank   (),
+      .pmap_drop_held   (),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
       .pmap_cfg_cause   (pmap_cfg_cause)

@@ -3,7 +3,9 @@ module tb_sig;
 
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer FFT_CYCLES = 6000;  // transform time assumed for the bound check
-  localparam integer DONE_BOUND = 16000;
+  localparam integer PRE_FFT_CYCLES = 2927;  // preamble transform of dln_fft, measured in unit_fft
+  localparam integer BOUND_FULL = 7700;  // decode bound of the specification, full range
+  localparam integer BOUND_NARROW = 5500;  // and narrow range
   localparam integer ACK_BOUND = 14;
   localparam integer WATCHDOG = 2000000;
   localparam integer CASES = 12;
@@ -33,6 +35,9 @@ module tb_sig;
 
   // DUT PORTS
   logic [511:0] cfg_acq = '0;
+  logic sync_tracking = 1'b0;
+  logic sync_stop = 1'b0;
+  bit full_pass = 1'b1;  // the decode under test uses the full range
   logic tbl_req = 1'b0;
   logic tbl_we = 1'b0;
   logic [15:0] tbl_addr = '0;
@@ -68,6 +73,8 @@ module tb_sig;
       .rst_n          (rst_n),
       .sw_rst         (sw_rst),
       .cfg_acq        (cfg_acq),
+      .sync_tracking  (sync_tracking),
+      .sync_stop      (sync_stop),
       .tbl_req        (tbl_req),
       .tbl_we         (tbl_we),
       .tbl_addr       (tbl_addr),
@@ -229,6 +236,13 @@ module tb_sig;
   integer decode_cycles;
   integer sig_cycles;
 
+  // with restart low the decode follows the previous one of the same acquisition;
+  // narrow, when not negative, is written into SIG[30:26]; a decode that cannot
+  // give the case's full-range result is checked by the caller
+  integer narrow_field = -1;
+  bit restart = 1'b1;
+  bit check_result = 1'b1;
+
   task automatic run_case(input string name, input bit with_traffic, input bit abort_midway);
     integer start_cycle;
     integer fft_done_cycle;
@@ -239,6 +253,7 @@ module tb_sig;
     $readmemh({"dv/tests/cases/sig/", name, "/bank.hex"}, bank_mem);
     $readmemh({"dv/tests/cases/sig/", name, "/expect.hex"}, expect_words);
     cfg_acq[32*7+:32]  = expect_words[0];
+    if (narrow_field >= 0) cfg_acq[32*7+26+:5] = 5'(narrow_field);
     cfg_acq[32*8+:32]  = expect_words[1];
     cfg_acq[32*9+:32]  = expect_words[2];
     cfg_acq[32*10+:32] = expect_words[3];
@@ -253,6 +268,11 @@ module tb_sig;
     index_value        = $urandom;
     frac_value         = $urandom;
 
+    // a case is the first decode of an acquisition unless it follows another
+    @(posedge clk);
+    sync_stop <= restart;
+    @(posedge clk);
+    sync_stop <= 1'b0;
     @(posedge clk);
     pre_cap_ready <= 1'b1;
     pre_cap_index <= index_value;
@@ -292,19 +312,21 @@ module tb_sig;
     while (!sig_done) @(posedge clk);
     decode_cycles = cycle - start_cycle;
     sig_cycles = cycle - fft_done_cycle;
-    if (sig_s1 !== 3'(e_s1) || sig_s2 !== 4'(e_s2)) begin
+    if (!check_result) begin
+    end else if (sig_s1 !== 3'(e_s1) || sig_s2 !== 4'(e_s2)) begin
       $error("%s: S1 %0d S2 %0d, expected %0d %0d", name, sig_s1, sig_s2, e_s1, e_s2);
       errors++;
     end
-    if (sig_dist1 !== 7'((e_d1 > 127) ? 127 : e_d1) || sig_dist2 !== 9'(e_d2)) begin
+    if (check_result && (sig_dist1 !== 7'((e_d1 > 127) ? 127 : e_d1) || sig_dist2 !== 9'(e_d2))) begin
       $error("%s: distances %0d %0d, expected %0d %0d", name, sig_dist1, sig_dist2, e_d1, e_d2);
       errors++;
     end
-    if (sig_int_offset !== 7'(e_off)) begin
+    if (check_result && sig_int_offset !== 7'(e_off)) begin
       $error("%s: offset %0d, expected %0d", name, $signed(sig_int_offset), $signed(7'(e_off)));
       errors++;
     end
-    if (sig_size_log2 !== 4'(e_size) || sig_size_ok !== 1'(e_size_ok) || sig_strong !== 1'(e_strong)) begin
+    if (check_result && (sig_size_log2 !== 4'(e_size) || sig_size_ok !== 1'(e_size_ok) ||
+                         sig_strong !== 1'(e_strong))) begin
       $error("%s: size %0d ok %0d strong %0d, expected %0d %0d %0d", name, sig_size_log2,
              sig_size_ok, sig_strong, e_size, e_size_ok, e_strong);
       errors++;
@@ -313,8 +335,10 @@ module tb_sig;
       $error("%s: index or fractional word not passed through", name);
       errors++;
     end
-    if (decode_cycles > DONE_BOUND) begin
-      $error("%s: decode took %0d cycles from the capture", name, decode_cycles);
+    // the bound of the specification, with the transform time of dln_fft
+    if (sig_cycles + PRE_FFT_CYCLES > (full_pass ? BOUND_FULL : BOUND_NARROW)) begin
+      $error("%s: decode ends %0d cycles after the capture with the engine idle, bound %0d", name,
+             sig_cycles + PRE_FFT_CYCLES, full_pass ? BOUND_FULL : BOUND_NARROW);
       errors++;
     end
 
@@ -331,6 +355,93 @@ module tb_sig;
         "%s: S1 %0d S2 %0d d %0d/%0d offset %0d size %0d strong %0d, %0d cycles (%0d after the transform)",
         name, sig_s1, sig_s2, sig_dist1, sig_dist2, $signed(sig_int_offset), sig_size_log2,
         sig_strong, decode_cycles, sig_cycles);
+  endtask
+
+  // NARROW RANGE
+  // After an accepted decode (strong, mapped, outside tracking) the next
+  // capture is searched over plus or minus SIG[30:26], at most 10, in one pass.
+  // A weak narrow decode outside tracking and every restart bring back the
+  // full range.
+  task automatic expect_true(input bit ok, input string what);
+    if (!ok) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  function automatic int offset_now();
+    return int'($signed(sig_int_offset));
+  endfunction
+
+  task automatic narrow_tests();
+    integer full_cycles;
+    load_tables("offset_plus7");
+
+    // accepted full-range decode, then a narrow one of range 10 finds +7 in one pass
+    narrow_field = 10;
+    run_case("offset_plus7", 1'b0, 1'b0);
+    full_cycles = sig_cycles;
+    restart = 1'b0;
+    full_pass = 1'b0;
+    run_case("offset_plus7", 1'b0, 1'b0);
+    expect_true(full_cycles - sig_cycles >= 2 * 1024, $sformatf(
+                "narrow decode took %0d cycles after the transform, full range %0d", sig_cycles,
+                full_cycles));
+
+    // range 3 cannot reach +7; the weak result outside tracking restores the full range
+    narrow_field = 3;
+    check_result = 1'b0;
+    run_case("offset_plus7", 1'b0, 1'b0);
+    expect_true(offset_now() >= -3 && offset_now() <= 3, $sformatf(
+                "narrow range 3 gave offset %0d", offset_now()));
+    if (!sig_strong) begin
+      check_result = 1'b1;
+      full_pass = 1'b1;
+      run_case("offset_plus7", 1'b0, 1'b0);
+    end else begin
+      $display("narrow decode at range 3 was strong; the full range is not restored");
+    end
+
+    // in tracking a weak narrow decode keeps the narrow range
+    check_result = 1'b1;
+    full_pass = 1'b1;
+    restart = 1'b1;
+    run_case("offset_plus7", 1'b0, 1'b0);
+    restart = 1'b0;
+    sync_tracking <= 1'b1;
+    check_result = 1'b0;
+    full_pass = 1'b0;
+    run_case("offset_plus7", 1'b0, 1'b0);
+    run_case("offset_plus7", 1'b0, 1'b0);
+    expect_true(offset_now() >= -3 && offset_now() <= 3, $sformatf(
+                "second decode in tracking searched beyond the narrow range, offset %0d", offset_now()));
+    // the end of tracking restores the full range
+    sync_tracking <= 1'b0;
+    check_result = 1'b1;
+    full_pass = 1'b1;
+    restart = 1'b1;
+    run_case("offset_plus7", 1'b0, 1'b0);
+
+    // a narrow field above 10 searches plus or minus 10
+    load_tables("range20_minus20");
+    narrow_field = 31;
+    run_case("range20_minus20", 1'b0, 1'b0);
+    restart = 1'b0;
+    check_result = 1'b0;
+    full_pass = 1'b0;
+    run_case("range20_minus20", 1'b0, 1'b0);
+    expect_true(offset_now() >= -10 && offset_now() <= 10, $sformatf(
+                "narrow field 31 gave offset %0d", offset_now()));
+
+    // a software reset restores the full range
+    sw_rst <= 1'b1;
+    @(posedge clk);
+    sw_rst <= 1'b0;
+    check_result = 1'b1;
+    full_pass = 1'b1;
+    run_case("range20_minus20", 1'b0, 1'b0);
+    restart = 1'b1;
+    narrow_field = -1;
   endtask
 
   // SEQUENCE
@@ -364,6 +475,8 @@ module tb_sig;
     table_check_read(SIG_BASE + 16'h0040);
     table_check_read(PMAP_BASE + 16'h0010);
     run_case(case_names[0], 1'b1, 1'b0);
+
+    narrow_tests();
 
     $display("table accesses %0d, longest wait %0d cycles", table_accesses, tbl_wait_max);
     if (errors != 0) begin

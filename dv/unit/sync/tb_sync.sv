@@ -56,6 +56,12 @@ module tb_sync;
     bit      ctl_frozen;        // controller ignores decodes while tracking
     int      pre_error;         // preamble index error of the acquisition frames
     int      pre_error_frames;
+    int      sig_lat;           // decode after the peak
+    int      miss_frame;        // no preamble detected
+    int      busy_frame;        // the preamble finds the capture banks busy
+    int      nodecode_frame;    // detected, its decode never comes
+    int      bank_busy_frame;   // the bank this frame adopts into stays in use
+    int      bank_busy_until;   // samples after the frame's start
   } scenario_t;
 
   // CLOCK, RESET, DUT
@@ -73,6 +79,8 @@ module tb_sync;
   logic fe_valid = 0;
   logic [11:0] fe_i = 0, fe_q = 0;
   logic [31:0] fe_index = 0;
+  logic pre_busy_miss = 0;
+  logic [1:0] csr_bank_busy = 2'b00;
   logic pre_peak = 0, sig_done = 0, sig_strong = 0, sig_size_ok = 0, gi_peak = 0;
   logic [31:0] pre_peak_index = 0, sig_index = 0, gi_peak_index = 0;
   logic [3:0] sig_size_log2 = 0, gi_fft_log2 = 0;
@@ -83,6 +91,8 @@ module tb_sync;
 
   logic sync_fill_valid, sync_fill_done, sync_tracking, sync_fe_update, sync_rate_valid;
   logic sync_adopt, sync_lock, sync_lock_lost, sync_stop;
+  logic sync_adopt_bank, sync_tag, sync_tag_bank, sync_frame, sync_pre_miss;
+  logic [1:0] sync_open, sync_discard;
   logic [14:0] sync_fill_addr;
   logic [23:0] sync_fill_data;
   logic [31:0] sync_fill_desc;
@@ -102,6 +112,7 @@ module tb_sync;
       .fe_index       (fe_index),
       .pre_peak       (pre_peak),
       .pre_peak_index (pre_peak_index),
+      .pre_busy_miss  (pre_busy_miss),
       .sig_done       (sig_done),
       .sig_strong     (sig_strong),
       .sig_size_ok    (sig_size_ok),
@@ -116,6 +127,7 @@ module tb_sync;
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
       .fft_drop       (1'b0),
+      .csr_bank_busy  (csr_bank_busy),
       .sync_fill_valid(sync_fill_valid),
       .sync_fill_addr (sync_fill_addr),
       .sync_fill_data (sync_fill_data),
@@ -126,6 +138,13 @@ module tb_sync;
       .sync_rate_valid(sync_rate_valid),
       .sync_rate_est  (sync_rate_est),
       .sync_adopt     (sync_adopt),
+      .sync_adopt_bank(sync_adopt_bank),
+      .sync_tag       (sync_tag),
+      .sync_tag_bank  (sync_tag_bank),
+      .sync_open      (sync_open),
+      .sync_discard   (sync_discard),
+      .sync_frame     (sync_frame),
+      .sync_pre_miss  (sync_pre_miss),
       .sync_state     (sync_state),
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
@@ -229,8 +248,9 @@ module tb_sync;
       for (int s = 0; s < l; s++) begin
         useful[k][s] = scale(nominal + PRE_LEN + s * (n + g) + g);
       end
-      pre_at[start+PRE_LEN+PRE_LAT] = k;
-      sig_at[start+PRE_LEN+PRE_LAT+SIG_LAT] = k;
+      if (k != sc.miss_frame) pre_at[start+PRE_LEN+PRE_LAT] = k;
+      if (k != sc.miss_frame && k != sc.busy_frame && k != sc.nodecode_frame)
+        sig_at[start+PRE_LEN+PRE_LAT+sc.sig_lat] = k;
       for (int s = 0; s < l; s++) begin
         gi_at[useful[k][s]+n+GI_LAT+s%3] = useful[k][s] + sc.gi_bias +
             ((sc.gi_jitter == 0) ? 0 : $urandom_range(0, 2 * sc.gi_jitter) - sc.gi_jitter);
@@ -249,6 +269,7 @@ module tb_sync;
   // guard at the next preamble, then the count at the one after
   int     ctl_log2 = 11;
   int     decodes_accepted = 0;
+  int     decodes_acq = 0;
   int     adopt_pulses = 0;
 
   task automatic model_arrival(input int k);
@@ -274,6 +295,7 @@ module tb_sync;
                                    input int lg);
     if (!is_strong || !is_mapped) return;
     decodes_accepted++;
+    if (!sync_tracking) decodes_acq++;
     if (sc.ctl_frozen && sync_tracking) return;
     if (gi_known[0] == 1'b0 || lg != ctl_log2) begin
       ctl_log2 = lg;
@@ -298,6 +320,7 @@ module tb_sync;
   always @(posedge clk) begin
     fe_valid        <= 1'b0;
     pre_peak        <= 1'b0;
+    pre_busy_miss   <= 1'b0;
     sig_done        <= 1'b0;
     gi_peak         <= 1'b0;
     gi_param_change <= 1'b0;
@@ -324,6 +347,7 @@ module tb_sync;
         if (pre_at.exists(stream_index)) begin
           if (sync_tracking) model_arrival(int'(pre_at[stream_index]));
           pre_peak       <= 1'b1;
+          pre_busy_miss  <= (int'(pre_at[stream_index]) == sc.busy_frame);
           pre_peak_index <= 32'(pre_reported(int'(pre_at[stream_index])));
         end
         if (gi_at.exists(stream_index) && !sync_tracking && gi_known[0]) begin
@@ -367,6 +391,126 @@ module tb_sync;
     end
   end
 
+  // HOLD MODEL
+  // Frame k in tracking is released when both its verdict is known and its
+  // adoption has taken place, at the sample the specification gives.
+  localparam int PEAK_DUE = PRE_LEN + 640;
+
+  int     open_frame[2];
+  int     frame_bank[MAX_FRAMES];
+  longint frame_adopt_at[MAX_FRAMES];
+  int     frame_adoptions[MAX_FRAMES];
+  bit     frame_released[MAX_FRAMES];
+  int     adopt_acq = 0, pre_misses = 0, holds_seen = 0, releases_checked = 0;
+  longint pre_miss_at = -1;
+  logic [1:0] open_q = 2'b00;
+  int     pending_frame[$];
+  int     pending_bank[$];
+
+  function automatic int decode_due(input int lg);
+    return (lg == 15) ? 11000 : (lg == 14) ? 5600 : 4400;
+  endfunction
+
+  function automatic longint confirm_at(input int k);
+    if (k == sc.miss_frame) return pre_start[k] + sc.track_tol + PEAK_DUE;
+    return pre_start[k] + PRE_LEN + PRE_LAT;
+  endfunction
+
+  function automatic longint adopt_at(input int k);
+    longint a = confirm_at(k);
+    if (k == sc.bank_busy_frame && pre_start[k] + sc.bank_busy_until > a)
+      a = pre_start[k] + sc.bank_busy_until;
+    return a;
+  endfunction
+
+  function automatic longint release_at(input int k);
+    longint v;
+    if (k == sc.miss_frame || k == sc.busy_frame) v = confirm_at(k);
+    else if (k == sc.nodecode_frame) v = pre_start[k] + sc.track_tol + decode_due(frame_log2[k]);
+    else v = pre_start[k] + PRE_LEN + PRE_LAT + sc.sig_lat;
+    return (adopt_at(k) > v) ? adopt_at(k) : v;
+  endfunction
+
+  function automatic int nearest_frame(input longint x);
+    int best = 0;
+    for (int k = 1; k < sc.frames; k++)
+      if ((x - pre_start[k] < 0 ? pre_start[k] - x : x - pre_start[k]) <
+          (x - pre_start[best] < 0 ? pre_start[best] - x : x - pre_start[best]))
+        best = k;
+    return best;
+  endfunction
+
+  function automatic int frame_of(input longint x);
+    int f = 0;
+    for (int k = 0; k < sc.frames; k++) if (pre_start[k] <= x) f = k;
+    return f;
+  endfunction
+
+  function automatic bit near(input longint a, input longint b, input int slack);
+    return (a - b <= slack) && (b - a <= slack);
+  endfunction
+
+  int frame_k;
+
+  always @(posedge clk) begin
+    if (rst_n && !sw_rst && !models_clear) begin
+      for (int b = 0; b < 2; b++) begin
+        if (sync_open[b] && !open_q[b]) begin
+          open_frame[b] = nearest_frame(last_sample);
+          if (open_frame[b] == sc.bank_busy_frame) csr_bank_busy[b] <= 1'b1;
+        end
+        if (!sync_open[b] && open_q[b] && !sync_lock_lost) begin
+          frame_k = open_frame[b];
+          frame_released[frame_k] = 1;
+          releases_checked++;
+          check(near(last_sample, release_at(frame_k), 4 + ((sc.jump < 0) ? -sc.jump : sc.jump)),
+                $sformatf("%s: frame %0d released at sample %0d, expected %0d", sc.name, frame_k,
+                          last_sample, release_at(frame_k)));
+        end
+        if (csr_bank_busy[b] && open_frame[b] >= 0 &&
+            last_sample >= pre_start[open_frame[b]] + sc.bank_busy_until)
+          csr_bank_busy[b] <= 1'b0;
+      end
+      if (sync_lock_lost) begin
+        check((sync_discard & open_q) == open_q && sync_open == 2'b00, $sformatf(
+              "%s: frames discarded %b, open at the end of tracking %b", sc.name, sync_discard, open_q));
+      end
+      open_q = sync_open;
+
+      if (sync_adopt) begin
+        check(!csr_bank_busy[sync_adopt_bank], "adoption into a bank in use");
+        if (!sync_tracking) begin
+          adopt_acq++;
+        end else begin
+          frame_k = frame_of(last_sample + sc.track_tol);
+          frame_adoptions[frame_k]++;
+          frame_adopt_at[frame_k] = last_sample;
+          frame_bank[frame_k] = sync_adopt_bank;
+          check(near(last_sample, adopt_at(frame_k), 4 + ((sc.jump < 0) ? -sc.jump : sc.jump)),
+                $sformatf("%s: frame %0d adopted at sample %0d, expected %0d", sc.name, frame_k,
+                          last_sample, adopt_at(frame_k)));
+          if (frame_k > 0 && frame_adoptions[frame_k-1] > 0)
+            check(frame_bank[frame_k] != frame_bank[frame_k-1], $sformatf(
+                  "%s: frames %0d and %0d adopted into the same bank", sc.name, frame_k - 1, frame_k));
+          for (int i = pending_frame.size() - 1; i >= 0; i--) begin
+            if (pending_frame[i] == frame_k) begin
+              check(pending_bank[i] == sync_adopt_bank, $sformatf(
+                    "%s: held window of frame %0d has bank %0d, its frame adopted %0d", sc.name,
+                    frame_k, pending_bank[i], sync_adopt_bank));
+              pending_frame.delete(i);
+              pending_bank.delete(i);
+            end
+          end
+        end
+      end
+
+      if (sync_pre_miss) begin
+        pre_misses++;
+        pre_miss_at = last_sample;
+      end
+    end
+  end
+
   // OBSERVERS
 
   // a sample inside the guard of some symbol and before its window, with
@@ -374,6 +518,7 @@ module tb_sync;
   function automatic bit in_guard(input longint x);
     int b, slack;
     if (sc.ppm != 0.0) return 1;
+    if (sc.ending == END_SIZE && sc.end_frame >= 0 && x >= pre_start[sc.end_frame]) return 1;
     slack = sc.gi_jitter + sc.gi_bias + 1 + ((sc.jump < 0) ? -sc.jump : sc.jump);
     for (int k = 0; k < sc.frames; k++) begin
       b = (sc.backoff < frame_guard[k]) ? sc.backoff : frame_guard[k];
@@ -415,7 +560,7 @@ module tb_sync;
 
       if (sync_adopt) begin
         adopt_pulses++;
-        if (adoptions > 0) bank_tag ^= 1;
+        bank_tag = sync_adopt_bank;
         adoptions++;
       end
 
@@ -487,8 +632,9 @@ module tb_sync;
     // window position against the true symbol start
     settled = (sc.jump == 0) || (win_frame < sc.jump_frame) ||
               (win_frame > sc.jump_frame + (1 << sc.avg_shift));
-    // without a front end in the loop a clock offset drifts the windows
-    if (sc.ppm != 0.0) begin
+    // without a front end in the loop a clock offset drifts the windows, and
+    // windows after a size-changing preamble keep the old size until its decode
+    if (sc.ppm != 0.0 || (sc.ending == END_SIZE && win_frame >= sc.end_frame)) begin
     end else if (settled) begin
       if ((win_err < 0 ? -win_err : win_err) > max_err_settled)
         max_err_settled = (win_err < 0 ? -win_err : win_err);
@@ -502,7 +648,8 @@ module tb_sync;
     end
     // With biased symbol peaks the grid leaves acquisition off, and the
     // preamble of the accepted decode, measured at lock, sets every output window.
-    if (sc.ppm == 0.0 && sc.gi_jitter == 0 && (sc.gi_bias == 0 || out_started)) begin
+    if (sc.ppm == 0.0 && sc.gi_jitter == 0 && (sc.gi_bias == 0 || out_started) &&
+        !(sc.ending == END_SIZE && win_frame >= sc.end_frame)) begin
       check(win_err == expect_err[win_frame], $sformatf(
             "%s: window of frame %0d off by %0d, the averaged moves give %0d",
             sc.name,
@@ -517,19 +664,43 @@ module tb_sync;
     check(d[12] == (win_sym < np2), "descriptor P2 flag");
     check(d[13] == (win_sym == 0), "descriptor FIRST flag");
     check(d[14] == (win_sym == nsym - 1), "descriptor LAST flag");
-    check(d[15] == bank_tag[0], $sformatf("descriptor bank %0d, expected %0d", d[15], bank_tag));
-    check(d[19:16] == 4'(lg), "descriptor FFT size");
+    if (d[25] || !sync_tracking) begin
+      check(d[15] == bank_tag[0], $sformatf("descriptor bank %0d, expected %0d", d[15], bank_tag));
+      check(!d[27], "descriptor of a window without output is held");
+    end else if (sc.ending != END_NONE && win_frame >= sc.end_frame) begin
+      holds_seen += d[27];
+    end else begin
+      longint r = release_at(win_frame);
+      if (!near(last_sample, r, 2)) begin
+        check(d[27] == (last_sample < r), $sformatf(
+              "%s: window of frame %0d symbol %0d done at %0d, HOLD %0d, release at %0d", sc.name,
+              win_frame, win_sym, last_sample, d[27], r));
+      end
+      holds_seen += d[27];
+      if (frame_adoptions[win_frame] > 0) begin
+        check(d[15] == frame_bank[win_frame][0], $sformatf(
+              "%s: window of frame %0d has bank %0d, its frame adopted %0d", sc.name, win_frame,
+              d[15], frame_bank[win_frame]));
+      end else begin
+        check(d[27], $sformatf("%s: window of frame %0d not held before its adoption", sc.name,
+                               win_frame));
+        pending_frame.push_back(win_frame);
+        pending_bank.push_back(int'(d[15]));
+      end
+    end
+    if (!(sc.ending == END_SIZE && win_frame >= sc.end_frame))
+      check(d[19:16] == 4'(lg), "descriptor FFT size");
     check(d[24:20] == 5'd0, "descriptor exponent");
     check(d[25] == !out_started, $sformatf(
           "descriptor DISCARD %0d, output started %0d", d[25], out_started));
     check(d[26] == ((win_sym > np2) && prev_frame == win_frame && prev_sym == win_sym - 1),
           "descriptor CPPAIR flag");
-    check(d[31:27] == 5'd0, "descriptor reserved bits");
+    check(d[31:28] == 4'd0, "descriptor reserved bits");
     if (!d[25]) windows_output++;
     // after an ending preamble, no window may reach the output
     if (sc.ending != END_NONE && win_frame >= sc.end_frame) begin
-      check(d[25], $sformatf(
-            "%s: window of frame %0d after the ending preamble without DISCARD", sc.name, win_frame
+      check(d[25] || d[27], $sformatf(
+            "%s: window of frame %0d after the ending preamble neither discarded nor held", sc.name, win_frame
             ));
     end
     prev_frame = win_frame;
@@ -552,7 +723,25 @@ module tb_sync;
     last_sample = 0;
     ctl_log2 = 11;
     decodes_accepted = 0;
+    decodes_acq = 0;
     adopt_pulses = 0;
+    adopt_acq = 0;
+    pre_misses = 0;
+    pre_miss_at = -1;
+    holds_seen = 0;
+    releases_checked = 0;
+    open_q = 2'b00;
+    open_frame[0] = -1;
+    open_frame[1] = -1;
+    csr_bank_busy = 2'b00;
+    pending_frame.delete();
+    pending_bank.delete();
+    for (int k = 0; k < MAX_FRAMES; k++) begin
+      frame_bank[k] = -1;
+      frame_adopt_at[k] = -1;
+      frame_adoptions[k] = 0;
+      frame_released[k] = 0;
+    end
     offset_fills = 0;
     search_done_sent = 0;
     prev_frame = -1;
@@ -614,8 +803,22 @@ module tb_sync;
     end else begin
       check(state_trace[4] == ST_TRACK, $sformatf("%s: TRACK expected after lock", sc.name));
     end
-    check(adopt_pulses == decodes_accepted, $sformatf(
-          "%s: %0d adoptions for %0d accepted decodes", sc.name, adopt_pulses, decodes_accepted));
+    check(adopt_acq == decodes_acq, $sformatf(
+          "%s: %0d adoptions in acquisition for %0d accepted decodes", sc.name, adopt_acq, decodes_acq));
+    for (int k = 0; k < sc.frames; k++) begin
+      if (frame_released[k])
+        check(frame_adoptions[k] == 1, $sformatf(
+              "%s: frame %0d released after %0d adoptions", sc.name, k, frame_adoptions[k]));
+    end
+    check(pending_frame.size() == 0, $sformatf(
+          "%s: %0d held windows never saw their frame adopt", sc.name, pending_frame.size()));
+    if (sc.miss_frame >= 0) begin
+      check(pre_misses == 1 && near(pre_miss_at, confirm_at(sc.miss_frame), 4), $sformatf(
+            "%s: %0d missing preambles counted, last at %0d, expected one at %0d", sc.name,
+            pre_misses, pre_miss_at, confirm_at(sc.miss_frame)));
+    end else begin
+      check(pre_misses == 0, $sformatf("%s: %0d missing preambles counted", sc.name, pre_misses));
+    end
     check(windows_output > 0, $sformatf("%s: no window reached the output", sc.name));
     check(rate_seen, $sformatf("%s: no rate estimate", sc.name));
     if (sc.jump != 0)
@@ -633,7 +836,7 @@ module tb_sync;
       check(lost_seen, $sformatf("%s: tracking did not end", sc.name));
       check(
           lost_sample >= pre_start[sc.end_frame] && lost_sample < pre_start[sc.end_frame] + PRE_LEN +
-            PRE_LAT + SIG_LAT + 8,
+            PRE_LAT + sc.sig_lat + 8,
           $sformatf(
           "%s: lock lost at sample %0d, preamble at %0d",
           sc.name,
@@ -643,8 +846,8 @@ module tb_sync;
       check(state_trace[$] == ST_GUARD || state_trace[$] == ST_FRAME || state_trace[$] == ST_SYNC,
             $sformatf("%s: state %0d after the end of tracking", sc.name, state_trace[$]));
     end
-    $display("  %0d windows checked, %0d output, largest settled error %0d, rate %0d, states %p",
-             windows_checked, windows_output, max_err_settled, rate_got, state_trace);
+    $display("  %0d windows checked, %0d output, %0d held, %0d releases checked, largest settled error %0d, rate %0d, states %p",
+             windows_checked, windows_output, holds_seen, releases_checked, max_err_settled, rate_got, state_trace);
   endtask
 
   function automatic real rate_abs(input real value);
@@ -676,6 +879,12 @@ module tb_sync;
     s.ctl_frozen       = 0;
     s.pre_error        = 0;
     s.pre_error_frames = 0;
+    s.sig_lat          = SIG_LAT;
+    s.miss_frame       = -1;
+    s.busy_frame       = -1;
+    s.nodecode_frame   = -1;
+    s.bank_busy_frame  = -1;
+    s.bank_busy_until  = 0;
     return s;
   endfunction
 
@@ -779,6 +988,40 @@ module tb_sync;
     s.sync_tol   = 12;
     s.frames     = 9;
     s.search     = 0;
+    run_scenario(s);
+
+    // the decode lands after the first window of each frame; a weak decode,
+    // a missing preamble, a busy one, a missing decode and a bank in use
+    // each end the hold by their own rule
+    s                 = base("held_1k");
+    s.log2            = 10;
+    s.guard           = 32;
+    s.nsym            = 3;
+    s.np2             = 1;
+    s.search          = 0;
+    s.frames          = 14;
+    s.sig_lat         = 1500;
+    s.weak_frame      = 6;
+    s.miss_frame      = 7;
+    s.busy_frame      = 8;
+    s.nodecode_frame  = 10;
+    s.bank_busy_frame = 11;
+    s.bank_busy_until = 3900;
+    run_scenario(s);
+
+    // a size change whose decode lands after the first window: that window
+    // is held, then discarded
+    s           = base("held_size_change");
+    s.log2      = 10;
+    s.guard     = 32;
+    s.nsym      = 3;
+    s.np2       = 1;
+    s.search    = 0;
+    s.frames    = 10;
+    s.sig_lat   = 1500;
+    s.ending    = END_SIZE;
+    s.end_frame = 7;
+    s.ctl_frozen = 1;
     run_scenario(s);
 
     $display("tb_sync: %0d checks, %0d errors", checks, errors);
