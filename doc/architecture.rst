@@ -91,9 +91,11 @@ that the controller accepts in acquisition and at every frame start it
 confirms in tracking. csr then copies the live symbol registers into that
 bank. sync asks for an adoption only into a bank whose ``csr_bank_busy`` bit is
 low. csr counts per bank the symbols tagged (``sync_tag`` at a fill, or
-``fft_tag`` when a held symbol is released) and not yet ended (``fdi_end`` at
-the last or abort beat that fdi takes, ``fft_end`` for a symbol dropped
-before pmap saw it).
+``fft_tag`` when a held symbol is released) and not yet ended. ``fdi_end``
+pulses with ``fdi_end_bank`` when fdi has written a symbol whole, drops it for
+its cell count or refuses its settings. ``pmap_drop_sym`` ends a symbol of
+``pmap_drop_bank`` unless ``pmap_drop_held`` shows it was never released, and
+``pmap_cfg_err`` ends the symbol in the work buffer.
 
 In tracking sync keeps one record per bank for the frame that uses it: the
 expected preamble start, whether the start is confirmed, whether the verdict

@@ -162,8 +162,9 @@ Findings of the second review
        preamble's decode is known, with the transformed symbol kept in the
        work buffer. If the decode ends tracking those symbols are discarded
        without a cell.
-     - ``unit_fft`` (hold, release and discard); ``top_size_change`` (1K to
-       2K in tracking)
+     - ``unit_fft`` (hold, release, discard and drop of a held symbol);
+       ``unit_sync`` (``held_size_change``); ``top_size_change`` (1K to 2K in
+       tracking)
 
 Findings of the review of the preamble-decode hold
 --------------------------------------------------
@@ -186,8 +187,9 @@ Findings of the review of the preamble-decode hold
        window, a busy preamble inside the window, or the window passing in
        sync's sample time with no preamble. The last two are counted, and a
        decode of a capture outside the window ends no hold.
-     - ``unit_sync`` (busy and missing preamble end the hold, CNT_PRE_MISS
-       event)
+     - ``unit_sync`` (``held_1k``: a busy preamble, a missing preamble with
+       its CNT_PRE_MISS event, and a missing decode each end the hold at the
+       specified sample)
    * - DR-18
      - Firmware writes new banked registers for frame k with the cell count
        unchanged, and preamble k decodes weak. Nothing is adopted, so frame
@@ -195,7 +197,9 @@ Findings of the review of the preamble-decode hold
      - major
      - The live registers are adopted at every frame start that sync
        confirms, not only at a strong decode.
-     - ``unit_sync`` (adoption at a weak decode and at a missing preamble)
+     - ``unit_sync`` (one adoption per frame start, at a weak decode and at a
+       missing preamble too, and every output window carries its frame's
+       bank); ``top_bank_switch``
    * - DR-19
      - 1K, one symbol per frame, registers changed every frame, output
        stalled. A later adoption writes the bank of a symbol that fdi has not
@@ -204,7 +208,9 @@ Findings of the review of the preamble-decode hold
      - csr counts per bank the symbols not yet ended. An adoption into a bank
        in use waits, with the new frame's held symbols, which are dropped and
        counted if the wait outlasts their swap.
-     - ``unit_csr`` (adoption waits for a bank in use)
+     - ``unit_csr`` (symbols in use per bank); ``unit_sync`` (an adoption and
+       its held symbols wait for a bank in use); ``top_backpressure_drop``
+       (drops under a stall with both banks in use)
    * - DR-20
      - The single decode bound of 16,000 cycles from the capture is too long
        at 1K and is broken at 32K, where the preamble transform waits for the
@@ -213,4 +219,5 @@ Findings of the review of the preamble-decode hold
      - The specification states the decode bound from the later of the
        capture and the end of the running symbol transform, with the full
        and the narrow search range, and the hold deadline per size.
-     - ``unit_sig`` (cycles of a full and a narrow decode against the bound)
+     - ``unit_sig`` (full and narrow decodes against the bound with the
+       measured preamble transform, the narrow range in one pass)

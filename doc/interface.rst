@@ -329,27 +329,28 @@ The frame start is confirmed at the first of these events:
    * - A preamble detected inside the window that finds the capture banks busy
      - CNT_PRE_BUSY
    * - No preamble detected inside the window by the sample index
-       ``E + TRACK.TOLERANCE + 2048 + 512`` (preamble length and detection
+       ``E + TRACK.TOLERANCE + 2048 + 640`` (preamble length and detection
        latency)
      - CNT_PRE_MISS
 
 Every confirmed frame start adopts the live banked registers into the idle
 bank (Shadow banks, below), whether or not the preamble decodes strong, so
 firmware that writes new values before a frame's preamble sees them used for
-that frame's symbols. A frame start that is not confirmed ends tracking.
+that frame's symbols. One adoption is made per frame start.
 
 Held symbols
 ~~~~~~~~~~~~
 
 Every symbol of a frame in TRACK, that is every window that begins after
-``E``, is held until that frame's verdict is known. A held symbol is transformed and then
-kept in the FFT's work buffer, and its readout (and so every cell of it) waits.
-The verdict is known, and the hold ends, at the first of:
+``E``, is held until that frame's verdict is known and its adoption has taken
+place. A held symbol is transformed and then kept in the FFT's work buffer,
+and its readout (and so every cell of it) waits. The verdict is known at the
+first of:
 
 - the decode of the preamble whose capture confirmed the frame start
   (a decode of a capture outside the window ends no hold and adopts nothing),
 - a preamble inside the window that finds the capture banks busy,
-- the sample index ``E + TRACK.TOLERANCE + 2048 + 512`` with no preamble
+- the sample index ``E + TRACK.TOLERANCE + 2048 + 640`` with no preamble
   detected inside the window,
 - the sample index ``E + TRACK.TOLERANCE + W`` (table below) with a preamble
   detected inside the window whose decode has not come; this cannot happen
@@ -379,10 +380,12 @@ Decode time
 ~~~~~~~~~~~
 
 The decode of a preamble ends within ``D`` cycles of its reference point:
-``D`` is 7,600 cycles with the full search range and 5,400 with the narrow
-one. The reference point is the later of the capture (``pre_cap_ready``) and
-the end of the symbol transform that is running at the capture, because the
-preamble transform takes the engine only when it is idle.
+``D`` is 7,700 cycles with the full search range and 5,500 with the narrow
+one. Both include the preamble transform (about 2,930 cycles) and signature
+table accesses by firmware during the decode. The reference point is the
+later of the capture (``pre_cap_ready``) and the end of the symbol transform
+that is running at the capture, because the preamble transform takes the
+engine only when it is idle.
 
 .. list-table::
    :header-rows: 1
@@ -399,11 +402,11 @@ preamble transform takes the engine only when it is idle.
    * - 16K
      - the end of the previous symbol's transform, about 4,200 samples after
        the preamble's start
-     - 5,400
+     - 5,600
    * - 32K
      - the end of the previous symbol's transform, about 9,400 samples after
        the preamble's start
-     - 10,600
+     - 11,000
 
 At 1K with the shortest guard the first window behind the preamble ends about
 3,080 samples after the preamble's start and the next one about 4,110 samples
@@ -810,8 +813,9 @@ live copy into a bank. Adoptions happen:
   the FFT, finish with the previous frame's bank.
 
 A bank is in use while a symbol that carries it has not ended. A symbol ends
-when its last cell or its abort has passed the de-interleaver's input, when it
-is dropped, or when it is discarded. An adoption into a bank in use waits
+when the de-interleaver has taken its last cell into the cell buffer, when it
+is dropped (counted in CNT_DROP_SYM), when its configuration is refused, or
+when it is discarded. An adoption into a bank in use waits
 until the bank is free, and the held symbols of the new frame wait with it.
 If they are still held when the next fill completes, they are dropped and
 counted as drops (Held symbols, above). A cell is never read with another

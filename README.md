@@ -121,13 +121,8 @@ without failing it):
 - `top_random`: no sample-clock loop is built, and the rate estimate from the
   lock interval cannot resolve tens of ppm at 1K and 2K, so it is given as
   zero and cells drift when the test draws a clock offset.
-- `top_bank_switch`: at 1K and 2K a preamble's decode arrives after the first
-  window behind it has been filled, so that symbol keeps the old shadow bank
-  (DR-1 holds only when the decode comes first).
-- `top_size_change`: for the same reason a symbol windowed at the old size
-  after a size-changing preamble is output before tracking ends (DR-16).
 
-Surviving mutants: 10 of the 30 rows of `dv/mutants/mutants.tsv` survive
+Surviving mutants: 10 of the 29 rows of `dv/mutants/mutants.tsv` survive
 their tests (M07, M08, M10, M11, M13, M17, M21, M23, M27, M28). The rule of
 at most two waived survivors is not met. Three (M21, M27, M28) were proved
 equivalent once, but the proof scripts are not in the repository yet; the
