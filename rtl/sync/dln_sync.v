@@ -411,12 +411,12 @@ module dln_sync #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sg_done_q   <= 1'b0;
+      sg_done_q <= 1'b0;
       sg_strong_q <= 1'b0;
-      sg_valid_q  <= 1'b0;
-      sg_log2_q   <= 4'd0;
-      sg_index_q  <= 32'd0;
-      sg_adopt_q  <= 1'b0;
+      sg_valid_q <= 1'b0;
+      sg_log2_q <= 4'd0;
+      sg_index_q <= 32'd0;
+      sg_adopt_q <= 1'b0;
       sg_tracking_q <= 1'b0;
     end else if (sw_rst) begin
       sg_done_q  <= 1'b0;

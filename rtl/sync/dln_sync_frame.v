@@ -5,9 +5,9 @@ module dln_sync_frame (
     input wire clear,
 
     input wire        tracking,
-    input wire        lose,            // tracking ends this cycle
-    input wire        frame_start,     // a frame starts in tracking
-    input wire [31:0] frame_expect,    // its expected preamble start
+    input wire        lose,          // tracking ends this cycle
+    input wire        frame_start,   // a frame starts in tracking
+    input wire [31:0] frame_expect,  // its expected preamble start
     input wire [15:0] tolerance,
     input wire [ 3:0] size_log2,
     input wire [31:0] sample_index,
@@ -15,14 +15,14 @@ module dln_sync_frame (
     input wire        pre_peak,
     input wire [31:0] pre_peak_index,
     input wire        pre_busy_miss,
-    input wire        decode,          // registered decode result, not ending tracking
+    input wire        decode,          // registered decode result; lose takes priority
     input wire [31:0] decode_index,
     input wire        acq_adopt,       // accepted decode outside tracking
     input wire [ 1:0] bank_busy,
 
-    output wire       cur_bank,        // bank of the windows placed now
-    output wire [1:0] open,            // frame of the bank is held
-    output wire [1:0] discard,         // frame of the bank ended tracking
+    output wire       cur_bank,    // bank of the windows placed now
+    output wire [1:0] open,        // frame of the bank is held
+    output wire [1:0] discard,     // frame of the bank ended tracking
     output wire       adopt,
     output wire       adopt_bank,
     output wire       pre_miss
@@ -45,32 +45,32 @@ module dln_sync_frame (
       (size_log2 == 4'd14) ? DECODE_DUE_16K : DECODE_DUE_SHORT;
 
   // RECORDS, ONE PER BANK
-  reg        cur_bank_q;
-  reg [ 1:0] rec_open_q;
-  reg [ 1:0] rec_conf_q;  // frame start confirmed
-  reg [ 1:0] rec_peak_q;  // capture taken, decode awaited
-  reg [ 1:0] rec_verdict_q;
-  reg [ 1:0] rec_adopted_q;
-  reg [ 1:0] rec_discard_q;
-  reg [31:0] rec_lo_q      [0:1];  // window start
-  reg [31:0] rec_hi_q      [0:1];  // window end
+  reg cur_bank_q;
+  reg [1:0] rec_open_q;
+  reg [1:0] rec_conf_q;  // frame start confirmed
+  reg [1:0] rec_peak_q;  // capture taken, decode awaited
+  reg [1:0] rec_verdict_q;
+  reg [1:0] rec_adopted_q;
+  reg [1:0] rec_discard_q;
+  reg [31:0] rec_lo_q[0:1];  // window start
+  reg [31:0] rec_hi_q[0:1];  // window end
   reg [31:0] rec_peak_due_q[0:1];
-  reg [31:0] rec_late_q    [0:1];
-  reg [31:0] rec_index_q   [0:1];  // start of the captured preamble
-  reg        acq_pending_q;
-  reg        adopt_q;
-  reg        adopt_bank_q;
-  reg        miss_q;
+  reg [31:0] rec_late_q[0:1];
+  reg [31:0] rec_index_q[0:1];  // start of the captured preamble
+  reg acq_pending_q;
+  reg adopt_q;
+  reg adopt_bank_q;
+  reg miss_q;
 
-  wire       new_bank = ~cur_bank_q;
+  wire new_bank = ~cur_bank_q;
 
   // EVENTS PER RECORD
-  reg  [ 1:0] in_window;
-  reg  [ 1:0] peak_late;
-  reg  [ 1:0] decode_late;
-  reg  [ 1:0] decode_hit;
-  reg  [ 1:0] adopt_ready;
-  integer     b;
+  reg [1:0] in_window;
+  reg [1:0] peak_late;
+  reg [1:0] decode_late;
+  reg [1:0] decode_hit;
+  reg [1:0] adopt_ready;
+  integer b;
 
   always @(*) begin
     for (b = 0; b < 2; b = b + 1) begin
@@ -158,22 +158,22 @@ module dln_sync_frame (
       if (adopt_old || adopt_new) begin
         adopt_q <= 1'b1;
         adopt_bank_q <= adopt_old ? ~cur_bank_q : cur_bank_q;
-        rec_adopted_q[adopt_old ? ~cur_bank_q : cur_bank_q] <= 1'b1;
+        rec_adopted_q[adopt_old?~cur_bank_q : cur_bank_q] <= 1'b1;
       end
 
       // a new frame takes the record of the bank its predecessor did not use
       if (frame_start) begin
-        cur_bank_q              <= new_bank;
-        rec_open_q[new_bank]    <= 1'b1;
-        rec_conf_q[new_bank]    <= 1'b0;
-        rec_peak_q[new_bank]    <= 1'b0;
-        rec_verdict_q[new_bank] <= 1'b0;
-        rec_adopted_q[new_bank] <= 1'b0;
-        rec_discard_q[new_bank] <= 1'b0;
-        rec_lo_q[new_bank]      <= frame_expect - tol_ext;
-        rec_hi_q[new_bank]      <= frame_expect + tol_ext;
+        cur_bank_q               <= new_bank;
+        rec_open_q[new_bank]     <= 1'b1;
+        rec_conf_q[new_bank]     <= 1'b0;
+        rec_peak_q[new_bank]     <= 1'b0;
+        rec_verdict_q[new_bank]  <= 1'b0;
+        rec_adopted_q[new_bank]  <= 1'b0;
+        rec_discard_q[new_bank]  <= 1'b0;
+        rec_lo_q[new_bank]       <= frame_expect - tol_ext;
+        rec_hi_q[new_bank]       <= frame_expect + tol_ext;
         rec_peak_due_q[new_bank] <= frame_expect + tol_ext + PEAK_DUE;
-        rec_late_q[new_bank]    <= frame_expect + tol_ext + decode_due;
+        rec_late_q[new_bank]     <= frame_expect + tol_ext + decode_due;
       end
 
       // held frames are discarded when tracking ends
