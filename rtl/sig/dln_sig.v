@@ -281,6 +281,7 @@ module dln_sig #(
   wire pick_last = (pick_index_q == PICK_LAST);
   wire signed [OFF_W-1:0] pick_offset = pass_base_q + $signed({2'b00, pick_index_q});
   wire pick_in_range = (pick_offset <= range_hi);
+  wire [ACC_W-1:0] pick_metric = metric_q[(pick_index_q > PICK_LAST) ? PICK_LAST : pick_index_q];
   wire signed [OFF_W:0] next_base = {pass_base_q[OFF_W-1], pass_base_q} + OFFSETS_STEP;
   wire select_last = (select_index_q == SELECT_LAST);
 
@@ -359,9 +360,9 @@ module dln_sig #(
         end
 
         ST_PICK: begin
-          if (pick_in_range && (!best_found_q || (metric_q[pick_index_q] > best_metric_q))) begin
+          if (pick_in_range && (!best_found_q || (pick_metric > best_metric_q))) begin
             best_found_q  <= 1'b1;
-            best_metric_q <= metric_q[pick_index_q];
+            best_metric_q <= pick_metric;
             best_off_q    <= pick_offset;
           end
           pick_index_q <= pick_index_q + 1'b1;
