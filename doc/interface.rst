@@ -343,22 +343,126 @@ received FFT bin (an unnormalized DFT of the 12-bit input samples, in
 integer units) to the transmitted cell value. The equalized cell is the
 received bin divided by ``H``. CSI_SHIFT is a field of register CHEST.
 
-Channel estimation uses the pilots of the current symbol and the scattered
-pilots of earlier symbols of the same frame held on the ``Dx`` grid. The
-estimate on the grid comes from the latest symbol that carried a pilot there,
-and frequency interpolation is linear. P2 pilots initialize the grid at the
-start of each frame. A dropped symbol leaves its grid positions unusable
-until a later symbol or the next P2 refreshes them, and cells there are
-interpolated from their neighbours in the meantime.
+Channel estimation
+~~~~~~~~~~~~~~~~~~
+
+We estimate ``H`` on every active carrier from anchors, carriers whose
+estimate is known, and interpolate in frequency between them. A symbol is
+equalized with its own pilots and with the grid as it stands after them,
+never with a later symbol's pilots, so no symbol waits for another. The rules
+below are in real arithmetic. The core computes them in fixed point, and
+the values it stores are 16-bit mantissas with two fraction bits at the
+exponent of the symbol that wrote them, shifted with rounding (and
+saturation) to the exponent of the symbol that reads them.
+
+A pilot of type ``t`` on carrier ``k`` gives the least-squares estimate
+``LS_k = Y_k / (A_t * (1 - 2*(w_k ^ pn_l)))``, where ``Y_k`` is the received
+bin. These estimates go to the tracking loops unchanged, whatever CHEST
+selects.
+
+The Dx grid is the set of carriers with ``(k + Ksp) mod Dx = 0``. Grid
+carrier ``k`` belongs to pilot phase ``floor((k + Ksp) / Dx) mod Dy``, and the
+scattered pilots of data symbol ``l`` lie on the grid carriers of phase
+``l mod Dy``. The core keeps one estimate ``G_k`` per grid carrier and one
+usable flag per phase.
+
+The anchors of a symbol and their values ``E_k`` are:
+
+- P2 symbol: every P2 pilot, and every continual pilot when CHEST.CUBIC is
+  0, with ``E_k = LS_k``.
+- Data symbol: every edge pilot, every continual pilot on the grid, and every
+  continual pilot off the grid when CHEST.CUBIC is 0, with ``E_k = LS_k``.
+- Data symbol: every scattered pilot, with ``E_k`` from the time filter below.
+- Data symbol: every grid carrier that carries no pilot and whose phase is
+  usable, with ``E_k = G_k``.
+
+The time filter is selected by CHEST.FILTER. With hold (0), a scattered
+pilot has ``E_k = LS_k``. With the first-order filter (1), a scattered pilot
+whose phase is usable at the start of the symbol has
+``E_k = G_k + (LS_k - G_k) * 2^-s``, with ``s`` = CHEST.SHIFT (0 to 7, where
+0 gives ``LS_k``), and one whose phase is not usable has ``E_k = LS_k``. After
+a data symbol, every scattered pilot carrier of that symbol stores
+``G_k = E_k``. After a P2 symbol, every grid carrier stores ``G_k`` equal to
+the estimate ``H_k`` of that P2 symbol (below), and every phase is usable.
+
+The grid is therefore re-initialized by every P2 symbol, and so at the start
+of each frame. A window move takes effect only in the guard before a frame's
+first P2 symbol, so it is always followed by this re-initialization. A data
+symbol that is taken back (its stream ends with an abort beat) after its
+first scattered pilot leaves its phase unusable, and the next whole data
+symbol of that phase stores ``LS_k`` there (the filter restarts) and makes the
+phase usable again. An exponent change re-initializes nothing, because
+``G_k`` is a value in the units of ``H``. After a reset or a software reset no
+phase is usable until the next P2 symbol.
+
+Between two consecutive anchors ``a1 < a2`` of the symbol, with
+``D = a2 - a1``, a carrier ``k`` has ``t = (k - a1) / D`` and is interpolated
+linearly, ``H_k = E_a1 + t * (E_a2 - E_a1)``, unless CHEST.CUBIC is 1 and the
+segment is cubic. A segment is cubic when ``D`` is at most 31, the anchor
+before ``a1`` is at ``a0 = a1 - D`` and the anchor after ``a2`` is at
+``a3 = a2 + D``. It then uses the four-point Catmull-Rom kernel:
+
+``H_k = c0(t)*E_a0 + c1(t)*E_a1 + c2(t)*E_a2 + c3(t)*E_a3``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight
+     - Polynomial
+   * - ``c0(t)``
+     - ``(-t^3 + 2*t^2 - t) / 2``
+   * - ``c1(t)``
+     - ``(3*t^3 - 5*t^2 + 2) / 2``
+   * - ``c2(t)``
+     - ``(-3*t^3 + 4*t^2 + t) / 2``
+   * - ``c3(t)``
+     - ``(t^3 - t^2) / 2``
+
+At the band edges the outer neighbour is missing, so the first and the last
+segment of every symbol are linear, and so is a segment next to an anchor off
+the regular spacing (an edge pilot off the grid, a continual pilot in linear
+mode, a grid carrier of an unusable phase). An anchor's own estimate is
+``H_k = E_k``. Carrier 0 and carrier ``C - 1`` are pilots of every symbol when
+``Dp2`` is not 0, and consecutive anchors must be at most 64 carriers apart;
+otherwise the estimates of the cells between them are not specified.
+CHEST.CUBIC and CHEST.FILTER are independent, and all four combinations are
+allowed.
 
 The stream follows AXI4-Stream: once ``m_axis_tvalid`` is high, the beat
 stays unchanged until ``m_axis_tready`` is high in a rising edge. Backpressure
 of any length is allowed. The output has an elastic buffer of 1,024 cells
 (large build) or 512 (small build). When it fills, the symbol path stalls back
-to the FFT readout. If a readout has not finished when its buffer is needed for
-the next symbol, that symbol is dropped whole (Errors, below). A cell that is
-output is never wrong and every symbol that starts on the output ends with its
+to the FFT readout. A readout that can no longer finish before its buffer is
+needed is abandoned as below, and a readout that still has not finished when
+its buffer is needed is taken back (Errors, below). A cell that is output is
+never wrong and every symbol that starts on the output ends with its
 ``tlast``, unless ``rst_n`` is asserted.
+
+Readout through a stall
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While the FFT buffer of a symbol ``m`` of size ``N`` with ``C`` active carriers
+is read for the cell stream, let ``k`` be the number of its carriers read so
+far. At every sample that sync writes into the other buffer, with address
+``a`` (0 to ``N - 1``), the core checks ``6*(N - 1 - a) < 2*(C - k) + 1024``.
+The left side is the least number of cycles left before that buffer is full,
+since the front end delivers at most one sample per 6 cycles, and the right
+side bounds the cycles that the rest of the readout needs at the full rate of
+one carrier per 2 cycles. At the first sample where the check holds, symbol
+``m`` is abandoned:
+
+- ``m``, and every earlier symbol whose cells are not yet all written into the
+  de-interleaver, is dropped at the de-interleaver's input. No cell of such a
+  symbol is output, and a symbol already being output is completed.
+- Their carriers still pass pilot marking and channel estimation, at the full
+  rate, and the de-interleaver takes and discards their cells. The readout of
+  ``m`` thus ends before the swap, and channel estimation and the tracking
+  loops receive the pilots of every symbol.
+- Each abandoned symbol sets IRQ_STATUS bit OUT_DROP, adds one to
+  CNT_DROP_SYM and adds its programmed cell count to CNT_DROP_CELL.
+
+A symbol is checked only while its own readout runs, so a stall that ends
+before the check holds drops nothing.
 
 APB4
 ----
@@ -542,8 +646,10 @@ Register map
      - CHEST
      - RW, banked
      - 0
-     - [0] cubic (must be 0 in this release); [2:1] time filter (0 hold);
-       [6:4] filter shift; [13:8] CSI_SHIFT
+     - [0] CUBIC, 1 selects cubic frequency interpolation; [2:1] FILTER,
+       0 hold, 1 first-order time filter, 2 and 3 reserved and taken as 0;
+       [6:4] SHIFT, the filter's ``s``; [13:8] CSI_SHIFT (Channel
+       estimation)
    * - 0x12C
      - FDI
      - RW, banked
@@ -748,6 +854,12 @@ Errors
      - That symbol is dropped whole, the symbols before and after it are
        output complete; MISMATCH, CNT_MISMATCH, OUT_DROP, CNT_DROP_SYM,
        CNT_DROP_CELL
+   * - Readout that can no longer finish before its buffer is needed
+       (Readout through a stall)
+     - That symbol, and every earlier one not yet wholly in the
+       de-interleaver, is dropped at the de-interleaver's input while its
+       pilots still reach channel estimation; OUT_DROP, CNT_DROP_SYM,
+       CNT_DROP_CELL (by each symbol's programmed cell count)
    * - Readout not finished when its buffer is needed
      - That symbol is dropped whole; OUT_DROP, CNT_DROP_SYM, CNT_DROP_CELL
        (by the symbol's programmed cell count)
@@ -847,10 +959,6 @@ implement them, and the README lists them as known issues.
 - In tracking, when the pilot-based MER stays below a programmable threshold
   for a programmable number of consecutive symbols, tracking ends as for a
   timing miss and acquisition restarts, the integer search included.
-- When a stalled readout can no longer finish before the swap that needs its
-  buffer, the symbol is dropped at the de-interleaver's input and counted, and
-  its readout goes on at full rate, so that channel estimation and tracking
-  receive the pilots of every symbol.
 - The fine-frequency, common-phase and sample-clock loops use only pairs of
   consecutive data symbols of one frame.
 
