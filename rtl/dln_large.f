@@ -3,6 +3,7 @@
 +define+DLN_FFT_MAX_LOG2=15
 rtl/common/dln_cordic.v
 rtl/common/dln_fifo.v
+rtl/common/dln_fifo_peek.v
 rtl/common/dln_ram_flops.v
 rtl/common/dln_ram_sp.v
 rtl/common/dln_rst_sync.v
@@ -30,6 +31,7 @@ rtl/pmap/dln_pmap_sym.v
 rtl/chest/dln_chest.v
 rtl/chest/dln_chest_div.v
 rtl/chest/dln_chest_eq.v
+rtl/chest/dln_chest_interp.v
 rtl/trk/dln_trk.v
 rtl/trk/dln_trk_search.v
 rtl/fdi/dln_fdi.v

@@ -1,4 +1,4 @@
-// Channel estimator: pilot estimates, Dx-grid hold, linear interpolation
+// Channel estimator: pilot estimates, Dx-grid hold or time filter, and the equalizer feed
 module dln_chest #(
     parameter integer FFT_MAX_LOG2 = 15
 ) (
@@ -44,15 +44,12 @@ module dln_chest #(
 
   localparam integer GRID_AW = $clog2(DLN_GRID_MAX);
   localparam integer H_W = 16;  // estimate, two fraction bits
-  localparam integer ACC_FRAC = 12;
-  localparam integer ACC_W = H_W + ACC_FRAC + 2;
   localparam integer QUEUE_DEPTH = 64;  // above the widest pilot gap, 63
-  localparam integer QUEUE_W = 24 + 5 + GRID_AW;
-  localparam integer ANCHOR_W = 2 * H_W + DLN_CARRIER_W;
+  localparam integer QUEUE_W = 24 + 6 + GRID_AW;
+  localparam integer ANCHOR_W = 1 + 2 * H_W + DLN_CARRIER_W;
   localparam integer H_MAX = 32767;
   localparam [20:0] GRID_MAX_WIDE = DLN_GRID_MAX[20:0];
   localparam signed [47:0] ALIGN_MAX = 48'sd32767;
-  localparam signed [ACC_W-1:0] ACC_MAX = 32767;
 
   // front states
   localparam [2:0] FR_IDLE = 3'd0;
@@ -72,7 +69,6 @@ module dln_chest #(
   wire [$clog2(QUEUE_DEPTH):0] queue_count;
   wire [$clog2(QUEUE_DEPTH):0] anchor_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [16:0] interp_recip[0:127];
 
   // PHASE
   // Each carrier owns a two-cycle slot, so every multiplier serves two
@@ -97,6 +93,10 @@ module dln_chest #(
   reg [31:0] fr_phase_ok_q;  // pilot phases whose grid entries are whole
   reg fr_sp_seen_q;
   reg [4:0] fr_sp_phase_q;
+  reg fr_sp_ok_q;  // the symbol's own phase was usable at its start
+  reg fr_cubic_q;
+  reg fr_filter_q;
+  reg [2:0] fr_shift_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [DLN_SYM_W-1:0] pm_cfg = pm_desc[DLN_DESC_BANK] ? cfg_sym1 : cfg_sym0;  // a few fields
@@ -162,12 +162,15 @@ module dln_chest #(
   reg        [GRID_AW-1:0] f2_index_q;
   reg signed [       28:0] f2_ls_i_q;
   reg signed [       28:0] f2_ls_q_q;
-  reg        [       23:0] f2_stored_q;
+  reg        [       31:0] f2_stored_q;
   reg signed [        5:0] f2_exp_diff_q;
   reg                      f2_phase_ok_q;
 
-  wire                     fr_drained = !f1_valid_q && !f2_valid_q;
-  // a new symbol starts once the previous one has left the front
+  wire queue_valid;
+  wire grid_write_pending;
+  // A new symbol starts once the previous one has written the grid, so that
+  // no read of the grid overtakes a write of the symbol before.
+  wire fr_drained = !f1_valid_q && !f2_valid_q && !queue_valid && !grid_write_pending;
   assign fr_start = (fr_state_q == FR_IDLE) && pm_valid && fr_drained && sym_in_ready && !sw_rst;
   wire queue_in_ready;
   wire anchor_in_ready;
@@ -181,8 +184,11 @@ module dln_chest #(
   wire f2_sp = !fr_p2_q && f2_grid_q && (f2_type_q == DLN_CT_SP) && !f2_abort_q;
   wire f2_sp_first = f2_push && f2_sp && !fr_sp_seen_q;
   wire f2_sp_close = f2_push && f2_last_q && !f2_abort_q && fr_sp_seen_q;
+  // Cubic segments need evenly spaced anchors, so continual pilots off the
+  // grid (and all of them in P2 symbols) are no anchors in cubic mode.
+  wire f2_cp_skip = fr_cubic_q && (f2_type_q == DLN_CT_CP) && (fr_p2_q || !f2_grid_q);
   // a last carrier that is no pilot still closes the interpolation
-  wire f2_anchor = f2_pilot || f2_held || f2_abort_q || f2_last_q;
+  wire f2_anchor = (f2_pilot && !f2_cp_skip) || f2_held || f2_abort_q || f2_last_q;
   assign f2_push = chest_phase_q && f2_valid_q && queue_in_ready && (!f2_anchor || anchor_in_ready);
   wire f1_move = chest_phase_q && f1_valid_q && (!f2_valid_q || f2_push);
   wire pm_take = chest_phase_q && (fr_state_q == FR_RUN) && (!f1_valid_q || f1_move) && !sw_rst;
@@ -207,21 +213,22 @@ module dln_chest #(
   wire signed [28:0] ls_product = ls_operand * $signed({1'b0, f1_inv_boost});
 
   // GRID STORE
-  wire [23:0] grid_rdata;
-  wire grid_rd = !chest_phase_q && f1_valid_q && !fr_p2_q && f1_grid_q && !f1_pilot && !f1_abort_q;
+  wire [31:0] grid_rdata;
+  wire grid_rd = !chest_phase_q && f1_valid_q && !fr_p2_q && f1_grid_q && !f1_abort_q &&
+      (!f1_pilot || (f1_type_q == DLN_CT_SP));
   wire grid_wr;
   wire [GRID_AW-1:0] grid_wr_index;
-  wire [23:0] grid_wdata;
+  wire [31:0] grid_wdata;
 
   dln_ram_sp #(
-      .WIDTH(24),
+      .WIDTH(32),
       .DEPTH(DLN_GRID_MAX)
   ) u_grid (
       .clk  (clk),
       .en   (grid_rd || grid_wr),
       .we   (grid_wr),
       .addr (grid_wr ? grid_wr_index : f1_index_q),
-      .wmask({24{1'b1}}),
+      .wmask({32{1'b1}}),
       .wdata(grid_wdata),
       .rdata(grid_rdata)
   );
@@ -235,19 +242,50 @@ module dln_chest #(
   wire signed [H_W-1:0] ls_abs_q = {ls_round_q[28], ls_round_q[28:14]};
   wire signed [H_W-1:0] ls_h_i = f2_ref_q ? -ls_abs_i : ls_abs_i;
   wire signed [H_W-1:0] ls_h_q = f2_ref_q ? -ls_abs_q : ls_abs_q;
-  wire signed [H_W-1:0] held_h_i = align(f2_stored_q[11:0], f2_exp_diff_q);
-  wire signed [H_W-1:0] held_h_q = align(f2_stored_q[23:12], f2_exp_diff_q);
-  wire signed [H_W-1:0] f2_h_i = f2_pilot ? ls_h_i : (f2_held ? held_h_i : {H_W{1'b0}});
-  wire signed [H_W-1:0] f2_h_q = f2_pilot ? ls_h_q : (f2_held ? held_h_q : {H_W{1'b0}});
+  wire signed [H_W-1:0] held_h_i = align(f2_stored_q[15:0], f2_exp_diff_q);
+  wire signed [H_W-1:0] held_h_q = align(f2_stored_q[31:16], f2_exp_diff_q);
 
-  // stored mantissa times 4, moved by the exponent difference, saturated
+  // TIME FILTER
+  // G + (LS - G) 2^-s, from the stored estimate when the phase was usable
+  // at the start of the symbol
+  wire f2_sp_usable = fr_sp_seen_q ? fr_sp_ok_q : f2_phase_ok_q;
+  wire f2_filter = fr_filter_q && !fr_p2_q && (f2_type_q == DLN_CT_SP) && f2_sp_usable;
+  wire signed [H_W:0] filt_diff_i = $signed({ls_h_i[H_W-1], ls_h_i}) - $signed({held_h_i[H_W-1], held_h_i});
+  wire signed [H_W:0] filt_diff_q = $signed({ls_h_q[H_W-1], ls_h_q}) - $signed({held_h_q[H_W-1], held_h_q});
+  wire signed [H_W:0] filt_step_i = filter_step(filt_diff_i, fr_shift_q);
+  wire signed [H_W:0] filt_step_q = filter_step(filt_diff_q, fr_shift_q);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [H_W:0] filt_h_i = $signed({held_h_i[H_W-1], held_h_i}) + filt_step_i;  // stays in 16 bits
+  wire signed [H_W:0] filt_h_q = $signed({held_h_q[H_W-1], held_h_q}) + filt_step_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [H_W-1:0] pilot_h_i = f2_filter ? filt_h_i[H_W-1:0] : ls_h_i;
+  wire signed [H_W-1:0] pilot_h_q = f2_filter ? filt_h_q[H_W-1:0] : ls_h_q;
+  wire signed [H_W-1:0] f2_h_i = f2_pilot ? pilot_h_i : (f2_held ? held_h_i : {H_W{1'b0}});
+  wire signed [H_W-1:0] f2_h_q = f2_pilot ? pilot_h_q : (f2_held ? held_h_q : {H_W{1'b0}});
+
+  // difference times 2^-s, rounded to nearest; the sum stays between G and LS
+  function automatic signed [H_W:0] filter_step;
+    input signed [H_W:0] diff;
+    input [2:0] shift;
+    reg signed [H_W+1:0] wide;
+    begin
+      wide = {diff[H_W], diff};
+      if (shift != 3'd0) begin
+        wide = wide + ($signed({{(H_W + 1) {1'b0}}, 1'b1}) <<< (shift - 3'd1));
+      end
+      wide = wide >>> shift;
+      filter_step = wide[H_W:0];
+    end
+  endfunction
+
+  // stored estimate moved by the exponent difference, saturated
   function automatic [H_W-1:0] align;
-    input [11:0] mantissa;
+    input [H_W-1:0] stored;
     input signed [5:0] shift;
     reg signed [47:0] wide;
     reg signed [47:0] moved;
     begin
-      wide = {{34{mantissa[11]}}, mantissa, 2'b00};
+      wide = {{32{stored[H_W-1]}}, stored};
       if (shift >= 0) begin
         moved = (shift > 6'sd16) ? (wide <<< 16) : (wide <<< shift);
       end else begin
@@ -275,6 +313,7 @@ module dln_chest #(
   // carriers wait in order until the next anchor is known
   wire [QUEUE_W-1:0] queue_in = {
     f2_index_q,
+    fr_cubic_q,
     f2_abort_q,
     f2_last_q,
     (!f2_abort_q && (fr_p2_q ? f2_grid_q : (f2_grid_q && (f2_type_q == DLN_CT_SP)))),
@@ -282,13 +321,16 @@ module dln_chest #(
     f2_anchor,
     f2_cell_q
   };
-  wire [ANCHOR_W-1:0] anchor_in = {f2_carrier_q, f2_h_q, f2_h_i};
-  wire queue_valid;
+  wire [ANCHOR_W-1:0] anchor_in = {f2_last_q || f2_abort_q, f2_carrier_q, f2_h_q, f2_h_i};
   wire queue_pop;
   wire [QUEUE_W-1:0] queue_head;
   wire anchor_valid;
   wire anchor_pop;
   wire [ANCHOR_W-1:0] anchor_head;
+  wire after_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ANCHOR_W-1:0] after_head;  // its final flag is not needed
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dln_fifo #(
       .WIDTH(QUEUE_W),
@@ -306,7 +348,7 @@ module dln_chest #(
       .count    (queue_count)
   );
 
-  dln_fifo #(
+  dln_fifo_peek #(
       .WIDTH(ANCHOR_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_anchors (
@@ -319,6 +361,8 @@ module dln_chest #(
       .out_valid(anchor_valid),
       .out_ready(anchor_pop),
       .out_data (anchor_head),
+      .next_valid(after_valid),
+      .next_data(after_head),
       .count    (anchor_count)
   );
 
@@ -346,91 +390,63 @@ module dln_chest #(
   wire [DLN_SYM_W-1:0] sym_cfg = sym_head[DLN_DESC_BANK] ? cfg_sym1 : cfg_sym0;  // CSI shift only
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // B0 INTERPOLATION
-  wire [23:0] b0_cell = queue_head[23:0];
-  wire b0_anchor = queue_head[24];
-  wire b0_data = queue_head[25];
-  wire b0_write = queue_head[26];
-  wire b0_last = queue_head[27];
-  wire b0_abort = queue_head[28];
-  wire [GRID_AW-1:0] b0_index = queue_head[29+:GRID_AW];
-  wire signed [H_W-1:0] next_h_i = anchor_head[0+:H_W];
-  wire signed [H_W-1:0] next_h_q = anchor_head[H_W+:H_W];
-  wire [14:0] next_carrier = anchor_head[2*H_W+:15];
-
-  reg signed [H_W-1:0] b0_prev_i_q;
-  reg signed [H_W-1:0] b0_prev_q_q;
-  reg [14:0] b0_prev_carrier_q;
-  reg signed [ACC_W-1:0] b0_acc_i_q;
-  reg signed [ACC_W-1:0] b0_acc_q_q;
-  reg signed [ACC_W-1:0] b0_delta_i_q;
-  reg signed [ACC_W-1:0] b0_delta_q_q;
-  reg b0_delta_valid_q;
-  reg b0_first_q;
+  // INTERPOLATOR
+  wire        eq_adv;
+  wire        item_valid;
+  wire [23:0] item_cell;
+  wire [15:0] item_h_i;
+  wire [15:0] item_h_q;
+  wire        item_data;
+  wire        item_first;
+  wire        item_end;
+  wire        item_abort;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [34:0] b0_delta_i_p;  // fraction below the accumulator dropped
-  reg signed [34:0] b0_delta_q_p;
+  wire        b0_go = queue_pop;  // for the bound checker
+  wire        b0_anchor = queue_head[24];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire eq_adv;
-  // A gap wider than the queue (P2 spacing of 0, say) would stall the front
-  // for good, so a full queue moves on with the last estimate held flat.
-  wire b0_stuck = queue_valid && !b0_anchor && !anchor_valid && !queue_in_ready;
-  wire b0_ready = queue_valid && (b0_anchor || anchor_valid || b0_stuck);
-  wire b0_go = eq_adv && b0_ready;
-
-  assign queue_pop  = b0_go;
-  assign anchor_pop = b0_go && b0_anchor;
-
-  // slope (next - previous) / distance
-  wire [14:0] b0_gap = next_carrier - b0_prev_carrier_q;
-  wire [6:0] b0_gap_index = (b0_gap > 15'd127) ? 7'd127 : b0_gap[6:0];
-  wire [16:0] b0_recip = interp_recip[b0_gap_index];
-  wire signed [H_W:0] b0_diff_i = $signed(
-      {next_h_i[H_W-1], next_h_i}
-  ) - $signed(
-      {b0_prev_i_q[H_W-1], b0_prev_i_q}
+  dln_chest_interp #(
+      .GRID_AW(GRID_AW)
+  ) u_interp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sw_rst        (sw_rst),
+      .phase         (chest_phase_q),
+      .queue_valid   (queue_valid),
+      .queue_full    (!queue_in_ready),
+      .queue_cell    (queue_head[23:0]),
+      .queue_anchor  (queue_head[24]),
+      .queue_data    (queue_head[25]),
+      .queue_write   (queue_head[26]),
+      .queue_last    (queue_head[27]),
+      .queue_abort   (queue_head[28]),
+      .queue_cubic   (queue_head[29]),
+      .queue_index   (queue_head[30+:GRID_AW]),
+      .queue_pop     (queue_pop),
+      .anchor_valid  (anchor_valid),
+      .anchor_final  (anchor_head[ANCHOR_W-1]),
+      .anchor_carrier(anchor_head[2*H_W+:15]),
+      .anchor_h_i    (anchor_head[0+:H_W]),
+      .anchor_h_q    (anchor_head[H_W+:H_W]),
+      .after_valid   (after_valid),
+      .after_carrier (after_head[2*H_W+:15]),
+      .after_h_i     (after_head[0+:H_W]),
+      .after_h_q     (after_head[H_W+:H_W]),
+      .anchor_pop    (anchor_pop),
+      .grid_wr       (grid_wr),
+      .grid_wr_index (grid_wr_index),
+      .grid_wdata    (grid_wdata),
+      .write_pending (grid_write_pending),
+      .adv           (eq_adv),
+      .item_valid    (item_valid),
+      .item_cell     (item_cell),
+      .item_h_i      (item_h_i),
+      .item_h_q      (item_h_q),
+      .item_data     (item_data),
+      .item_first    (item_first),
+      .item_end      (item_end),
+      .item_abort    (item_abort)
   );
-  wire signed [H_W:0] b0_diff_q = $signed(
-      {next_h_q[H_W-1], next_h_q}
-  ) - $signed(
-      {b0_prev_q_q[H_W-1], b0_prev_q_q}
-  );
-  // both slopes in the even cycle, so the odd one only adds
-  wire signed [34:0] slope_product_i = b0_diff_i * $signed({1'b0, b0_recip});
-  wire signed [34:0] slope_product_q = b0_diff_q * $signed({1'b0, b0_recip});
-  wire signed [ACC_W-1:0] b0_step_i = b0_stuck ? {ACC_W{1'b0}} :
-      (b0_delta_valid_q ? b0_delta_i_q : b0_delta_i_p[5+:ACC_W]);
-  wire signed [ACC_W-1:0] b0_step_q = b0_stuck ? {ACC_W{1'b0}} :
-      (b0_delta_valid_q ? b0_delta_q_q : b0_delta_q_p[5+:ACC_W]);
-  wire signed [ACC_W-1:0] b0_next_i = b0_acc_i_q + b0_step_i;
-  wire signed [ACC_W-1:0] b0_next_q = b0_acc_q_q + b0_step_q;
-  wire signed [H_W-1:0] b0_h_i = b0_anchor ? next_h_i : unscale(b0_next_i);
-  wire signed [H_W-1:0] b0_h_q = b0_anchor ? next_h_q : unscale(b0_next_q);
-
-  // round(2^17 / d); distances of 0 and 1 leave no carrier to fill
-  genvar recip_g;
-  generate
-    for (recip_g = 0; recip_g < 128; recip_g = recip_g + 1) begin : g_recip
-      localparam integer RECIP = (recip_g < 2) ? 0 : (((1 << 18) / recip_g + 1) >> 1);
-      assign interp_recip[recip_g] = RECIP[16:0];
-    end
-  endgenerate
-
-  function automatic [H_W-1:0] unscale;
-    input signed [ACC_W-1:0] acc;
-    reg signed [ACC_W-1:0] rounded;
-    begin
-      rounded = (acc + (1 <<< (ACC_FRAC - 1))) >>> ACC_FRAC;
-      if (rounded > ACC_MAX) unscale = H_MAX[H_W-1:0];
-      else if (rounded < -ACC_MAX) unscale = -H_MAX[H_W-1:0];
-      else unscale = rounded[H_W-1:0];
-    end
-  endfunction
-
-  assign grid_wr       = b0_go && b0_write && chest_phase_q;
-  assign grid_wr_index = b0_index;
-  assign grid_wdata    = {mantissa12(b0_h_q), mantissa12(b0_h_i)};
 
   // EQUALIZER
   dln_chest_eq u_eq (
@@ -438,14 +454,14 @@ module dln_chest #(
       .rst_n        (rst_n),
       .sw_rst       (sw_rst),
       .phase        (chest_phase_q),
-      .item_valid   (b0_ready && (b0_data || b0_last || b0_abort)),
-      .item_cell    (b0_cell),
-      .item_h_i     (b0_h_i),
-      .item_h_q     (b0_h_q),
-      .item_data    (b0_data),
-      .item_first   (b0_first_q),
-      .item_end     (b0_last),
-      .item_abort   (b0_abort),
+      .item_valid   (item_valid),
+      .item_cell    (item_cell),
+      .item_h_i     (item_h_i),
+      .item_h_q     (item_h_q),
+      .item_data    (item_data),
+      .item_first   (item_first),
+      .item_end     (item_end),
+      .item_abort   (item_abort),
       .adv          (eq_adv),
       .sym_desc     (sym_head),
       .sym_csi_shift(sym_cfg[32*DLN_S_CHEST+8+:6]),
@@ -473,11 +489,10 @@ module dln_chest #(
       fr_tap_first_q   <= 1'b0;
       ch_tap_valid     <= 1'b0;
       chest_cfg_err    <= 1'b0;
-      b0_delta_valid_q <= 1'b0;
-      b0_first_q       <= 1'b1;
       fr_phase_ok_q    <= 32'd0;
       fr_sp_seen_q     <= 1'b0;
       fr_sp_phase_q    <= 5'd0;
+      fr_sp_ok_q       <= 1'b0;
       fr_kx_q          <= 6'd0;
       fr_phase_q       <= 5'd0;
       fr_grid_q        <= {GRID_AW{1'b0}};
@@ -490,10 +505,9 @@ module dln_chest #(
       fr_tap_first_q   <= 1'b0;
       ch_tap_valid     <= 1'b0;
       chest_cfg_err    <= 1'b0;
-      b0_delta_valid_q <= 1'b0;
-      b0_first_q       <= 1'b1;
       fr_phase_ok_q    <= 32'd0;
       fr_sp_seen_q     <= 1'b0;
+      fr_sp_ok_q       <= 1'b0;
     end else begin
       chest_phase_q <= !chest_phase_q;
       chest_cfg_err <= 1'b0;
@@ -564,6 +578,7 @@ module dln_chest #(
       end else if (f2_sp_first) begin
         fr_sp_seen_q  <= 1'b1;
         fr_sp_phase_q <= f2_phase_q;
+        fr_sp_ok_q    <= f2_phase_ok_q;
       end
       if (fr_state_q == FR_DIV_PHASE && div_done && fr_p2_q) begin
         fr_phase_ok_q <= 32'hFFFF_FFFF;
@@ -585,19 +600,6 @@ module dln_chest #(
         f2_valid_q <= 1'b0;
       end
 
-      // INTERPOLATOR STATE
-      if (b0_go) begin
-        if (b0_anchor) begin
-          b0_delta_valid_q <= 1'b0;
-        end else if (!b0_stuck) begin
-          b0_delta_valid_q <= 1'b1;
-        end
-        if (b0_last || b0_abort) begin
-          b0_first_q <= 1'b1;
-        end else if (b0_data) begin
-          b0_first_q <= 1'b0;
-        end
-      end
     end
   end
 
@@ -610,6 +612,9 @@ module dln_chest #(
       fr_boost_q <= {pm_cfg[32*DLN_S_BOOST23+:32], pm_cfg[32*DLN_S_BOOST01+:32]};
       fr_p2_q    <= pm_desc[DLN_DESC_P2];
       fr_exp_q   <= pm_desc[DLN_DESC_EXP_LSB+:5];
+      fr_cubic_q <= pm_cfg[32*DLN_S_CHEST];
+      fr_filter_q <= (pm_cfg[32*DLN_S_CHEST+1+:2] == 2'd1);
+      fr_shift_q <= pm_cfg[32*DLN_S_CHEST+4+:3];
     end
 
     // exponent of the symbol that last wrote each pilot phase of the grid
@@ -657,31 +662,12 @@ module dln_chest #(
     // TAPS
     if (f2_push) begin
       ch_tap_carrier <= f2_carrier_q;
-      ch_tap_est     <= {mantissa12(f2_h_q), mantissa12(f2_h_i)};
+      ch_tap_est     <= {mantissa12(ls_h_q), mantissa12(ls_h_i)};
       ch_tap_first   <= fr_tap_first_q;
       ch_tap_last    <= f2_last_q;
       ch_tap_desc    <= fr_desc_q;
     end
 
-    // INTERPOLATOR DATA
-    if (!chest_phase_q) begin
-      b0_delta_i_p <= slope_product_i;
-      b0_delta_q_p <= slope_product_q;
-    end
-    if (b0_go) begin
-      if (b0_anchor) begin
-        b0_prev_i_q       <= next_h_i;
-        b0_prev_q_q       <= next_h_q;
-        b0_prev_carrier_q <= next_carrier;
-        b0_acc_i_q        <= $signed({{(ACC_W - H_W) {next_h_i[H_W-1]}}, next_h_i}) <<< ACC_FRAC;
-        b0_acc_q_q        <= $signed({{(ACC_W - H_W) {next_h_q[H_W-1]}}, next_h_q}) <<< ACC_FRAC;
-      end else if (!b0_stuck) begin
-        b0_acc_i_q   <= b0_next_i;
-        b0_acc_q_q   <= b0_next_q;
-        b0_delta_i_q <= b0_step_i;
-        b0_delta_q_q <= b0_step_q;
-      end
-    end
   end
 
 endmodule

@@ -94,6 +94,9 @@ module tb_chest;
     int ksp;
     int boost[4];   // 1/A x 65536, by DLN_BOOST_*
     int csi_shift;
+    bit cubic;
+    int filter;     // CHEST.FILTER code
+    int shift;
     bit tr_enable;
     int cp[$];
     int tr[$];
@@ -108,7 +111,7 @@ module tb_chest;
     v[32*DLN_S_SPOFF+:32] = {17'd0, c.ksp[14:0]};
     v[32*DLN_S_BOOST01+:32] = {c.boost[1][15:0], c.boost[0][15:0]};
     v[32*DLN_S_BOOST23+:32] = {c.boost[3][15:0], c.boost[2][15:0]};
-    v[32*DLN_S_CHEST+:32] = {18'd0, c.csi_shift[5:0], 8'd0};
+    v[32*DLN_S_CHEST+:32] = {18'd0, c.csi_shift[5:0], 1'b0, c.shift[2:0], 1'b0, c.filter[1:0], c.cubic};
     return v;
   endfunction
 
@@ -123,6 +126,9 @@ module tb_chest;
     for (int t = 0; t < 4; t++) c.boost[t] = $urandom_range(60000, 26000);
     c.csi_shift = $urandom_range(20, 8);
     c.tr_enable = $urandom_range(1, 0);
+    c.cubic = 0;
+    c.filter = 0;
+    c.shift = 0;
     c.cp.delete();
     c.tr.delete();
     n = $urandom_range(24, 4);
@@ -174,6 +180,9 @@ module tb_chest;
   real chan_phase[$];
   real noise_sigma = 0.0;
   real base_amp = 2400.0;
+  int step_at = 1 << 30;  // symbol index from which the channel steps
+  real step_gain = 1.0;
+  real step_phase = 0.0;
 
   function automatic void channel(int k, int l, output real hr, output real hi);
     real drift_phase = 0.04 * l;
@@ -188,6 +197,10 @@ module tb_chest;
       hi += chan_gain[i] * $sin(ang);
     end
     ang = drift_phase;
+    if (l >= step_at) begin
+      ang += step_phase;
+      drift_gain *= step_gain;
+    end
     rot_r = hr * $cos(ang) - hi * $sin(ang);
     hi = hr * $sin(ang) + hi * $cos(ang);
     hr = rot_r;
@@ -279,6 +292,7 @@ module tb_chest;
     real est_q;
   } tap_exp_t;
 
+  int cubic_cells = 0;  // interpolated by the cubic kernel in the model
   cell_exp_t exp_cells[$];
   tap_exp_t  exp_taps [$];
 
@@ -290,12 +304,14 @@ module tb_chest;
     int last_anchor;
     int next_anchor;
     real w, den, yr, yi;
+    bit sp_usable;
     cell_exp_t ce;
     tap_exp_t  te;
     exp_cells.delete();
     exp_taps.delete();
 
     // anchors
+    sp_usable = !s.p2 && phase_ok.exists(s.l % c.dy) && phase_ok[s.l%c.dy];
     for (int k = 0; k < c.c; k++) begin
       real er = 0.0, ei = 0.0;
       bit a = 0;
@@ -304,12 +320,16 @@ module tb_chest;
         real g = (s.ref_bit[k] ? -1.0 : 1.0) * c.boost[boost_index(s.ctype[k])] / 65536.0;
         er = s.mant_i[k] * scale * g;
         ei = s.mant_q[k] * scale * g;
-        a  = 1;
+        a  = !(c.cubic && s.ctype[k] == DLN_CT_CP && (s.p2 || !on_grid));
         if (k < s.nbeats) begin
           te.carrier = k;
           te.est_i   = er / scale;
           te.est_q   = ei / scale;
           exp_taps.push_back(te);
+        end
+        if (s.ctype[k] == DLN_CT_SP && c.filter == 1 && sp_usable) begin
+          er = grid_r[k] + (er - grid_r[k]) / (2.0 ** c.shift);
+          ei = grid_i[k] + (ei - grid_i[k]) / (2.0 ** c.shift);
         end
       end else if (!s.p2 && on_grid && phase_ok[((k+c.ksp)/c.dx)%c.dy]) begin
         er = grid_r[k];
@@ -321,18 +341,35 @@ module tb_chest;
       anchor.push_back(a);
     end
 
-    // linear interpolation between anchors
+    // interpolation between anchors, Catmull-Rom on even spacing
     last_anchor = 0;
     for (int k = 0; k < c.c; k++) begin
+      int a0, a3, span;
       if (anchor[k]) begin
         last_anchor = k;
         continue;
       end
       next_anchor = k + 1;
       while (!anchor[next_anchor]) next_anchor++;
-      w = real'(k - last_anchor) / real'(next_anchor - last_anchor);
-      hr[k] = hr[last_anchor] + w * (hr[next_anchor] - hr[last_anchor]);
-      hi[k] = hi[last_anchor] + w * (hi[next_anchor] - hi[last_anchor]);
+      span = next_anchor - last_anchor;
+      w = real'(k - last_anchor) / real'(span);
+      a0 = last_anchor - 1;
+      while (a0 >= 0 && !anchor[a0]) a0--;
+      a3 = next_anchor + 1;
+      while (a3 < c.c && !anchor[a3]) a3++;
+      if (c.cubic && span <= 31 && a0 >= 0 && last_anchor - a0 == span && a3 < c.c &&
+          a3 - next_anchor == span) begin
+        real c0 = (-w * w * w + 2.0 * w * w - w) / 2.0;
+        real c1 = (3.0 * w * w * w - 5.0 * w * w + 2.0) / 2.0;
+        real c2 = (-3.0 * w * w * w + 4.0 * w * w + w) / 2.0;
+        real c3 = (w * w * w - w * w) / 2.0;
+        hr[k] = c0 * hr[a0] + c1 * hr[last_anchor] + c2 * hr[next_anchor] + c3 * hr[a3];
+        hi[k] = c0 * hi[a0] + c1 * hi[last_anchor] + c2 * hi[next_anchor] + c3 * hi[a3];
+        cubic_cells++;
+      end else begin
+        hr[k] = hr[last_anchor] + w * (hr[next_anchor] - hr[last_anchor]);
+        hi[k] = hi[last_anchor] + w * (hi[next_anchor] - hi[last_anchor]);
+      end
     end
 
     // grid update
@@ -598,6 +635,7 @@ module tb_chest;
   endtask
 
   bit unchecked_next = 0;
+  int exp_plan[$];  // exponents of the next symbols, random when empty
 
   task automatic send_symbol(int l, bit p2, int bank, int abort_at);
     symbol_t   s;
@@ -605,7 +643,7 @@ module tb_chest;
     s.l = l;
     s.p2 = p2;
     s.bank = bank;
-    s.exp = $urandom_range(4, 2);
+    s.exp = (exp_plan.size() != 0) ? exp_plan.pop_front() : $urandom_range(4, 2);
     s.abort = (abort_at >= 0);
     s.nbeats = s.abort ? abort_at : cfg[bank].c;
     s.unchecked = unchecked_next;
@@ -651,8 +689,8 @@ module tb_chest;
       cur_open = 0;
       tap_open = 0;
     end
-    $display("[%0d] %s: %0d symbols, %0d cells, %0d taps", cycle, what, symbols_seen,
-             cells_checked, taps_checked);
+    $display("[%0d] %s: %0d symbols, %0d cells, %0d taps, %0d cubic in the model", cycle, what,
+             symbols_seen, cells_checked, taps_checked, cubic_cells);
   endtask
 
   task automatic set_channel(bit two_tap);
@@ -672,6 +710,67 @@ module tb_chest;
   function automatic real db(real num, real den);
     return 10.0 * $log10(num / den);
   endfunction
+
+  // TIME FILTER AND CUBIC INTERPOLATION
+  task automatic estimator_tests();
+    int cubic_before;
+    noise_sigma = 0.0;
+    gap_pct = 10;
+    ready_pct = 80;
+
+    // step response: the channel steps at symbol 5 and the filter follows it
+    // at 2^-s per symbol of each phase; exponents change under the filter
+    random_cfg(cfg[0]);
+    cfg[0].dx = 3;
+    cfg[0].dy = 4;
+    cfg[0].filter = 1;
+    cfg[0].shift = 2;
+    cfg_sym0 = pack_cfg(cfg[0]);
+    set_channel(1);
+    step_at = 5;
+    step_gain = 0.6;
+    step_phase = 0.8;
+    exp_plan = '{3, 3, 2, 4, 1, 3, 3, 2, 2, 4, 1, 1, 3, 2, 4, 3, 2, 2};
+    send_frame(18, 1, 0, 0);
+    drain("filter step response");
+
+    // re-initialization: a new frame on a new channel, and symbols taken back
+    // in mid-filter leave their phases to restart
+    step_at = 0;
+    step_gain = 0.5;
+    step_phase = 1.5;
+    cfg[0].shift = 3;
+    cfg_sym0 = pack_cfg(cfg[0]);
+    send_frame(14, 2, 0, 25);
+    drain("filter re-initialization");
+    step_at = 1 << 30;
+    step_gain = 1.0;
+    step_phase = 0.0;
+
+    // cubic on a smooth channel, against the double-precision kernel, with
+    // band edges and every other segment next to a pilot off the grid
+    cubic_before = cubic_cells;
+    for (int run = 0; run < 4; run++) begin
+      random_cfg(cfg[run%2]);
+      cfg[run%2].dx = (run < 2) ? 12 : $urandom_range(31, 3);
+      cfg[run%2].dy = (run < 2) ? 4 : 1;
+      cfg[run%2].dp2 = $urandom_range(6, 2);
+      cfg[run%2].cubic = 1;
+      cfg[run%2].filter = run[0];
+      cfg[run%2].shift = $urandom_range(3, 1);
+      if (run % 2) cfg_sym1 = pack_cfg(cfg[1]);
+      else cfg_sym0 = pack_cfg(cfg[0]);
+      set_channel(1);
+      send_frame(6, 1, run % 2, run == 3 ? 20 : 0);
+      drain($sformatf("cubic run %0d (Dx %0d)", run, cfg[run%2].dx));
+    end
+    if (cubic_cells - cubic_before < 1000) begin
+      $error("only %0d cells took the cubic kernel", cubic_cells - cubic_before);
+      errors++;
+    end
+    gap_pct = 0;
+    ready_pct = 100;
+  endtask
 
   initial begin
     real mer_rtl, mer_model, model_err;
@@ -758,6 +857,9 @@ module tb_chest;
     noise_sigma = base_amp * $sqrt(0.5) * (10.0 ** (-30.0 / 20.0));
     for (int run = 0; run < 4; run++) begin
       random_cfg(cfg[run%2]);
+      cfg[run%2].cubic = run[0];
+      cfg[run%2].filter = run[1] ? 1 : (2 * $urandom_range(1, 0) + $urandom_range(1, 0));
+      cfg[run%2].shift = $urandom_range(4, 1);
       if (run % 2) cfg_sym1 = pack_cfg(cfg[1]);
       else cfg_sym0 = pack_cfg(cfg[0]);
       set_channel(run >= 1);
@@ -781,8 +883,11 @@ module tb_chest;
       errors++;
     end
 
+    estimator_tests();
+
     // P2 spacing of 0 and no continual pilots: a gap wider than the queue
     noise_sigma = 0.0;
+    cfg[0].cubic = 0;
     cfg[0].dp2  = 0;
     cfg[0].cp.delete();
     cfg_sym0 = pack_cfg(cfg[0]);
