@@ -32,6 +32,7 @@ rtl/chest/dln_chest.v
 rtl/chest/dln_chest_div.v
 rtl/chest/dln_chest_eq.v
 rtl/chest/dln_chest_interp.v
+rtl/chest/dln_chest_pilot.v
 rtl/trk/dln_trk.v
 rtl/trk/dln_trk_search.v
 rtl/fdi/dln_fdi.v

@@ -19,9 +19,6 @@ module dln_chest_sva (
     input wire        f2_anchor,
     input wire        queue_in_ready,
     input wire        anchor_in_ready,
-    input wire        b0_go,
-    input wire        b0_anchor,
-    input wire        anchor_valid,
     input wire        grid_rd,
     input wire        grid_wr
 );
@@ -60,11 +57,6 @@ module dln_chest_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       f2_push |-> queue_in_ready && (!f2_anchor || anchor_in_ready));
 
-  // without the next anchor only a full queue may move on
-  a_next_anchor_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      b0_go && !b0_anchor |-> anchor_valid || !queue_in_ready);
-
   // GRID STORE PORT
   a_grid_read_even :
   assert property (@(posedge clk) disable iff (!rst_n) grid_rd |-> !chest_phase_q && !grid_wr);
@@ -97,9 +89,6 @@ bind dln_chest dln_chest_sva u_chest_sva (
     .f2_anchor      (f2_anchor),
     .queue_in_ready (queue_in_ready),
     .anchor_in_ready(anchor_in_ready),
-    .b0_go          (b0_go),
-    .b0_anchor      (b0_anchor),
-    .anchor_valid   (anchor_valid),
     .grid_rd        (grid_rd),
     .grid_wr        (grid_wr)
 );

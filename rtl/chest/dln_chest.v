@@ -44,12 +44,7 @@ module dln_chest #(
 
   localparam integer GRID_AW = $clog2(DLN_GRID_MAX);
   localparam integer H_W = 16;  // estimate, two fraction bits
-  localparam integer QUEUE_DEPTH = 64;  // above the widest pilot gap, 63
-  localparam integer QUEUE_W = 24 + 6 + GRID_AW;
-  localparam integer ANCHOR_W = 1 + 2 * H_W + DLN_CARRIER_W;
-  localparam integer H_MAX = 32767;
   localparam [20:0] GRID_MAX_WIDE = DLN_GRID_MAX[20:0];
-  localparam signed [47:0] ALIGN_MAX = 48'sd32767;
 
   // front states
   localparam [2:0] FR_IDLE = 3'd0;
@@ -66,8 +61,6 @@ module dln_chest #(
   wire div_busy;  // the done pulse paces the setup
   wire sym_valid;  // the front never starts more symbols than the queue holds
   wire [2:0] sym_count;
-  wire [$clog2(QUEUE_DEPTH):0] queue_count;
-  wire [$clog2(QUEUE_DEPTH):0] anchor_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PHASE
@@ -234,68 +227,35 @@ module dln_chest #(
   );
 
   // F2 ESTIMATE
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [28:0] ls_round_i = f2_ls_i_q + 29'sd8192;  // fraction dropped
-  wire signed [28:0] ls_round_q = f2_ls_q_q + 29'sd8192;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [H_W-1:0] ls_abs_i = {ls_round_i[28], ls_round_i[28:14]};
-  wire signed [H_W-1:0] ls_abs_q = {ls_round_q[28], ls_round_q[28:14]};
-  wire signed [H_W-1:0] ls_h_i = f2_ref_q ? -ls_abs_i : ls_abs_i;
-  wire signed [H_W-1:0] ls_h_q = f2_ref_q ? -ls_abs_q : ls_abs_q;
-  wire signed [H_W-1:0] held_h_i = align(f2_stored_q[15:0], f2_exp_diff_q);
-  wire signed [H_W-1:0] held_h_q = align(f2_stored_q[31:16], f2_exp_diff_q);
-
-  // TIME FILTER
-  // G + (LS - G) 2^-s, from the stored estimate when the phase was usable
-  // at the start of the symbol
+  // The time filter starts from the stored estimate when the symbol's own
+  // phase was usable at its start.
   wire f2_sp_usable = fr_sp_seen_q ? fr_sp_ok_q : f2_phase_ok_q;
   wire f2_filter = fr_filter_q && !fr_p2_q && (f2_type_q == DLN_CT_SP) && f2_sp_usable;
-  wire signed [H_W:0] filt_diff_i = $signed({ls_h_i[H_W-1], ls_h_i}) - $signed({held_h_i[H_W-1], held_h_i});
-  wire signed [H_W:0] filt_diff_q = $signed({ls_h_q[H_W-1], ls_h_q}) - $signed({held_h_q[H_W-1], held_h_q});
-  wire signed [H_W:0] filt_step_i = filter_step(filt_diff_i, fr_shift_q);
-  wire signed [H_W:0] filt_step_q = filter_step(filt_diff_q, fr_shift_q);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [H_W:0] filt_h_i = $signed({held_h_i[H_W-1], held_h_i}) + filt_step_i;  // stays in 16 bits
-  wire signed [H_W:0] filt_h_q = $signed({held_h_q[H_W-1], held_h_q}) + filt_step_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [H_W-1:0] pilot_h_i = f2_filter ? filt_h_i[H_W-1:0] : ls_h_i;
-  wire signed [H_W-1:0] pilot_h_q = f2_filter ? filt_h_q[H_W-1:0] : ls_h_q;
+  wire signed [H_W-1:0] ls_h_i;
+  wire signed [H_W-1:0] ls_h_q;
+  wire signed [H_W-1:0] held_h_i;
+  wire signed [H_W-1:0] held_h_q;
+  wire signed [H_W-1:0] pilot_h_i;
+  wire signed [H_W-1:0] pilot_h_q;
+
+  dln_chest_pilot u_pilot (
+      .ls_i     (f2_ls_i_q),
+      .ls_q     (f2_ls_q_q),
+      .ref_bit  (f2_ref_q),
+      .stored   (f2_stored_q),
+      .exp_diff (f2_exp_diff_q),
+      .filter   (f2_filter),
+      .shift    (fr_shift_q),
+      .ls_h_i   (ls_h_i),
+      .ls_h_q   (ls_h_q),
+      .held_h_i (held_h_i),
+      .held_h_q (held_h_q),
+      .pilot_h_i(pilot_h_i),
+      .pilot_h_q(pilot_h_q)
+  );
+
   wire signed [H_W-1:0] f2_h_i = f2_pilot ? pilot_h_i : (f2_held ? held_h_i : {H_W{1'b0}});
   wire signed [H_W-1:0] f2_h_q = f2_pilot ? pilot_h_q : (f2_held ? held_h_q : {H_W{1'b0}});
-
-  // difference times 2^-s, rounded to nearest; the sum stays between G and LS
-  function automatic signed [H_W:0] filter_step;
-    input signed [H_W:0] diff;
-    input [2:0] shift;
-    reg signed [H_W+1:0] wide;
-    begin
-      wide = {diff[H_W], diff};
-      if (shift != 3'd0) begin
-        wide = wide + ($signed({{(H_W + 1) {1'b0}}, 1'b1}) <<< (shift - 3'd1));
-      end
-      wide = wide >>> shift;
-      filter_step = wide[H_W:0];
-    end
-  endfunction
-
-  // stored estimate moved by the exponent difference, saturated
-  function automatic [H_W-1:0] align;
-    input [H_W-1:0] stored;
-    input signed [5:0] shift;
-    reg signed [47:0] wide;
-    reg signed [47:0] moved;
-    begin
-      wide = {{32{stored[H_W-1]}}, stored};
-      if (shift >= 0) begin
-        moved = (shift > 6'sd16) ? (wide <<< 16) : (wide <<< shift);
-      end else begin
-        moved = (shift < -6'sd16) ? 48'sd0 : ((wide + (48'sd1 <<< (-shift - 1))) >>> (-shift));
-      end
-      if (moved > ALIGN_MAX) align = H_MAX[H_W-1:0];
-      else if (moved < -ALIGN_MAX) align = -H_MAX[H_W-1:0];
-      else align = moved[H_W-1:0];
-    end
-  endfunction
 
   // estimate as a 12-bit mantissa, for taps and the grid
   function automatic [11:0] mantissa12;
@@ -308,63 +268,6 @@ module dln_chest #(
       else mantissa12 = rounded[11:0];
     end
   endfunction
-
-  // QUEUES
-  // carriers wait in order until the next anchor is known
-  wire [QUEUE_W-1:0] queue_in = {
-    f2_index_q,
-    fr_cubic_q,
-    f2_abort_q,
-    f2_last_q,
-    (!f2_abort_q && (fr_p2_q ? f2_grid_q : (f2_grid_q && (f2_type_q == DLN_CT_SP)))),
-    (f2_type_q == DLN_CT_DATA) && !f2_abort_q,
-    f2_anchor,
-    f2_cell_q
-  };
-  wire [ANCHOR_W-1:0] anchor_in = {f2_last_q || f2_abort_q, f2_carrier_q, f2_h_q, f2_h_i};
-  wire queue_pop;
-  wire [QUEUE_W-1:0] queue_head;
-  wire anchor_valid;
-  wire anchor_pop;
-  wire [ANCHOR_W-1:0] anchor_head;
-  wire after_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ANCHOR_W-1:0] after_head;  // its final flag is not needed
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  dln_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (f2_push),
-      .in_ready (queue_in_ready),
-      .in_data  (queue_in),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_head),
-      .count    (queue_count)
-  );
-
-  dln_fifo_peek #(
-      .WIDTH(ANCHOR_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_anchors (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (f2_push && f2_anchor),
-      .in_ready (anchor_in_ready),
-      .in_data  (anchor_in),
-      .out_valid(anchor_valid),
-      .out_ready(anchor_pop),
-      .out_data (anchor_head),
-      .next_valid(after_valid),
-      .next_data(after_head),
-      .count    (anchor_count)
-  );
 
   // SYMBOL DESCRIPTORS FOR THE EQUALIZER
   wire                  sym_pop;
@@ -400,52 +303,42 @@ module dln_chest #(
   wire        item_first;
   wire        item_end;
   wire        item_abort;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        b0_go = queue_pop;  // for the bound checker
-  wire        b0_anchor = queue_head[24];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dln_chest_interp #(
       .GRID_AW(GRID_AW)
   ) u_interp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .sw_rst        (sw_rst),
-      .phase         (chest_phase_q),
-      .queue_valid   (queue_valid),
-      .queue_full    (!queue_in_ready),
-      .queue_cell    (queue_head[23:0]),
-      .queue_anchor  (queue_head[24]),
-      .queue_data    (queue_head[25]),
-      .queue_write   (queue_head[26]),
-      .queue_last    (queue_head[27]),
-      .queue_abort   (queue_head[28]),
-      .queue_cubic   (queue_head[29]),
-      .queue_index   (queue_head[30+:GRID_AW]),
-      .queue_pop     (queue_pop),
-      .anchor_valid  (anchor_valid),
-      .anchor_final  (anchor_head[ANCHOR_W-1]),
-      .anchor_carrier(anchor_head[2*H_W+:15]),
-      .anchor_h_i    (anchor_head[0+:H_W]),
-      .anchor_h_q    (anchor_head[H_W+:H_W]),
-      .after_valid   (after_valid),
-      .after_carrier (after_head[2*H_W+:15]),
-      .after_h_i     (after_head[0+:H_W]),
-      .after_h_q     (after_head[H_W+:H_W]),
-      .anchor_pop    (anchor_pop),
-      .grid_wr       (grid_wr),
-      .grid_wr_index (grid_wr_index),
-      .grid_wdata    (grid_wdata),
-      .write_pending (grid_write_pending),
-      .adv           (eq_adv),
-      .item_valid    (item_valid),
-      .item_cell     (item_cell),
-      .item_h_i      (item_h_i),
-      .item_h_q      (item_h_q),
-      .item_data     (item_data),
-      .item_first    (item_first),
-      .item_end      (item_end),
-      .item_abort    (item_abort)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sw_rst       (sw_rst),
+      .phase        (chest_phase_q),
+      .push         (f2_push),
+      .push_anchor  (f2_anchor),
+      .push_cell    (f2_cell_q),
+      .push_data    ((f2_type_q == DLN_CT_DATA) && !f2_abort_q),
+      .push_write   (!f2_abort_q && f2_grid_q && (fr_p2_q || (f2_type_q == DLN_CT_SP))),
+      .push_last    (f2_last_q),
+      .push_abort   (f2_abort_q),
+      .push_cubic   (fr_cubic_q),
+      .push_index   (f2_index_q),
+      .push_carrier (f2_carrier_q),
+      .push_h_i     (f2_h_i),
+      .push_h_q     (f2_h_q),
+      .queue_ready  (queue_in_ready),
+      .anchor_ready (anchor_in_ready),
+      .queue_busy   (queue_valid),
+      .grid_wr      (grid_wr),
+      .grid_wr_index(grid_wr_index),
+      .grid_wdata   (grid_wdata),
+      .write_pending(grid_write_pending),
+      .adv          (eq_adv),
+      .item_valid   (item_valid),
+      .item_cell    (item_cell),
+      .item_h_i     (item_h_i),
+      .item_h_q     (item_h_q),
+      .item_data    (item_data),
+      .item_first   (item_first),
+      .item_end     (item_end),
+      .item_abort   (item_abort)
   );
 
   // EQUALIZER

@@ -6,29 +6,22 @@ module dln_chest_interp #(
     input  wire               rst_n,
     input  wire               sw_rst,
     input  wire               phase,
-    // carrier queue head
-    input  wire               queue_valid,
-    input  wire               queue_full,
-    input  wire [       23:0] queue_cell,
-    input  wire               queue_anchor,
-    input  wire               queue_data,
-    input  wire               queue_write,
-    input  wire               queue_last,
-    input  wire               queue_abort,
-    input  wire               queue_cubic,
-    input  wire [GRID_AW-1:0] queue_index,
-    output wire               queue_pop,
-    // anchor queue head and the entry after it
-    input  wire               anchor_valid,
-    input  wire               anchor_final,
-    input  wire [       14:0] anchor_carrier,
-    input  wire [       15:0] anchor_h_i,
-    input  wire [       15:0] anchor_h_q,
-    input  wire               after_valid,
-    input  wire [       14:0] after_carrier,
-    input  wire [       15:0] after_h_i,
-    input  wire [       15:0] after_h_q,
-    output wire               anchor_pop,
+    // carriers from the front, with the estimate of each anchor
+    input  wire               push,
+    input  wire               push_anchor,
+    input  wire [       23:0] push_cell,
+    input  wire               push_data,
+    input  wire               push_write,
+    input  wire               push_last,
+    input  wire               push_abort,
+    input  wire               push_cubic,
+    input  wire [GRID_AW-1:0] push_index,
+    input  wire [       14:0] push_carrier,
+    input  wire [       15:0] push_h_i,
+    input  wire [       15:0] push_h_q,
+    output wire               queue_ready,
+    output wire               anchor_ready,
+    output wire               queue_busy,
     // grid store writes
     output wire               grid_wr,
     output wire [GRID_AW-1:0] grid_wr_index,
@@ -56,6 +49,10 @@ module dln_chest_interp #(
   localparam signed [C_W+3:0] H_LOW = -32767;
   localparam signed [36:0] PRODUCT_ROUND = 37'sd65536;
   localparam signed [C_W+3:0] HALF_ROUND = 1;
+
+  localparam integer QUEUE_DEPTH = 64;  // above the widest pilot gap, 63
+  localparam integer QUEUE_W = 24 + 6 + GRID_AW;
+  localparam integer ANCHOR_W = 1 + 15 + 2 * H_W;
 
   // FLAGS CARRIED WITH AN ITEM
   localparam integer FL_DATA = 0;
@@ -95,6 +92,74 @@ module dln_chest_interp #(
       scaled  = rounded[C_W+1:0];
     end
   endfunction
+
+  // QUEUES
+  // carriers wait in order until the anchors their segment needs are known
+  wire               queue_valid;
+  wire               queue_pop;
+  wire [QUEUE_W-1:0] queue_head;
+  wire               anchor_valid;
+  wire               anchor_pop;
+  wire [ANCHOR_W-1:0] anchor_head;
+  wire               after_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ANCHOR_W-1:0] after_head;  // its final flag is not needed
+  wire [$clog2(QUEUE_DEPTH):0] queue_count;
+  wire [$clog2(QUEUE_DEPTH):0] anchor_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dln_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (sw_rst),
+      .in_valid (push),
+      .in_ready (queue_ready),
+      .in_data  ({push_index, push_cubic, push_abort, push_last, push_write, push_data, push_anchor, push_cell}),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_head),
+      .count    (queue_count)
+  );
+
+  dln_fifo_peek #(
+      .WIDTH(ANCHOR_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_anchors (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .in_valid  (push && push_anchor),
+      .in_ready  (anchor_ready),
+      .in_data   ({push_last || push_abort, push_carrier, push_h_q, push_h_i}),
+      .out_valid (anchor_valid),
+      .out_ready (anchor_pop),
+      .out_data  (anchor_head),
+      .next_valid(after_valid),
+      .next_data (after_head),
+      .count     (anchor_count)
+  );
+
+  assign queue_busy = queue_valid;
+
+  wire [       23:0] queue_cell = queue_head[23:0];
+  wire               queue_anchor = queue_head[24];
+  wire               queue_data = queue_head[25];
+  wire               queue_write = queue_head[26];
+  wire               queue_last = queue_head[27];
+  wire               queue_abort = queue_head[28];
+  wire               queue_cubic = queue_head[29];
+  wire [GRID_AW-1:0] queue_index = queue_head[30+:GRID_AW];
+  wire               queue_full = !queue_ready;
+  wire               anchor_final = anchor_head[ANCHOR_W-1];
+  wire [       14:0] anchor_carrier = anchor_head[2*H_W+:15];
+  wire [    H_W-1:0] anchor_h_i = anchor_head[0+:H_W];
+  wire [    H_W-1:0] anchor_h_q = anchor_head[H_W+:H_W];
+  wire [       14:0] after_carrier = after_head[2*H_W+:15];
+  wire [    H_W-1:0] after_h_i = after_head[0+:H_W];
+  wire [    H_W-1:0] after_h_q = after_head[H_W+:H_W];
 
   // ANCHORS AROUND THE SEGMENT
   // a0 and a1 are the two anchors behind the queue head, a2 and a3 the
