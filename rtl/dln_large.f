@@ -27,6 +27,9 @@ rtl/fft/dln_fft_engine.v
 rtl/pmap/dln_pmap.v
 rtl/pmap/dln_pmap_lfsr.v
 rtl/pmap/dln_pmap_list.v
+rtl/pmap/dln_pmap_read.v
+rtl/pmap/dln_pmap_setup.v
+rtl/pmap/dln_pmap_type.v
 rtl/pmap/dln_pmap_sym.v
 rtl/chest/dln_chest.v
 rtl/chest/dln_chest_div.v

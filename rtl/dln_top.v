@@ -163,6 +163,8 @@ module dln_top #(
   wire                    pm_abort;
   wire [  DLN_DESC_W-1:0] pm_desc;
   wire                    pmap_drop_sym;
+  wire                    pmap_late;
+  wire [            11:0] pmap_late_sym;
   wire [            15:0] pmap_drop_cells;
   wire                    pmap_count_err;
   wire                    pmap_cfg_err;
@@ -497,6 +499,8 @@ module dln_top #(
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
       .pmap_work_done   (pmap_work_done),
+      .sync_fill_valid  (sync_fill_valid),
+      .sync_fill_addr   (sync_fill_addr),
       .trk_search_active(trk_search_active),
       .trk_rd_en        (trk_rd_en),
       .trk_rd_addr      (trk_rd_addr),
@@ -514,6 +518,8 @@ module dln_top #(
       .pm_last          (pm_last),
       .pm_abort         (pm_abort),
       .pm_desc          (pm_desc),
+      .pmap_late        (pmap_late),
+      .pmap_late_sym    (pmap_late_sym),
       .pmap_drop_sym    (pmap_drop_sym),
       .pmap_drop_cells  (pmap_drop_cells),
       .pmap_count_err   (pmap_count_err),
@@ -619,6 +625,8 @@ module dln_top #(
       .ch_abort       (ch_abort),
       .ch_desc        (ch_desc),
       .sync_stop      (sync_stop),
+      .pmap_late      (pmap_late),
+      .pmap_late_sym  (pmap_late_sym),
       .pmap_drop_sym  (pmap_drop_sym),
       .pmap_drop_cells(pmap_drop_cells),
       .m_axis_tvalid  (m_axis_tvalid),

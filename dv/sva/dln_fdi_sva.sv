@@ -17,6 +17,10 @@ module dln_fdi_sva #(
     input wire               fdi_drop_sym,
     input wire               fdi_count_err,
     input wire               pmap_drop_sym,
+    input wire               abandon_q,
+    input wire               head_valid,
+    input wire               head_pop,
+    input wire               step_wr,
     input wire               own_drop,
     input wire               drop_wait_q,
     input wire [LEVEL_W-1:0] out_level,
@@ -105,6 +109,17 @@ module dln_fdi_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst) pmap_drop_sym && !own_drop && !drop_wait_q |=>
                    fdi_drop_sym);
 
+  // ABANDONED SYMBOLS
+  // every beat is taken while symbols are abandoned, and none is written
+  a_abandon_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) abandon_q && head_valid |-> head_pop);
+
+  a_abandon_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) abandon_q |-> !step_wr);
+
+  c_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) abandon_q && head_valid);
+
   c_drop_report_waits :
   cover property (@(posedge clk) disable iff (!rst_n) pmap_drop_sym && own_drop);
 
@@ -134,6 +149,10 @@ bind dln_fdi dln_fdi_sva #(
     .fdi_drop_sym (fdi_drop_sym),
     .fdi_count_err(fdi_count_err),
     .pmap_drop_sym(pmap_drop_sym),
+    .abandon_q    (abandon_q),
+    .head_valid   (head_valid),
+    .head_pop     (head_pop),
+    .step_wr      (step_wr),
     .own_drop     (own_drop),
     .drop_wait_q  (drop_wait_q),
     .out_level    (out_level),

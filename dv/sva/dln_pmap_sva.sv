@@ -126,6 +126,6 @@ bind dln_pmap dln_pmap_sva #(
     .FFT_MAX_LOG2(FFT_MAX_LOG2)
 ) u_pmap_sva (
     .*,
-    .out_push(u_sym.out_in_valid),
+    .out_push(u_sym.u_read.pipe_push || u_sym.abort_push),
     .out_room(u_sym.out_in_ready)
 );

@@ -129,35 +129,35 @@ module dln_chest #(
   );
 
   // F1 CARRIER
-  reg                      f1_valid_q;
-  reg        [       23:0] f1_cell_q;
-  reg        [        2:0] f1_type_q;
-  reg                      f1_ref_q;
-  reg        [        1:0] f1_boost_q;
-  reg        [       14:0] f1_carrier_q;
-  reg                      f1_last_q;
-  reg                      f1_abort_q;
-  reg                      f1_grid_q;
-  reg        [        4:0] f1_phase_q;
-  reg        [GRID_AW-1:0] f1_index_q;
-  reg signed [       28:0] f1_ls_i_p;
+  reg f1_valid_q;
+  reg [23:0] f1_cell_q;
+  reg [2:0] f1_type_q;
+  reg f1_ref_q;
+  reg [1:0] f1_boost_q;
+  reg [14:0] f1_carrier_q;
+  reg f1_last_q;
+  reg f1_abort_q;
+  reg f1_grid_q;
+  reg [4:0] f1_phase_q;
+  reg [GRID_AW-1:0] f1_index_q;
+  reg signed [28:0] f1_ls_i_p;
 
   // F2 ANCHOR
-  reg                      f2_valid_q;
-  reg        [       23:0] f2_cell_q;
-  reg        [        2:0] f2_type_q;
-  reg                      f2_ref_q;
-  reg        [       14:0] f2_carrier_q;
-  reg                      f2_last_q;
-  reg                      f2_abort_q;
-  reg                      f2_grid_q;
-  reg        [        4:0] f2_phase_q;
-  reg        [GRID_AW-1:0] f2_index_q;
-  reg signed [       28:0] f2_ls_i_q;
-  reg signed [       28:0] f2_ls_q_q;
-  reg        [       31:0] f2_stored_q;
-  reg signed [        5:0] f2_exp_diff_q;
-  reg                      f2_phase_ok_q;
+  reg f2_valid_q;
+  reg [23:0] f2_cell_q;
+  reg [2:0] f2_type_q;
+  reg f2_ref_q;
+  reg [14:0] f2_carrier_q;
+  reg f2_last_q;
+  reg f2_abort_q;
+  reg f2_grid_q;
+  reg [4:0] f2_phase_q;
+  reg [GRID_AW-1:0] f2_index_q;
+  reg signed [28:0] f2_ls_i_q;
+  reg signed [28:0] f2_ls_q_q;
+  reg [31:0] f2_stored_q;
+  reg signed [5:0] f2_exp_diff_q;
+  reg f2_phase_ok_q;
 
   wire queue_valid;
   wire grid_write_pending;
@@ -257,7 +257,7 @@ module dln_chest #(
   wire signed [H_W-1:0] f2_h_i = f2_pilot ? pilot_h_i : (f2_held ? held_h_i : {H_W{1'b0}});
   wire signed [H_W-1:0] f2_h_q = f2_pilot ? pilot_h_q : (f2_held ? held_h_q : {H_W{1'b0}});
 
-  // estimate as a 12-bit mantissa, for taps and the grid
+  // estimate as a 12-bit mantissa, for the taps
   function automatic [11:0] mantissa12;
     input signed [H_W-1:0] value;
     reg signed [H_W:0] rounded;
@@ -294,15 +294,15 @@ module dln_chest #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INTERPOLATOR
-  wire        eq_adv;
-  wire        item_valid;
-  wire [23:0] item_cell;
-  wire [15:0] item_h_i;
-  wire [15:0] item_h_q;
-  wire        item_data;
-  wire        item_first;
-  wire        item_end;
-  wire        item_abort;
+  wire                 eq_adv;
+  wire                 item_valid;
+  wire [         23:0] item_cell;
+  wire [         15:0] item_h_i;
+  wire [         15:0] item_h_q;
+  wire                 item_data;
+  wire                 item_first;
+  wire                 item_end;
+  wire                 item_abort;
 
   dln_chest_interp #(
       .GRID_AW(GRID_AW)
@@ -375,32 +375,32 @@ module dln_chest #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chest_phase_q    <= 1'b0;
-      fr_state_q       <= FR_IDLE;
-      f1_valid_q       <= 1'b0;
-      f2_valid_q       <= 1'b0;
-      fr_tap_first_q   <= 1'b0;
-      ch_tap_valid     <= 1'b0;
-      chest_cfg_err    <= 1'b0;
-      fr_phase_ok_q    <= 32'd0;
-      fr_sp_seen_q     <= 1'b0;
-      fr_sp_phase_q    <= 5'd0;
-      fr_sp_ok_q       <= 1'b0;
-      fr_kx_q          <= 6'd0;
-      fr_phase_q       <= 5'd0;
-      fr_grid_q        <= {GRID_AW{1'b0}};
-      fr_carrier_q     <= 15'd0;
+      chest_phase_q  <= 1'b0;
+      fr_state_q     <= FR_IDLE;
+      f1_valid_q     <= 1'b0;
+      f2_valid_q     <= 1'b0;
+      fr_tap_first_q <= 1'b0;
+      ch_tap_valid   <= 1'b0;
+      chest_cfg_err  <= 1'b0;
+      fr_phase_ok_q  <= 32'd0;
+      fr_sp_seen_q   <= 1'b0;
+      fr_sp_phase_q  <= 5'd0;
+      fr_sp_ok_q     <= 1'b0;
+      fr_kx_q        <= 6'd0;
+      fr_phase_q     <= 5'd0;
+      fr_grid_q      <= {GRID_AW{1'b0}};
+      fr_carrier_q   <= 15'd0;
     end else if (sw_rst) begin
-      chest_phase_q    <= 1'b0;
-      fr_state_q       <= FR_IDLE;
-      f1_valid_q       <= 1'b0;
-      f2_valid_q       <= 1'b0;
-      fr_tap_first_q   <= 1'b0;
-      ch_tap_valid     <= 1'b0;
-      chest_cfg_err    <= 1'b0;
-      fr_phase_ok_q    <= 32'd0;
-      fr_sp_seen_q     <= 1'b0;
-      fr_sp_ok_q       <= 1'b0;
+      chest_phase_q  <= 1'b0;
+      fr_state_q     <= FR_IDLE;
+      f1_valid_q     <= 1'b0;
+      f2_valid_q     <= 1'b0;
+      fr_tap_first_q <= 1'b0;
+      ch_tap_valid   <= 1'b0;
+      chest_cfg_err  <= 1'b0;
+      fr_phase_ok_q  <= 32'd0;
+      fr_sp_seen_q   <= 1'b0;
+      fr_sp_ok_q     <= 1'b0;
     end else begin
       chest_phase_q <= !chest_phase_q;
       chest_cfg_err <= 1'b0;

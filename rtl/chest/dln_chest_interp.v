@@ -95,15 +95,15 @@ module dln_chest_interp #(
 
   // QUEUES
   // carriers wait in order until the anchors their segment needs are known
-  wire               queue_valid;
-  wire               queue_pop;
-  wire [QUEUE_W-1:0] queue_head;
-  wire               anchor_valid;
-  wire               anchor_pop;
-  wire [ANCHOR_W-1:0] anchor_head;
-  wire               after_valid;
+  wire                         queue_valid;
+  wire                         queue_pop;
+  wire [          QUEUE_W-1:0] queue_head;
+  wire                         anchor_valid;
+  wire                         anchor_pop;
+  wire [         ANCHOR_W-1:0] anchor_head;
+  wire                         after_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ANCHOR_W-1:0] after_head;  // its final flag is not needed
+  wire [         ANCHOR_W-1:0] after_head;  // its final flag is not needed
   wire [$clog2(QUEUE_DEPTH):0] queue_count;
   wire [$clog2(QUEUE_DEPTH):0] anchor_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -112,16 +112,18 @@ module dln_chest_interp #(
       .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (push),
-      .in_ready (queue_ready),
-      .in_data  ({push_index, push_cubic, push_abort, push_last, push_write, push_data, push_anchor, push_cell}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .clr(sw_rst),
+      .in_valid(push),
+      .in_ready(queue_ready),
+      .in_data({
+        push_index, push_cubic, push_abort, push_last, push_write, push_data, push_anchor, push_cell
+      }),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
-      .out_data (queue_head),
-      .count    (queue_count)
+      .out_data(queue_head),
+      .count(queue_count)
   );
 
   dln_fifo_peek #(
@@ -144,47 +146,47 @@ module dln_chest_interp #(
 
   assign queue_busy = queue_valid;
 
-  wire [       23:0] queue_cell = queue_head[23:0];
-  wire               queue_anchor = queue_head[24];
-  wire               queue_data = queue_head[25];
-  wire               queue_write = queue_head[26];
-  wire               queue_last = queue_head[27];
-  wire               queue_abort = queue_head[28];
-  wire               queue_cubic = queue_head[29];
+  wire [23:0] queue_cell = queue_head[23:0];
+  wire queue_anchor = queue_head[24];
+  wire queue_data = queue_head[25];
+  wire queue_write = queue_head[26];
+  wire queue_last = queue_head[27];
+  wire queue_abort = queue_head[28];
+  wire queue_cubic = queue_head[29];
   wire [GRID_AW-1:0] queue_index = queue_head[30+:GRID_AW];
-  wire               queue_full = !queue_ready;
-  wire               anchor_final = anchor_head[ANCHOR_W-1];
-  wire [       14:0] anchor_carrier = anchor_head[2*H_W+:15];
-  wire [    H_W-1:0] anchor_h_i = anchor_head[0+:H_W];
-  wire [    H_W-1:0] anchor_h_q = anchor_head[H_W+:H_W];
-  wire [       14:0] after_carrier = after_head[2*H_W+:15];
-  wire [    H_W-1:0] after_h_i = after_head[0+:H_W];
-  wire [    H_W-1:0] after_h_q = after_head[H_W+:H_W];
+  wire queue_full = !queue_ready;
+  wire anchor_final = anchor_head[ANCHOR_W-1];
+  wire [14:0] anchor_carrier = anchor_head[2*H_W+:15];
+  wire [H_W-1:0] anchor_h_i = anchor_head[0+:H_W];
+  wire [H_W-1:0] anchor_h_q = anchor_head[H_W+:H_W];
+  wire [14:0] after_carrier = after_head[2*H_W+:15];
+  wire [H_W-1:0] after_h_i = after_head[0+:H_W];
+  wire [H_W-1:0] after_h_q = after_head[H_W+:H_W];
 
   // ANCHORS AROUND THE SEGMENT
   // a0 and a1 are the two anchors behind the queue head, a2 and a3 the
   // anchor queue's head and the entry after it
-  reg                  a0_valid_q;
-  reg        [   14:0] a0_carrier_q;
+  reg a0_valid_q;
+  reg [14:0] a0_carrier_q;
   reg signed [H_W-1:0] a0_i_q;
   reg signed [H_W-1:0] a0_q_q;
-  reg                  a1_valid_q;
-  reg                  a1_final_q;
-  reg        [   14:0] a1_carrier_q;
+  reg a1_valid_q;
+  reg a1_final_q;
+  reg [14:0] a1_carrier_q;
   reg signed [H_W-1:0] a1_i_q;
   reg signed [H_W-1:0] a1_q_q;
 
   // SEGMENT IN USE
-  reg                  seg_valid_q;
-  reg        [T_W-1:0] seg_t_q;
-  reg        [T_W-1:0] seg_step_q;
+  reg seg_valid_q;
+  reg [T_W-1:0] seg_t_q;
+  reg [T_W-1:0] seg_step_q;
   reg signed [C_W-1:0] seg_c1_i_q;
   reg signed [C_W-1:0] seg_c1_q_q;
   reg signed [C_W+1:0] seg_c2_i_q;
   reg signed [C_W+1:0] seg_c2_q_q;
   reg signed [C_W-1:0] seg_c3_i_q;
   reg signed [C_W-1:0] seg_c3_q_q;
-  reg                  first_q;
+  reg first_q;
 
   // SEGMENT DECISION
   wire [14:0] span_next = anchor_carrier - a1_carrier_q;
@@ -252,71 +254,71 @@ module dln_chest_interp #(
 
   // STAGE REGISTERS
   // p0 coefficients and t, p1 u = c2 + t c3, p2 v = c1 + t u, p3 H
-  reg                      p0_valid_q;
-  reg        [   FL_W-1:0] p0_flags_q;
-  reg        [       23:0] p0_cell_q;
-  reg        [GRID_AW-1:0] p0_index_q;
-  reg        [    T_W-1:0] p0_t_q;
-  reg signed [    H_W-1:0] p0_h1_i_q;
-  reg signed [    H_W-1:0] p0_h1_q_q;
-  reg signed [    C_W-1:0] p0_c1_i_q;
-  reg signed [    C_W-1:0] p0_c1_q_q;
-  reg signed [    C_W+1:0] p0_c2_i_q;
-  reg signed [    C_W+1:0] p0_c2_q_q;
-  reg signed [    C_W-1:0] p0_c3_i_q;
-  reg signed [    C_W-1:0] p0_c3_q_q;
+  reg p0_valid_q;
+  reg [FL_W-1:0] p0_flags_q;
+  reg [23:0] p0_cell_q;
+  reg [GRID_AW-1:0] p0_index_q;
+  reg [T_W-1:0] p0_t_q;
+  reg signed [H_W-1:0] p0_h1_i_q;
+  reg signed [H_W-1:0] p0_h1_q_q;
+  reg signed [C_W-1:0] p0_c1_i_q;
+  reg signed [C_W-1:0] p0_c1_q_q;
+  reg signed [C_W+1:0] p0_c2_i_q;
+  reg signed [C_W+1:0] p0_c2_q_q;
+  reg signed [C_W-1:0] p0_c3_i_q;
+  reg signed [C_W-1:0] p0_c3_q_q;
 
-  reg                      p1_valid_q;
-  reg        [   FL_W-1:0] p1_flags_q;
-  reg        [       23:0] p1_cell_q;
-  reg        [GRID_AW-1:0] p1_index_q;
-  reg        [    T_W-1:0] p1_t_q;
-  reg signed [    H_W-1:0] p1_h1_i_q;
-  reg signed [    H_W-1:0] p1_h1_q_q;
-  reg signed [    C_W-1:0] p1_c1_i_q;
-  reg signed [    C_W-1:0] p1_c1_q_q;
-  reg signed [    C_W-1:0] p1_u_i_q;
-  reg signed [    C_W-1:0] p1_u_q_q;
+  reg p1_valid_q;
+  reg [FL_W-1:0] p1_flags_q;
+  reg [23:0] p1_cell_q;
+  reg [GRID_AW-1:0] p1_index_q;
+  reg [T_W-1:0] p1_t_q;
+  reg signed [H_W-1:0] p1_h1_i_q;
+  reg signed [H_W-1:0] p1_h1_q_q;
+  reg signed [C_W-1:0] p1_c1_i_q;
+  reg signed [C_W-1:0] p1_c1_q_q;
+  reg signed [C_W-1:0] p1_u_i_q;
+  reg signed [C_W-1:0] p1_u_q_q;
 
-  reg                      p2_valid_q;
-  reg        [   FL_W-1:0] p2_flags_q;
-  reg        [       23:0] p2_cell_q;
-  reg        [GRID_AW-1:0] p2_index_q;
-  reg        [    T_W-1:0] p2_t_q;
-  reg signed [    H_W-1:0] p2_h1_i_q;
-  reg signed [    H_W-1:0] p2_h1_q_q;
-  reg signed [    C_W-1:0] p2_v_i_q;
-  reg signed [    C_W-1:0] p2_v_q_q;
+  reg p2_valid_q;
+  reg [FL_W-1:0] p2_flags_q;
+  reg [23:0] p2_cell_q;
+  reg [GRID_AW-1:0] p2_index_q;
+  reg [T_W-1:0] p2_t_q;
+  reg signed [H_W-1:0] p2_h1_i_q;
+  reg signed [H_W-1:0] p2_h1_q_q;
+  reg signed [C_W-1:0] p2_v_i_q;
+  reg signed [C_W-1:0] p2_v_q_q;
 
-  reg                      p3_valid_q;
-  reg        [   FL_W-1:0] p3_flags_q;
-  reg        [       23:0] p3_cell_q;
-  reg        [GRID_AW-1:0] p3_index_q;
-  reg signed [    H_W-1:0] p3_h_i_q;
-  reg signed [    H_W-1:0] p3_h_q_q;
+  reg p3_valid_q;
+  reg [FL_W-1:0] p3_flags_q;
+  reg [23:0] p3_cell_q;
+  reg [GRID_AW-1:0] p3_index_q;
+  reg signed [H_W-1:0] p3_h_i_q;
+  reg signed [H_W-1:0] p3_h_q_q;
 
   // real parts are multiplied in the even cycle, imaginary parts in the odd one
-  reg signed [         35:0] p1_product_i_p;
-  reg signed [         35:0] p2_product_i_p;
-  reg signed [         35:0] p3_product_i_p;
+  reg signed [35:0] p1_product_i_p;
+  reg signed [35:0] p2_product_i_p;
+  reg signed [35:0] p3_product_i_p;
 
   // HORNER STAGES
   wire signed [C_W-1:0] t1_operand = phase ? p0_c3_q_q : p0_c3_i_q;
-  wire signed [   35:0] t1_product = $signed({1'b0, p0_t_q}) * t1_operand;
+  wire signed [35:0] t1_product = $signed({1'b0, p0_t_q}) * t1_operand;
   wire signed [C_W+1:0] t1_even = scaled(p1_product_i_p);
   wire signed [C_W+1:0] t1_odd = scaled(t1_product);
   wire signed [C_W+3:0] u_i = {{2{p0_c2_i_q[C_W+1]}}, p0_c2_i_q} + {{2{t1_even[C_W+1]}}, t1_even};
   wire signed [C_W+3:0] u_q = {{2{p0_c2_q_q[C_W+1]}}, p0_c2_q_q} + {{2{t1_odd[C_W+1]}}, t1_odd};
 
   wire signed [C_W-1:0] t2_operand = phase ? p1_u_q_q : p1_u_i_q;
-  wire signed [   35:0] t2_product = $signed({1'b0, p1_t_q}) * t2_operand;
+  wire signed [35:0] t2_product = $signed({1'b0, p1_t_q}) * t2_operand;
   wire signed [C_W+1:0] t2_even = scaled(p2_product_i_p);
   wire signed [C_W+1:0] t2_odd = scaled(t2_product);
   wire signed [C_W+3:0] v_i = {{4{p1_c1_i_q[C_W-1]}}, p1_c1_i_q} + {{2{t2_even[C_W+1]}}, t2_even};
   wire signed [C_W+3:0] v_q = {{4{p1_c1_q_q[C_W-1]}}, p1_c1_q_q} + {{2{t2_odd[C_W+1]}}, t2_odd};
 
   wire signed [C_W-1:0] t3_operand = phase ? p2_v_q_q : p2_v_i_q;
-  wire signed [   35:0] t3_product = $signed({1'b0, p2_t_q}) * t3_operand;
+  wire signed [35:0] t3_product = $signed({1'b0, p2_t_q}) * t3_operand;
   wire signed [C_W+1:0] t3_even = scaled(p3_product_i_p);
   wire signed [C_W+1:0] t3_odd = scaled(t3_product);
   wire signed [C_W+3:0] w_i = {{5{p2_h1_i_q[H_W-1]}}, p2_h1_i_q, 1'b0} + {{2{t3_even[C_W+1]}}, t3_even};

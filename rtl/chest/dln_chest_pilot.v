@@ -34,12 +34,22 @@ module dln_chest_pilot (
 
   // TIME FILTER
   // G + (LS - G) 2^-s
-  wire signed [H_W:0] filt_diff_i = $signed({ls_h_i[H_W-1], ls_h_i}) - $signed({held_h_i[H_W-1], held_h_i});
-  wire signed [H_W:0] filt_diff_q = $signed({ls_h_q[H_W-1], ls_h_q}) - $signed({held_h_q[H_W-1], held_h_q});
+  wire signed [H_W:0] filt_diff_i = $signed(
+      {ls_h_i[H_W-1], ls_h_i}
+  ) - $signed(
+      {held_h_i[H_W-1], held_h_i}
+  );
+  wire signed [H_W:0] filt_diff_q = $signed(
+      {ls_h_q[H_W-1], ls_h_q}
+  ) - $signed(
+      {held_h_q[H_W-1], held_h_q}
+  );
   wire signed [H_W:0] filt_step_i = filter_step(filt_diff_i, shift);
   wire signed [H_W:0] filt_step_q = filter_step(filt_diff_q, shift);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [H_W:0] filt_h_i = $signed({held_h_i[H_W-1], held_h_i}) + filt_step_i;  // stays in 16 bits
+  wire signed [H_W:0] filt_h_i = $signed(
+      {held_h_i[H_W-1], held_h_i}
+  ) + filt_step_i;  // stays in 16 bits
   wire signed [H_W:0] filt_h_q = $signed({held_h_q[H_W-1], held_h_q}) + filt_step_q;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -21,6 +21,8 @@ module dln_fdi #(
     input  wire             ch_abort,
     input  wire [     31:0] ch_desc,
     input  wire             sync_stop,
+    input  wire             pmap_late,
+    input  wire [     11:0] pmap_late_sym,
     input  wire             pmap_drop_sym,
     input  wire [     15:0] pmap_drop_cells,
     output wire             m_axis_tvalid,
@@ -128,6 +130,12 @@ module dln_fdi #(
   // a drop found here waits one cycle, so that the counter sees both.
   reg drop_wait_q;
   reg [15:0] drop_wait_cells_q;
+
+  // ABANDONED SYMBOLS
+  // After a late readout every beat up to the end of the late symbol is
+  // taken and discarded at full rate, so that the readout meets its swap.
+  reg abandon_q;
+  reg [DLN_SYMIDX_W-1:0] abandon_sym_q;
 
   // CONTROL STATE
   reg [2:0] fdi_state_q;
@@ -269,16 +277,23 @@ module dln_fdi #(
   end
 
   wire in_pass = (fdi_state_q == ST_PASS) && !fdi_phase_q;
+  wire pass_writes = pass_wr_q && !abandon_q;
   wire step_go = in_pass && step_addr_ok && (!pass_rd_left || out_space) &&
-      (pass_wr_q ? (head_valid && !head_abort && !pass_over) : pass_rd_left);
-  wire step_wr = step_go && pass_wr_q;
+      (pass_writes ? (head_valid && !head_abort && !pass_over) : pass_rd_left);
+  wire step_wr = step_go && pass_writes;
   wire step_rd = step_go && pass_rd_left;
-  wire wr_abort = in_pass && pass_wr_q && head_valid && head_abort;
-  wire wr_excess = in_pass && pass_wr_q && head_valid && !head_abort && pass_over;
+  wire wr_abort = in_pass && pass_writes && head_valid && head_abort;
+  wire wr_excess = in_pass && pass_writes && head_valid && !head_abort && pass_over;
   wire wr_short = step_wr && head_last && (pass_step_q != new_cells_q - 1'b1);
   wire wr_done_ok = step_wr && head_last && (pass_step_q == new_cells_q - 1'b1);
   wire pass_end = in_pass && !pass_wr_q && !pass_rd_left;
-  wire own_drop = wr_excess || wr_short;
+  // A symbol already counted, or refused, ends here without a second count.
+  wire abandon_pop = abandon_q && head_valid;
+  wire abandon_end = abandon_pop && (head_last || head_abort) &&
+      (head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] == abandon_sym_q);
+  wire abandon_counted = (fdi_state_q == ST_DISCARD) || ((fdi_state_q == ST_PASS) && pass_discard_q);
+  wire abandon_drop = abandon_pop && head_last && !head_abort && !abandon_counted;
+  wire own_drop = wr_excess || wr_short || abandon_drop;
 
   assign gen_even_pop = step_go && (pass_src_q == SRC_EVEN);
   assign gen_odd_pop  = step_go && (pass_src_q == SRC_ODD);
@@ -291,21 +306,21 @@ module dln_fdi #(
   wire old_flush = old_indep_q || old_last_q || fdi_flush_stop_q;
 
   wire discard_pop = (fdi_state_q == ST_DISCARD) && head_valid;
-  wire abort_only = (fdi_state_q == ST_DECIDE) && !new_bad_q && head_valid && head_abort;
-  wire bad_start = (fdi_state_q == ST_DECIDE) && new_bad_q;
+  wire decide_skip = (fdi_state_q == ST_DECIDE) && abandon_q;
+  wire abort_only = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid && head_abort;
+  wire bad_start = (fdi_state_q == ST_DECIDE) && !abandon_q && new_bad_q;
 
-  assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only;
+  assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only || abandon_pop;
 
   // GENERATOR START
   // read pass of the stored symbol, exchange, or write pass of the next one
   // With dependent sequences H1 is the inverse of H0, so an odd symbol is
   // stored through H0 and read linearly, and the odd taps go unused.
   wire start_read = (fdi_state_q == ST_STORED) && old_flush;
-  wire start_exchange = (fdi_state_q == ST_DECIDE) && !new_bad_q && !abort_only &&
-      old_stored_q && exchange_ok;
-  wire start_flush = (fdi_state_q == ST_DECIDE) && !new_bad_q && !abort_only &&
-      old_stored_q && !exchange_ok;
-  wire start_write = (fdi_state_q == ST_DECIDE) && !new_bad_q && !abort_only && !old_stored_q;
+  wire decide_go = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && !abort_only;
+  wire start_exchange = decide_go && old_stored_q && exchange_ok;
+  wire start_flush = decide_go && old_stored_q && !exchange_ok;
+  wire start_write = decide_go && !old_stored_q;
   wire start_old = start_read || start_flush || start_exchange;
   reg [1:0] start_src;
 
@@ -352,6 +367,8 @@ module dln_fdi #(
       fdi_cfg_err       <= 1'b0;
       drop_wait_q       <= 1'b0;
       drop_wait_cells_q <= 16'd0;
+      abandon_q         <= 1'b0;
+      abandon_sym_q     <= {DLN_SYMIDX_W{1'b0}};
     end else if (sw_rst) begin
       fdi_state_q      <= ST_IDLE;
       fdi_phase_q      <= 1'b0;
@@ -367,6 +384,7 @@ module dln_fdi #(
       fdi_count_err    <= 1'b0;
       fdi_cfg_err      <= 1'b0;
       drop_wait_q      <= 1'b0;
+      abandon_q        <= 1'b0;
     end else begin
       fdi_phase_q   <= !fdi_phase_q;
       fdi_drop_sym  <= 1'b0;
@@ -374,6 +392,21 @@ module dln_fdi #(
       fdi_cfg_err   <= 1'b0;
       if (sync_stop) begin
         fdi_flush_stop_q <= 1'b1;
+      end
+
+      // abandoned symbols
+      if (pmap_late) begin
+        abandon_q     <= 1'b1;
+        abandon_sym_q <= pmap_late_sym;
+      end else if (abandon_end) begin
+        abandon_q <= 1'b0;
+      end
+      if (abandon_drop) begin
+        fdi_drop_sym   <= 1'b1;
+        fdi_drop_cells <= {1'b0, head_cells};
+      end
+      if (abandon_pop && head_last && pass_discard_q) begin
+        pass_discard_q <= 1'b0;
       end
 
       // drops reported by pmap
@@ -404,7 +437,7 @@ module dln_fdi #(
 
       case (fdi_state_q)
         ST_IDLE: begin
-          if (head_valid) begin
+          if (head_valid && !abandon_q) begin
             fdi_state_q <= ST_LATCH;
           end
         end
@@ -412,7 +445,7 @@ module dln_fdi #(
         ST_STORED: begin
           if (old_flush) begin
             fdi_state_q <= ST_PASS;
-          end else if (head_valid) begin
+          end else if (head_valid && !abandon_q) begin
             fdi_state_q <= ST_LATCH;
           end
         end
@@ -422,10 +455,12 @@ module dln_fdi #(
         end
 
         ST_DECIDE: begin
-          if (new_first_q && !new_bad_q && !abort_only) begin
+          if (new_first_q && decide_go) begin
             fdi_flush_stop_q <= 1'b0;
           end
-          if (bad_start) begin
+          if (decide_skip) begin
+            fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
+          end else if (bad_start) begin
             fdi_cfg_err <= 1'b1;
             fdi_state_q <= ST_DISCARD;
           end else if (abort_only) begin
@@ -436,6 +471,9 @@ module dln_fdi #(
         end
 
         ST_PASS: begin
+          if (abandon_q && pass_wr_q) begin
+            pass_wr_q <= 1'b0;
+          end
           if (wr_abort) begin
             pass_wr_q <= 1'b0;
           end else if (wr_excess) begin

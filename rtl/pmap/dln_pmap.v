@@ -27,6 +27,10 @@ module dln_pmap #(
     input  wire [23:0] fft_rd_data,
     output wire        pmap_work_done,
 
+    // FILL OF THE OTHER BUFFER
+    input wire        sync_fill_valid,
+    input wire [14:0] sync_fill_addr,
+
     // INTEGER SEARCH ACCESS
     input  wire        trk_search_active,
     input  wire        trk_rd_en,
@@ -49,6 +53,8 @@ module dln_pmap #(
     output wire [31:0] pm_desc,
 
     // EVENTS
+    output wire        pmap_late,
+    output wire [11:0] pmap_late_sym,
     output wire        pmap_drop_sym,
     output wire [15:0] pmap_drop_cells,
     output wire        pmap_count_err,
@@ -243,6 +249,8 @@ module dln_pmap #(
       .fft_rd_data    (fft_rd_data),
       .work_done      (pmap_work_done),
       .hold           (trk_search_active),
+      .sync_fill_valid(sync_fill_valid),
+      .sync_fill_addr (sync_fill_addr),
       .list_clr       (list_clr),
       .cp_length      (cp_length),
       .tr_length      (tr_length),
@@ -265,6 +273,8 @@ module dln_pmap #(
       .pm_last        (pm_last),
       .pm_abort       (pm_abort),
       .pm_desc        (pm_desc),
+      .late           (pmap_late),
+      .late_sym       (pmap_late_sym),
       .drop_sym       (pmap_drop_sym),
       .drop_cells     (pmap_drop_cells),
       .count_err      (pmap_count_err),

@@ -15,10 +15,14 @@ module dln_pmap_sym #(
     input  wire        fft_work_abort,
     input  wire        fft_drop,
     output wire        rd_en,
-    output reg  [14:0] rd_addr,
+    output wire [14:0] rd_addr,
     input  wire [23:0] fft_rd_data,
     output reg         work_done,
     input  wire        hold,
+
+    // FILL OF THE OTHER BUFFER
+    input wire        sync_fill_valid,
+    input wire [14:0] sync_fill_addr,
 
     // LISTS
     output reg         list_clr,
@@ -45,6 +49,8 @@ module dln_pmap_sym #(
     output wire        pm_last,
     output wire        pm_abort,
     output reg  [31:0] pm_desc,
+    output wire        late,
+    output wire [11:0] late_sym,
 
     // EVENTS
     output reg        drop_sym,
@@ -61,10 +67,8 @@ module dln_pmap_sym #(
   // STATES
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_LOAD = 4'd1;
-  localparam [3:0] ST_MUL = 4'd2;
+  localparam [3:0] ST_SETUP = 4'd2;
   localparam [3:0] ST_CHECK = 4'd3;
-  localparam [3:0] ST_KSP = 4'd4;
-  localparam [3:0] ST_LMOD = 4'd5;
   localparam [3:0] ST_PN = 4'd6;
   localparam [3:0] ST_ALIGN = 4'd7;
   localparam [3:0] ST_RUN = 4'd8;
@@ -74,13 +78,8 @@ module dln_pmap_sym #(
 
   localparam integer OUT_DEPTH = 8;
   localparam integer OUT_COUNT_W = 4;
-  localparam integer OUT_W = 48;
   localparam integer PIPE_LEN = DLN_RD_LAT + 1;
   localparam integer META_W = 23;
-  localparam integer PILOT_MAX = 64;
-  localparam [3:0] DY_LAST = 4'd4;  // serial steps, one per bit
-  localparam [3:0] KSP_LAST = 4'd14;
-  localparam [3:0] SYM_LAST = 4'd11;
 
   // field positions
   localparam integer W_PILOT = 32 * DLN_S_PILOT;
@@ -92,13 +91,8 @@ module dln_pmap_sym #(
   localparam integer W_PN = 32 * DLN_S_PN;
   localparam integer W_LFSR = 32 * DLN_S_LFSR_LEN;
 
-  localparam [14:0] CMAX = DLN_CMAX[14:0];
-  localparam [11:0] CP_MAX = DLN_CP_MAX[11:0];
-  localparam [9:0] TR_MAX = DLN_TR_MAX[9:0];
-  localparam [12:0] GRID_MAX = DLN_GRID_MAX[12:0];
 
   reg [3:0] sym_state_q;
-  reg [3:0] sym_step_q;
 
   // SYMBOL PARAMETERS
   reg [DLN_DESC_W-1:0] sym_desc_q;
@@ -124,9 +118,14 @@ module dln_pmap_sym #(
   reg [4:0] sym_pn_len_q;
 
   // GRID ARITHMETIC
-  reg [10:0] grid_period_q;  // Dx * Dy
-  reg [6:0] grid_ksp_mod_q;  // Ksp mod (Dx * Dy)
-  reg [6:0] grid_target_q;  // Dx * (l mod Dy)
+  wire setup_done;
+  wire [6:0] grid_period_q;  // Dx * Dy, at most 64 when it is used
+  wire [6:0] grid_ksp_mod_q;  // Ksp mod (Dx * Dy)
+  wire [6:0] grid_target_q;  // Dx * (l mod Dy)
+  wire check_cells;
+  wire check_pilot;
+  wire check_grid;
+  wire check_table;
 
   // PN STATE
   reg [15:0] pn_state_q;
@@ -147,21 +146,16 @@ module dln_pmap_sym #(
   wire prbs_out_bit;
   wire [15:0] prbs_next_state;
 
-  // READOUT PIPE
-  reg [PIPE_LEN-1:0] pipe_valid_q;
-  reg [META_W-1:0] pipe_meta_q[0:PIPE_LEN-1];
-
-  // OUTPUT FIFO
-  wire out_in_valid;
+  // READOUT
+  wire pipe_empty;
+  wire pipe_push;
+  wire pipe_push_data;
   wire out_in_ready;
-  wire [OUT_W-1:0] out_in_data;
-  wire [OUT_W-1:0] out_data;
   wire [OUT_COUNT_W-1:0] out_count;
   wire out_valid;
   reg abort_push;
   reg abort_pending_q;  // taken back before the first carrier
-  wire abort_early = (sym_state_q == ST_LOAD) || (sym_state_q == ST_MUL) ||
-                     (sym_state_q == ST_CHECK) || (sym_state_q == ST_KSP) || (sym_state_q == ST_LMOD) ||
+  wire abort_early = (sym_state_q == ST_LOAD) || (sym_state_q == ST_SETUP) || (sym_state_q == ST_CHECK) ||
                      (sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN);
   reg buffer_gone_q;  // the symbol's buffer has left since it started
   reg sym_closed_q;  // every carrier pushed, or released without a stream
@@ -205,43 +199,34 @@ module dln_pmap_sym #(
     end
   endfunction
 
-  // GRID STORE LIMIT
-  // Dx times the grid size, as shifts and adds of the constant's set bits.
-  function [19:0] grid_limit;
-    input [5:0] dx;
-    integer bit_index;
-    begin
-      grid_limit = 20'd0;
-      for (bit_index = 0; bit_index < 13; bit_index = bit_index + 1) begin
-        if (GRID_MAX[bit_index]) begin
-          grid_limit = grid_limit + ({14'd0, dx} << bit_index);
-        end
-      end
-    end
-  endfunction
+  // SYMBOL SETUP
+  dln_pmap_setup #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) u_setup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sw_rst      (sw_rst),
+      .start       (sym_state_q == ST_LOAD),
+      .dx          (sym_dx_q),
+      .dy          (sym_dy_q),
+      .ksp         (sym_ksp_q),
+      .index       (sym_index_q),
+      .carriers    (sym_c_q),
+      .cells_data  (sym_cells_data_q),
+      .cells_p2    (sym_cells_p2_q),
+      .cp_len      (sym_cp_len_q),
+      .tr_len      (sym_tr_len_q),
+      .done        (setup_done),
+      .grid_period (grid_period_q),
+      .grid_ksp_mod(grid_ksp_mod_q),
+      .grid_target (grid_target_q),
+      .check_cells (check_cells),
+      .check_pilot (check_pilot),
+      .check_grid  (check_grid),
+      .check_table (check_table)
+  );
 
-  // CONFIGURATION CHECKS
-  wire [19:0] check_grid_limit = grid_limit(sym_dx_q);
-  wire check_cells = (sym_cells_data_q > CMAX) || (sym_cells_p2_q > CMAX);
-  wire check_pilot = (sym_dx_q == 6'd0) || (sym_dy_q == 5'd0) || (grid_period_q > PILOT_MAX[10:0]);
-  wire check_grid = (sym_dx_q != 6'd0) && ({5'd0, sym_c_q} >= check_grid_limit);
-  wire check_table = (sym_cp_len_q > CP_MAX) || (sym_tr_len_q > TR_MAX);
   wire check_any = check_cells || check_pilot || check_grid || check_table;
-
-  // SERIAL REMAINDER STEPS
-  // padded to a power of two so that every step index is in range
-  wire [15:0] ksp_bits = {1'b0, sym_ksp_q};
-  wire [15:0] index_bits = {4'd0, sym_index_q};
-  wire [7:0] dy_bits = {3'd0, sym_dy_q};
-  wire [7:0] ksp_shifted = {grid_ksp_mod_q, ksp_bits[4'd14-sym_step_q]};
-  wire [ 7:0] ksp_reduced = (ksp_shifted >= {1'b0, grid_period_q[6:0]}) ?
-                            ksp_shifted - {1'b0, grid_period_q[6:0]} : ksp_shifted;
-  wire [ 7:0] lmod_shifted = {grid_target_q, 1'b0} +
-                             (index_bits[4'd11-sym_step_q] ? {2'b00, sym_dx_q} : 8'd0);
-  wire [ 7:0] lmod_reduced = (lmod_shifted >= {1'b0, grid_period_q[6:0]}) ?
-                             lmod_shifted - {1'b0, grid_period_q[6:0]} : lmod_shifted;
-
-  wire unused_reduced = ksp_reduced[7] | lmod_reduced[7];
 
   // ISSUE DECISION
   wire out_credit = ({1'b0, out_count} + PIPE_LEN[OUT_COUNT_W:0]) < OUT_DEPTH[OUT_COUNT_W:0];
@@ -255,37 +240,20 @@ module dln_pmap_sym #(
   wire car_last = (car_k_q == sym_c_q - 15'd1);
   wire car_sp_hit = (car_sp_phase_q == grid_target_q);
   wire car_p2_hit = (sym_dp2_q != 6'd0) && (car_p2_phase_q == 6'd0);
-  reg [2:0] car_type;
-  reg [1:0] car_boost;
+  wire [2:0] car_type;
+  wire [1:0] car_boost;
 
-  always @(*) begin
-    car_type  = DLN_CT_DATA;
-    car_boost = 2'd0;
-    if (sym_p2_q) begin
-      if (car_p2_hit || car_last) begin
-        car_type  = DLN_CT_P2;
-        car_boost = DLN_BOOST_P2[1:0];
-      end else if (car_cp_hit) begin
-        car_type  = DLN_CT_CP;
-        car_boost = DLN_BOOST_CP[1:0];
-      end else if (car_tr_hit) begin
-        car_type = DLN_CT_TR;
-      end
-    end else begin
-      if (car_first || car_last) begin
-        car_type  = DLN_CT_EDGE;
-        car_boost = DLN_BOOST_EDGE[1:0];
-      end else if (car_sp_hit) begin
-        car_type  = DLN_CT_SP;
-        car_boost = DLN_BOOST_SP[1:0];
-      end else if (car_cp_hit) begin
-        car_type  = DLN_CT_CP;
-        car_boost = DLN_BOOST_CP[1:0];
-      end else if (car_tr_hit) begin
-        car_type = DLN_CT_TR;
-      end
-    end
-  end
+  dln_pmap_type u_type (
+      .p2      (sym_p2_q),
+      .first   (car_first),
+      .last    (car_last),
+      .sp_hit  (car_sp_hit),
+      .p2_hit  (car_p2_hit),
+      .cp_hit  (car_cp_hit),
+      .tr_hit  (car_tr_hit),
+      .car_type(car_type),
+      .boost   (car_boost)
+  );
 
   wire car_is_data = (car_type == DLN_CT_DATA);
   wire car_ref = prbs_out_bit ^ pn_out_bit;
@@ -298,8 +266,6 @@ module dln_pmap_sym #(
   assign cp_head_pop = car_issue && car_cp_hit;
   assign tr_head_pop = car_issue && car_tr_hit;
 
-  wire pipe_empty = (pipe_valid_q == {PIPE_LEN{1'b0}});
-  wire pipe_push = pipe_valid_q[PIPE_LEN-1] && !fft_work_abort;
 
   // DROP DECISION
   wire [29:0] drop_cells_pair = drop_desc_q[DLN_DESC_BANK] ?
@@ -318,7 +284,6 @@ module dln_pmap_sym #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_state_q      <= ST_IDLE;
-      sym_step_q       <= 4'd0;
       sym_desc_q       <= {DLN_DESC_W{1'b0}};
       sym_p2_q         <= 1'b0;
       sym_index_q      <= 12'd0;
@@ -340,9 +305,6 @@ module dln_pmap_sym #(
       sym_pn_taps_q    <= 16'd0;
       sym_pn_init_q    <= 16'd0;
       sym_pn_len_q     <= 5'd0;
-      grid_period_q    <= 11'd0;
-      grid_ksp_mod_q   <= 7'd0;
-      grid_target_q    <= 7'd0;
       pn_state_q       <= 16'd0;
       pn_index_q       <= 12'd0;
       pn_ok_q          <= 1'b0;
@@ -371,7 +333,6 @@ module dln_pmap_sym #(
       drop_cells       <= 16'd0;
     end else if (sw_rst) begin
       sym_state_q     <= ST_IDLE;
-      sym_step_q      <= 4'd0;
       pn_ok_q         <= 1'b0;
       list_clr        <= 1'b1;
       work_done       <= 1'b0;
@@ -398,7 +359,7 @@ module dln_pmap_sym #(
       if (drop_count) begin
         drop_cells <= {1'b0, drop_own ? sym_cells_q : drop_cells_other};
       end
-      if (pipe_push && (pipe_meta_q[PIPE_LEN-1][2:0] == DLN_CT_DATA)) begin
+      if (pipe_push && pipe_push_data) begin
         push_data_q <= push_data_q + 16'd1;
       end
 
@@ -435,33 +396,22 @@ module dln_pmap_sym #(
         end
 
         ST_LOAD: begin
-          grid_period_q <= 11'd0;
-          sym_step_q    <= 4'd0;
           if (sym_desc_q[DLN_DESC_DISCARD]) begin
             work_done    <= 1'b1;
             sym_closed_q <= 1'b1;
             sym_state_q  <= ST_RELEASE;
           end else begin
-            sym_state_q <= ST_MUL;
+            sym_state_q <= ST_SETUP;
           end
         end
 
-        // Dx * Dy, one bit of Dy per cycle
-        ST_MUL: begin
-          if (dy_bits[sym_step_q[2:0]]) begin
-            grid_period_q <= grid_period_q + ({5'd0, sym_dx_q} << sym_step_q[2:0]);
-          end
-          if (sym_step_q == DY_LAST) begin
-            sym_step_q  <= 4'd0;
+        ST_SETUP: begin
+          if (setup_done) begin
             sym_state_q <= ST_CHECK;
-          end else begin
-            sym_step_q <= sym_step_q + 4'd1;
           end
         end
 
         ST_CHECK: begin
-          grid_ksp_mod_q <= 7'd0;
-          grid_target_q  <= 7'd0;
           if (check_any) begin
             cfg_err                     <= 1'b1;
             cfg_cause[DLN_CFGERR_CELLS] <= check_cells;
@@ -475,26 +425,6 @@ module dln_pmap_sym #(
             list_clr    <= 1'b1;
             cp_length   <= sym_cp_len_q;
             tr_length   <= sym_tr_en_q ? sym_tr_len_q : 10'd0;
-            sym_state_q <= ST_KSP;
-          end
-        end
-
-        // Ksp mod (Dx * Dy), restoring remainder
-        ST_KSP: begin
-          grid_ksp_mod_q <= ksp_reduced[6:0];
-          if (sym_step_q == KSP_LAST) begin
-            sym_step_q  <= 4'd0;
-            sym_state_q <= ST_LMOD;
-          end else begin
-            sym_step_q <= sym_step_q + 4'd1;
-          end
-        end
-
-        // Dx * (l mod Dy) as (Dx * l) mod (Dx * Dy)
-        ST_LMOD: begin
-          grid_target_q <= lmod_reduced[6:0];
-          if (sym_step_q == SYM_LAST) begin
-            sym_step_q  <= 4'd0;
             sym_state_q <= ST_PN;
             // The state only moves forward, and a symbol may be skipped, so it restarts
             // for an earlier symbol or for a generator that is not the one it holds.
@@ -504,8 +434,6 @@ module dln_pmap_sym #(
               pn_ok_q     <= 1'b1;
               pn_config_q <= pn_config;
             end
-          end else begin
-            sym_step_q <= sym_step_q + 4'd1;
           end
         end
 
@@ -610,66 +538,55 @@ module dln_pmap_sym #(
     end
   end
 
-  // READOUT
-  // A read issued just before an abort is not sent to the buffer being taken.
-  reg rd_en_q;
-  assign rd_en = rd_en_q && !fft_work_abort;
+  // READOUT AND STREAM
+  // Only a symbol past its checks, whose readout feeds the stream, can be
+  // found late.
+  wire late_check = (sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN) || (sym_state_q == ST_RUN);
 
-  integer stage;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_q <= {PIPE_LEN{1'b0}};
-      rd_en_q      <= 1'b0;
-      rd_addr      <= 15'd0;
-      for (stage = 0; stage < PIPE_LEN; stage = stage + 1) begin
-        pipe_meta_q[stage] <= {META_W{1'b0}};
-      end
-    end else if (sw_rst || fft_work_abort) begin
-      pipe_valid_q <= {PIPE_LEN{1'b0}};
-      rd_en_q      <= 1'b0;
-    end else begin
-      rd_en_q        <= car_issue;
-      rd_addr        <= sym_k0_q + car_k_q;
-      pipe_valid_q   <= {pipe_valid_q[PIPE_LEN-2:0], car_issue};
-      pipe_meta_q[0] <= car_meta;
-      for (stage = 1; stage < PIPE_LEN; stage = stage + 1) begin
-        pipe_meta_q[stage] <= pipe_meta_q[stage-1];
-      end
-    end
-  end
-
-  // OUTPUT FIFO
-  // An abort after the first read ends the stream with a beat that has no
-  // carrier. It is also the first beat when nothing of the symbol was pushed.
-  assign out_in_valid = pipe_push || abort_push;
-  assign out_in_data  = abort_push ?
-                        {1'b1, 1'b1, !car_pushed_q, 15'd0, 2'd0, 1'b0, DLN_CT_DATA, 24'd0} :
-                        {1'b0, pipe_meta_q[PIPE_LEN-1], fft_rd_data};
-
-  dln_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (out_in_valid),
-      .in_ready (out_in_ready),
-      .in_data  (out_in_data),
-      .out_valid(out_valid),
-      .out_ready(pm_ready),
-      .out_data (out_data),
-      .count    (out_count)
+  dln_pmap_read #(
+      .PIPE_LEN(PIPE_LEN),
+      .META_W(META_W),
+      .OUT_DEPTH(OUT_DEPTH),
+      .OUT_COUNT_W(OUT_COUNT_W)
+  ) u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sw_rst         (sw_rst),
+      .fft_work_abort (fft_work_abort),
+      .car_issue      (car_issue),
+      .car_meta       (car_meta),
+      .car_addr       (sym_k0_q + car_k_q),
+      .rd_en          (rd_en),
+      .rd_addr        (rd_addr),
+      .fft_rd_data    (fft_rd_data),
+      .pipe_empty     (pipe_empty),
+      .pipe_push      (pipe_push),
+      .pipe_push_data (pipe_push_data),
+      .abort_push     (abort_push),
+      .abort_first    (!car_pushed_q),
+      .out_in_ready   (out_in_ready),
+      .out_valid      (out_valid),
+      .out_count      (out_count),
+      .pm_valid       (pm_valid),
+      .pm_ready       (pm_ready),
+      .pm_cell        (pm_cell),
+      .pm_type        (pm_type),
+      .pm_ref         (pm_ref),
+      .pm_boost       (pm_boost),
+      .pm_carrier     (pm_carrier),
+      .pm_first       (pm_first),
+      .pm_last        (pm_last),
+      .pm_abort       (pm_abort),
+      .check_run      (late_check),
+      .check_start    (sym_state_q == ST_LOAD),
+      .check_log2     (sym_desc_q[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]),
+      .check_carriers (sym_c_q),
+      .check_read     (car_k_q),
+      .check_sym      (sym_index_q),
+      .sync_fill_valid(sync_fill_valid),
+      .sync_fill_addr (sync_fill_addr),
+      .late           (late),
+      .late_sym       (late_sym)
   );
-
-  assign pm_valid   = out_valid;
-  assign pm_abort   = out_data[47];
-  assign pm_last    = out_data[46];
-  assign pm_first   = out_data[45];
-  assign pm_carrier = out_data[44:30];
-  assign pm_boost   = out_data[29:28];
-  assign pm_ref     = out_data[27];
-  assign pm_type    = out_data[26:24];
-  assign pm_cell    = out_data[23:0];
 
 endmodule

@@ -93,6 +93,8 @@ module dln_fdi_formal (
       .ch_abort       (1'b0),
       .ch_desc        (src_desc),
       .sync_stop      (1'b0),
+      .pmap_late      (1'b0),
+      .pmap_late_sym  (12'd0),
       .pmap_drop_sym  (1'b0),
       .pmap_drop_cells(16'd0),
       .m_axis_tvalid  (tvalid),

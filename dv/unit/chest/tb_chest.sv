@@ -858,7 +858,8 @@ module tb_chest;
     for (int run = 0; run < 4; run++) begin
       random_cfg(cfg[run%2]);
       cfg[run%2].cubic = run[0];
-      cfg[run%2].filter = run[1] ? 1 : (2 * $urandom_range(1, 0) + $urandom_range(1, 0));
+      // the reserved filter codes act as hold
+      cfg[run%2].filter = run[1] ? 1 : (run[0] ? 2 : 3);
       cfg[run%2].shift = $urandom_range(4, 1);
       if (run % 2) cfg_sym1 = pack_cfg(cfg[1]);
       else cfg_sym0 = pack_cfg(cfg[0]);

@@ -28,6 +28,8 @@ module tb_fdi;
   logic                  ch_abort = 1'b0;
   logic [DLN_DESC_W-1:0] ch_desc = '0;
   logic                  sync_stop = 1'b0;
+  logic                  pmap_late = 1'b0;
+  logic [          11:0] pmap_late_sym = '0;
   logic                  pmap_drop_sym = 1'b0;
   logic [          15:0] pmap_drop_cells = '0;
   wire                   m_axis_tvalid;
@@ -60,6 +62,8 @@ module tb_fdi;
       .ch_abort       (ch_abort),
       .ch_desc        (ch_desc),
       .sync_stop      (sync_stop),
+      .pmap_late      (pmap_late),
+      .pmap_late_sym  (pmap_late_sym),
       .pmap_drop_sym  (pmap_drop_sym),
       .pmap_drop_cells(pmap_drop_cells),
       .m_axis_tvalid  (m_axis_tvalid),
@@ -236,6 +240,7 @@ module tb_fdi;
   localparam integer ABORT = 3;
   localparam integer BADCFG = 4;
   localparam integer EMPTY = 5;  // aborted before its first cell
+  localparam integer ABANDON = 6;  // whole on the stream, dropped after a late readout
 
   // SINK
   int ready_pct = 100;
@@ -299,6 +304,7 @@ module tb_fdi;
 
   // DRIVER
   int gap_pct = 0;
+  int last_sent = -1;  // symbol whose last beat was taken most recently
   bit stop_drive = 0;
 
   task automatic put_beat(logic abort, logic last, logic first, logic [31:0] desc,
@@ -351,6 +357,8 @@ module tb_fdi;
       end
     end else if (kind == BADCFG) begin
       expected_cfg_errs++;
+    end else if (kind == ABANDON) begin
+      expected_drops.push_back(cd);
     end else begin
       expected_drops.push_back(cd);
       if (kind != ABORT && kind != EMPTY) expected_count_errs++;
@@ -360,6 +368,7 @@ module tb_fdi;
       if (stop_drive) return;
       put_beat(1'b0, (p == n - 1) && (kind != ABORT), (p == 0), desc, cells[p]);
     end
+    last_sent = l;
     if ((kind == ABORT || kind == EMPTY) && !stop_drive) begin
       pmap_report_q.push_back(cd);
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
@@ -524,6 +533,53 @@ module tb_fdi;
     ready_pct = 100;
   endtask
 
+  // LATE READOUT
+  // The output stalls while symbol 1 is written. A late readout of symbol 2
+  // must drop 1 and 2 and take their beats at full rate with the output
+  // still stalled; 0 and 3 come out whole once the output moves again.
+  task automatic abandon_symbols(bit indep);
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int start;
+    int took;
+    new_banks(10, indep);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    fork
+      begin
+        send_symbol(0, 0, 1, 0, 0, GOOD);
+        send_symbol(1, 0, 0, 0, 0, ABANDON);
+        send_symbol(2, 0, 0, 0, 0, ABANDON);
+        send_symbol(3, 0, 0, 1, 0, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid) begin
+          $error("abandon test: the stream is not stalled in symbol 1 (last %0d)", last_sent);
+          errors++;
+        end
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd2;
+        @(negedge clk);
+        pmap_late = 1'b0;
+        start = cycle;
+        while (last_sent < 2 && cycle - start < 8 * cd) @(negedge clk);
+        took = cycle - start;
+        if (last_sent < 2 || took > 2 * cd + 50) begin
+          $error("abandon test: symbols 1 and 2 taken in %0d cycles (last %0d)", took, last_sent);
+          errors++;
+        end
+        repeat (200) @(negedge clk);
+        ready_hold_low = 0;
+      end
+    join
+    drain(indep ? "abandon, independent" : "abandon, exchange");
+  endtask
+
   initial begin
     int nseg;
     if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
@@ -652,6 +708,10 @@ module tb_fdi;
     sync_stop = 1'b0;
     gap_pct   = 0;
     drain("random segments");
+
+    // late readouts, both modes
+    abandon_symbols(1'b0);
+    abandon_symbols(1'b1);
 
     // software reset while a beat waits
     new_banks(10, 0);

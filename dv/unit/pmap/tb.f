@@ -4,6 +4,9 @@ rtl/common/dln_ram_sp.v
 rtl/common/dln_ram_flops.v
 rtl/pmap/dln_pmap_lfsr.v
 rtl/pmap/dln_pmap_list.v
+rtl/pmap/dln_pmap_read.v
+rtl/pmap/dln_pmap_setup.v
+rtl/pmap/dln_pmap_type.v
 rtl/pmap/dln_pmap_sym.v
 rtl/pmap/dln_pmap.v
 dv/sva/dln_pmap_sva.sv

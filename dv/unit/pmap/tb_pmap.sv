@@ -54,6 +54,10 @@ module tb_pmap;
   logic                  pmap_count_err;
   logic                  pmap_cfg_err;
   logic [           5:0] pmap_cfg_cause;
+  logic                  sync_fill_valid = 1'b0;
+  logic [          14:0] sync_fill_addr = '0;
+  logic                  pmap_late;
+  logic [          11:0] pmap_late_sym;
 
   dln_pmap #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2)
@@ -77,6 +81,8 @@ module tb_pmap;
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
       .pmap_work_done   (pmap_work_done),
+      .sync_fill_valid  (sync_fill_valid),
+      .sync_fill_addr   (sync_fill_addr),
       .trk_search_active(trk_search_active),
       .trk_rd_en        (trk_rd_en),
       .trk_rd_addr      (trk_rd_addr),
@@ -94,6 +100,8 @@ module tb_pmap;
       .pm_last          (pm_last),
       .pm_abort         (pm_abort),
       .pm_desc          (pm_desc),
+      .pmap_late        (pmap_late),
+      .pmap_late_sym    (pmap_late_sym),
       .pmap_drop_sym    (pmap_drop_sym),
       .pmap_drop_cells  (pmap_drop_cells),
       .pmap_count_err   (pmap_count_err),
@@ -427,6 +435,12 @@ module tb_pmap;
   end
 
   // WORK BUFFER MODEL
+  bit stall_planned = 1'b0;  // a test stalls the stream in mid-symbol
+  int force_log2 = -1;  // FFT size field of the next descriptors, random when negative
+  int late_seen = 0;
+  int late_cycle = 0;
+  int late_sym_seen = 0;
+
   logic [23:0] rd_pipe       [0:DLN_RD_LAT-1];
   logic        rd_from_buffer[0:DLN_RD_LAT-1];
   assign fft_rd_data = rd_pipe[DLN_RD_LAT-1];
@@ -447,6 +461,11 @@ module tb_pmap;
       last_read_cycle <= cycle;
     end
     if (rst_n && pmap_work_done) done_seen <= done_seen + 1;
+    if (rst_n && pmap_late) begin
+      late_seen     <= late_seen + 1;
+      late_cycle    <= cycle;
+      late_sym_seen <= pmap_late_sym;
+    end
     if (rst_n && pmap_count_err) count_err_seen <= count_err_seen + 1;
     if (rst_n && pmap_drop_sym) begin
       drops_seen      <= drops_seen + 1;
@@ -593,6 +612,7 @@ module tb_pmap;
     desc[DLN_DESC_P2] = p2;
     desc[DLN_DESC_BANK] = bank;
     desc[DLN_DESC_DISCARD] = (kind == K_DISCARD);
+    if (force_log2 >= 0) desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W] = 4'(force_log2);
     if (bank) begin
       cfg_sym1 = pack_cfg(c);
       cfg_sym0 = ~pack_cfg(c);
@@ -666,7 +686,7 @@ module tb_pmap;
       end
       // one carrier per cycle when nothing holds the stream back
       if (kind == K_NORMAL && ready_at_start == 100 && ready_percent == 100 && !tbl_traffic &&
-          c.c > 0) begin
+          !stall_planned && c.c > 0) begin
         if (last_read_cycle - first_read_cycle + 1 > c.c + 8) begin
           fail($sformatf(
                "symbol %0d: %0d carriers read in %0d cycles",
@@ -939,6 +959,56 @@ module tb_pmap;
     if (pm_valid) fail("stream still valid after the reset");
   endtask
 
+  // LATE READOUT
+  // The stream stalls in mid-symbol while the next window fills. pmap must
+  // flag the symbol once, at the first fill sample where six cycles per
+  // sample left no longer cover two cycles per carrier left plus 1,024.
+  task automatic late_readout(input int log2_size, input int stall_at);
+    int n = 1 << log2_size;
+    int expect_addr = -1;
+    int flagged_addr = -1;
+    int late_before;
+    drain_stream();
+    new_group(1200);
+    while (cfg.c < 2 * stall_at) new_group(1200);
+    tbl_traffic = 1'b0;
+    ready_percent = 100;
+    force_log2 = log2_size;
+    stall_planned = 1'b1;
+    late_before = late_seen;
+    fork
+      run_frame(1, 0, K_NORMAL);
+      begin
+        wait (reads_this_buffer >= stall_at);
+        ready_percent = 0;
+        repeat (60) @(negedge clk);
+        for (int a = 0; a < n; a++) begin
+          int k = reads_this_buffer;
+          if (expect_addr < 0 && 6 * (n - 1 - a) < 2 * (cfg.c - k) + 1024) expect_addr = a;
+          sync_fill_valid = 1'b1;
+          sync_fill_addr  = 15'(a);
+          @(negedge clk);
+          sync_fill_valid = 1'b0;
+          repeat (3) @(negedge clk);
+          if (late_seen != late_before && flagged_addr < 0) flagged_addr = a;
+          if (expect_addr >= 0 && a >= expect_addr + 2) break;
+        end
+        ready_percent = 100;
+      end
+    join
+    force_log2 = -1;
+    stall_planned = 1'b0;
+    drain_stream();
+    if (late_seen - late_before != 1 || flagged_addr != expect_addr ||
+        late_sym_seen != 0) begin
+      fail($sformatf("late readout at %0d points, %0d flags at fill %0d (symbol %0d), expected one at %0d",
+                     n, late_seen - late_before, flagged_addr, late_sym_seen, expect_addr));
+    end
+    late_checks++;
+  endtask
+
+  int late_checks = 0;
+
   // MAIN
   initial begin
     int rdata;
@@ -1090,6 +1160,12 @@ module tb_pmap;
     drain_stream();
     tbl_traffic = 1'b0;
     repeat (20) @(negedge clk);
+
+    // no readout is late without a fill, then two late readouts
+    if (late_seen != 0) fail($sformatf("%0d late flags without a fill", late_seen));
+    late_readout(10, 40);
+    late_readout(11, 300);
+    if (late_checks != 2) fail("late readout not checked");
 
     $display(
         "symbols %0d, beats %0d, aborts %0d, rate checks %0d, table accesses %0d (worst %0d cycles)",
