@@ -132,6 +132,11 @@ DISCARD symbol, no symbol whose carriers were all on the stream, and no symbol
 whose extra data cell is already on the stream, which fdi counts as a
 mismatch.
 
+pmap also watches ``sync_fill_valid`` and ``sync_fill_addr`` while it reads a
+symbol for the stream, and pulses ``pmap_late`` with ``pmap_late_sym``, the
+symbol's index, once the rest of the readout can no longer end before the
+fill does (Readout through a stall in the specification).
+
 Cell stream and taps
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -146,6 +151,9 @@ Output events
 
 fdi pulses ``fdi_drop_sym`` with ``fdi_drop_cells`` per dropped symbol and
 ``fdi_count_err`` per count mismatch. The dropped symbols are the ones that
-pmap reports and the count mismatches that fdi finds. A report from pmap in
+pmap reports, the count mismatches that fdi finds and the symbols that fdi
+abandons after ``pmap_late``. From that pulse to the last beat of the symbol
+it names, fdi takes every beat in the cycle it is offered and writes none.
+A symbol it had not finished writing is counted at its last beat. A report from pmap in
 the cycle of a mismatch drop is passed on one cycle later. Each ``*_cfg_err`` pulses when a unit
 refuses a configuration.

@@ -144,9 +144,9 @@ Findings of the second review
      - major
      - A symbol that can no longer finish before its swap is abandoned at
        fdi's input while its readout continues at full rate, so every symbol's
-       pilots reach chest and trk. Not built yet; the rule is in the
-       specification.
-     - No test yet
+       pilots reach chest and trk. pmap finds the late readout from the fill
+       of the other buffer, and fdi takes and discards the abandoned cells.
+     - ``unit_pmap`` and ``unit_fdi`` (pass); the top-level case is planned
    * - DR-15
      - A one-sample window move turns the outer carriers by up to 153
        degrees, and grid positions still hold estimates for the old window.

@@ -391,7 +391,9 @@ first P2 symbol, so it is always followed by this re-initialization. A data
 symbol that is taken back (its stream ends with an abort beat) after its
 first scattered pilot leaves its phase unusable, and the next whole data
 symbol of that phase stores ``LS_k`` there (the filter restarts) and makes the
-phase usable again. An exponent change re-initializes nothing, because
+phase usable again. A P2 symbol that is taken back still makes every phase
+usable, and the grid carriers it did not reach keep their estimates. An
+exponent change re-initializes nothing, because
 ``G_k`` is a value in the units of ``H``. After a reset or a software reset no
 phase is usable until the next P2 symbol.
 

@@ -38,15 +38,22 @@ Unit tests
        preamble transform, fill, swap and abort, the delay-line port
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
-       aborts, count mismatch, table access under load
+       aborts, count mismatch, table access under load, the late-readout
+       check at the fill sample the specification gives (DR-14)
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
-       a two-tap channel, grid hold, exponent changes, aborts
+       a two-tap channel, grid hold, exponent changes, aborts; the time
+       filter's step response with exponent changes under it, its
+       re-initialization by P2 symbols and by symbols taken back, the
+       Catmull-Rom kernel and the band edges against double precision, and
+       all four estimator combinations at 30 dB SNR
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
-       flush, count mismatch (DR-3), aborts, backpressure, software reset
+       flush, count mismatch (DR-3), aborts, backpressure, software reset,
+       symbols abandoned after a late readout taken at full rate under a
+       stalled output (DR-14)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks, resets
@@ -104,8 +111,11 @@ These cases wait for parts that are not built yet.
 - Loss of lock on a low MER (DR-13): in tracking, offset the carrier by 0.86
   carrier between two preambles; tracking must end and re-acquire.
 - Pilots during a stall (DR-14): hold ``tready`` low for many symbols while
-  the carrier drifts; the first cells after the stall must be within
+  the carrier drifts; no buffer may be taken back, the abandoned symbols
+  must be counted, and the first cells after the stall must be within
   tolerance.
+- The four estimator combinations (CHEST.CUBIC and CHEST.FILTER) at 8K and
+  32K on the three channels.
 - Loop pairs across a preamble (DR-9) and the rate loop at 32K and 45 ppm
   (DR-6).
 - MER at 8K and 32K on the three channels (requirement 3(b)) and 500

@@ -36,14 +36,17 @@ What runs in this release, each item exercised by `make test`:
 - Memory-based in-place FFT from 1K to 32K with block floating point,
   CORDIC twiddles and ping-pong buffers (dln_fft; 1K and 2K run at the top
   level, 64 points to 8K in its unit test).
-- Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN (dln_pmap).
-- Least-squares pilots, Dx-grid hold, linear interpolation, one shared
-  reciprocal and CSI (dln_chest).
+- Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN, and the
+  check that finds a readout which can no longer meet its swap (dln_pmap).
+- Least-squares pilots, a per-carrier hold or first-order time filter on the
+  Dx grid, linear or Catmull-Rom cubic interpolation, one shared reciprocal
+  and CSI (dln_chest).
 - Integer carrier search on continual pilots and the additive offset words
   (dln_trk).
 - Frequency de-interleaver in one cell buffer, in-place or drained mode,
-  flush, count-mismatch and drop handling, elastic buffer and AXI4-Stream
-  output (dln_fdi).
+  flush, count-mismatch and drop handling, symbols abandoned at full rate
+  after a late readout so that every symbol's pilots reach chest and trk
+  (DR-14), elastic buffer and AXI4-Stream output (dln_fdi).
 - APB4 registers, two shadow banks, table apertures, status, counters and the
   interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
 
@@ -90,9 +93,9 @@ specification's and the requirements'.
 
 | Figure | Target or limit | Measured | By |
 |---|---|---|---|
-| SRAM macro bits, large build | at most 3.3 Mbit | 2,801,664 | `make synth` (count) |
-| SRAM macro bits, small build | at most 0.85 Mbit | 813,056 | `make synth` (count) |
-| Hardware multipliers (18 x 18 or less), each build | at most 32 | 27 | `make synth` (count) |
+| SRAM macro bits, large build | at most 3.3 Mbit | 2,840,576 | `make synth` (count) |
+| SRAM macro bits, small build | at most 0.85 Mbit | 833,536 | `make synth` (count) |
+| Hardware multipliers (18 x 18 or less), each build | at most 32 | 28 | `make synth` (count) |
 | Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 216,393 cells (estimate before layout) | `make synth` |
 | Clock, small build, slow corner | 64 MHz | met by 0.28 ns, 233,097 cells (estimate before layout) | `make synth` |
 | Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
@@ -141,11 +144,7 @@ Not built:
 - The fine-frequency, common-phase and sample-clock loops in dln_trk (DR-6 in
   tracking, DR-9); the phase word stays 0 and the words do not move in
   tracking.
-- Cubic interpolation and the first-order time filter in dln_chest; CHEST[0]
-  and CHEST[2:1] are ignored.
 - Pilot-based MER, statistics, and the loss of lock on a low MER (DR-13).
-- Continuing a stalled readout at full rate so that chest and trk see the
-  pilots of a dropped symbol (DR-14).
 - `make pnr`, coverage measurement and the formal target in CI.
 
 Weaknesses found by tests, probes or reasoning:
@@ -166,8 +165,6 @@ Weaknesses found by tests, probes or reasoning:
   an earlier run of the same flow met it by 0.008 ns; nothing has been placed
   or routed.
 - S1 distance saturates at 127 in SIG_RESULT.
-- The elaboration check warns that reads of RAM arrays whose depth is not a
-  power of two can pass their end.
 - The top-level scoreboard's per-cell and CSI tolerances are the testbench's
   own choice (6 sigma from the SNR and channel plus three times the reference
   receiver's error); exact drop accounting is off in the reset and
@@ -178,5 +175,8 @@ Weaknesses found by tests, probes or reasoning:
   setup phase in the second cycle after `rst_n` rises.
 - The fdi no-loss proof with output stalls is bounded at depth 184, which
   covers only the first 40 or so output beats of a 64-cell symbol.
-- `rtl/chest/dln_chest.v` and `rtl/pmap/dln_pmap_sym.v` are past the 600-line
-  guideline.
+- The four estimator combinations and the readout through a stall (DR-14)
+  are tested in the unit tests only; their top-level tests at 8K and 32K are
+  not written yet.
+- The late-readout check counts six cycles per fill sample and a margin of
+  1,024 cycles, so a symbol can be abandoned a little earlier than it must.
