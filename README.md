@@ -96,8 +96,8 @@ specification's and the requirements'.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,840,576 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 833,536 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 28 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 216,393 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz | met by 0.28 ns, 233,097 cells (estimate before layout) | `make synth` |
+| Clock, large build, slow corner | 64 MHz | met by 0.50 ns, 224,818 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz | met by 0.26 ns, 240,621 cells (estimate before layout) | `make synth` |
 | Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
 | Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.94 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
 | 32K transform | (N/4 per pass plus drain) | 65,684 cycles | `make test` (`unit_fft`) |
