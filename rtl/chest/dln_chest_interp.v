@@ -177,15 +177,15 @@ module dln_chest_interp #(
   reg signed [H_W-1:0] a1_q_q;
 
   // SEGMENT IN USE
-  reg seg_valid_q;
-  reg [T_W-1:0] seg_t_q;
-  reg [T_W-1:0] seg_step_q;
-  reg signed [C_W-1:0] seg_c1_i_q;
-  reg signed [C_W-1:0] seg_c1_q_q;
-  reg signed [C_W+1:0] seg_c2_i_q;
-  reg signed [C_W+1:0] seg_c2_q_q;
-  reg signed [C_W-1:0] seg_c3_i_q;
-  reg signed [C_W-1:0] seg_c3_q_q;
+  reg segment_valid_q;
+  reg [T_W-1:0] segment_t_q;
+  reg [T_W-1:0] segment_step_q;
+  reg signed [C_W-1:0] segment_c1_i_q;
+  reg signed [C_W-1:0] segment_c1_q_q;
+  reg signed [C_W+1:0] segment_c2_i_q;
+  reg signed [C_W+1:0] segment_c2_q_q;
+  reg signed [C_W-1:0] segment_c3_i_q;
+  reg signed [C_W-1:0] segment_c3_q_q;
   reg first_q;
 
   // SEGMENT DECISION
@@ -202,7 +202,7 @@ module dln_chest_interp #(
   // for good, so a full queue moves on with the last estimate held flat.
   wire stuck = queue_valid && !queue_anchor && !anchor_valid && queue_full;
   wire b0_ready = queue_valid && (queue_anchor ? anchor_valid :
-      (stuck || (anchor_valid && (seg_valid_q || !cubic_wait))));
+      (stuck || (anchor_valid && (segment_valid_q || !cubic_wait))));
   wire b0_go = adv && b0_ready;
 
   assign queue_pop  = b0_go;
@@ -239,16 +239,16 @@ module dln_chest_interp #(
 
   // B0 ITEM
   wire b0_fill = !queue_anchor && !stuck;
-  wire b0_start = b0_fill && !seg_valid_q;
-  wire [T_W-1:0] b0_t = !b0_fill ? {T_W{1'b0}} : (b0_start ? new_step : seg_t_q + seg_step_q);
+  wire b0_start = b0_fill && !segment_valid_q;
+  wire [T_W-1:0] b0_t = !b0_fill ? {T_W{1'b0}} : (b0_start ? new_step : segment_t_q + segment_step_q);
   wire signed [H_W-1:0] b0_h1_i = queue_anchor ? anchor_h_i : a1_i_q;
   wire signed [H_W-1:0] b0_h1_q = queue_anchor ? anchor_h_q : a1_q_q;
-  wire signed [C_W-1:0] b0_c1_i = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c1_i : seg_c1_i_q);
-  wire signed [C_W-1:0] b0_c1_q = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c1_q : seg_c1_q_q);
-  wire signed [C_W+1:0] b0_c2_i = !b0_fill ? {(C_W + 2) {1'b0}} : (b0_start ? new_c2_i : seg_c2_i_q);
-  wire signed [C_W+1:0] b0_c2_q = !b0_fill ? {(C_W + 2) {1'b0}} : (b0_start ? new_c2_q : seg_c2_q_q);
-  wire signed [C_W-1:0] b0_c3_i = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c3_i : seg_c3_i_q);
-  wire signed [C_W-1:0] b0_c3_q = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c3_q : seg_c3_q_q);
+  wire signed [C_W-1:0] b0_c1_i = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c1_i : segment_c1_i_q);
+  wire signed [C_W-1:0] b0_c1_q = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c1_q : segment_c1_q_q);
+  wire signed [C_W+1:0] b0_c2_i = !b0_fill ? {(C_W + 2) {1'b0}} : (b0_start ? new_c2_i : segment_c2_i_q);
+  wire signed [C_W+1:0] b0_c2_q = !b0_fill ? {(C_W + 2) {1'b0}} : (b0_start ? new_c2_q : segment_c2_q_q);
+  wire signed [C_W-1:0] b0_c3_i = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c3_i : segment_c3_i_q);
+  wire signed [C_W-1:0] b0_c3_q = !b0_fill ? {C_W{1'b0}} : (b0_start ? new_c3_q : segment_c3_q_q);
   wire b0_keep = queue_data || queue_last || queue_abort || queue_write;
   wire [FL_W-1:0] b0_flags = {queue_write, queue_abort, queue_last, first_q, queue_data};
 
@@ -355,34 +355,34 @@ module dln_chest_interp #(
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a0_valid_q  <= 1'b0;
-      a1_valid_q  <= 1'b0;
-      a1_final_q  <= 1'b0;
-      seg_valid_q <= 1'b0;
-      first_q     <= 1'b1;
-      p0_valid_q  <= 1'b0;
-      p1_valid_q  <= 1'b0;
-      p2_valid_q  <= 1'b0;
-      p3_valid_q  <= 1'b0;
+      a0_valid_q      <= 1'b0;
+      a1_valid_q      <= 1'b0;
+      a1_final_q      <= 1'b0;
+      segment_valid_q <= 1'b0;
+      first_q         <= 1'b1;
+      p0_valid_q      <= 1'b0;
+      p1_valid_q      <= 1'b0;
+      p2_valid_q      <= 1'b0;
+      p3_valid_q      <= 1'b0;
     end else if (sw_rst) begin
-      a0_valid_q  <= 1'b0;
-      a1_valid_q  <= 1'b0;
-      a1_final_q  <= 1'b0;
-      seg_valid_q <= 1'b0;
-      first_q     <= 1'b1;
-      p0_valid_q  <= 1'b0;
-      p1_valid_q  <= 1'b0;
-      p2_valid_q  <= 1'b0;
-      p3_valid_q  <= 1'b0;
+      a0_valid_q      <= 1'b0;
+      a1_valid_q      <= 1'b0;
+      a1_final_q      <= 1'b0;
+      segment_valid_q <= 1'b0;
+      first_q         <= 1'b1;
+      p0_valid_q      <= 1'b0;
+      p1_valid_q      <= 1'b0;
+      p2_valid_q      <= 1'b0;
+      p3_valid_q      <= 1'b0;
     end else begin
       if (b0_go) begin
         if (queue_anchor) begin
-          a0_valid_q  <= a1_valid_q && !a1_final_q;
-          a1_valid_q  <= 1'b1;
-          a1_final_q  <= anchor_final;
-          seg_valid_q <= 1'b0;
+          a0_valid_q <= a1_valid_q && !a1_final_q;
+          a1_valid_q <= 1'b1;
+          a1_final_q <= anchor_final;
+          segment_valid_q <= 1'b0;
         end else if (!stuck) begin
-          seg_valid_q <= 1'b1;
+          segment_valid_q <= 1'b1;
         end
         if (queue_last || queue_abort) begin
           first_q <= 1'b1;
@@ -410,15 +410,15 @@ module dln_chest_interp #(
         a1_i_q       <= anchor_h_i;
         a1_q_q       <= anchor_h_q;
       end else if (!stuck) begin
-        seg_t_q <= b0_t;
+        segment_t_q <= b0_t;
         if (b0_start) begin
-          seg_step_q <= new_step;
-          seg_c1_i_q <= new_c1_i;
-          seg_c1_q_q <= new_c1_q;
-          seg_c2_i_q <= new_c2_i;
-          seg_c2_q_q <= new_c2_q;
-          seg_c3_i_q <= new_c3_i;
-          seg_c3_q_q <= new_c3_q;
+          segment_step_q <= new_step;
+          segment_c1_i_q <= new_c1_i;
+          segment_c1_q_q <= new_c1_q;
+          segment_c2_i_q <= new_c2_i;
+          segment_c2_q_q <= new_c2_q;
+          segment_c3_i_q <= new_c3_i;
+          segment_c3_q_q <= new_c3_q;
         end
       end
     end

@@ -34,27 +34,19 @@ module dln_chest_pilot (
 
   // TIME FILTER
   // G + (LS - G) 2^-s
-  wire signed [H_W:0] filt_diff_i = $signed(
-      {ls_h_i[H_W-1], ls_h_i}
-  ) - $signed(
-      {held_h_i[H_W-1], held_h_i}
-  );
-  wire signed [H_W:0] filt_diff_q = $signed(
-      {ls_h_q[H_W-1], ls_h_q}
-  ) - $signed(
-      {held_h_q[H_W-1], held_h_q}
-  );
-  wire signed [H_W:0] filt_step_i = filter_step(filt_diff_i, shift);
-  wire signed [H_W:0] filt_step_q = filter_step(filt_diff_q, shift);
+  wire signed [H_W:0] ls_wide_i = {ls_h_i[H_W-1], ls_h_i};
+  wire signed [H_W:0] ls_wide_q = {ls_h_q[H_W-1], ls_h_q};
+  wire signed [H_W:0] held_wide_i = {held_h_i[H_W-1], held_h_i};
+  wire signed [H_W:0] held_wide_q = {held_h_q[H_W-1], held_h_q};
+  wire signed [H_W:0] step_i = filter_step(ls_wide_i - held_wide_i, shift);
+  wire signed [H_W:0] step_q = filter_step(ls_wide_q - held_wide_q, shift);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [H_W:0] filt_h_i = $signed(
-      {held_h_i[H_W-1], held_h_i}
-  ) + filt_step_i;  // stays in 16 bits
-  wire signed [H_W:0] filt_h_q = $signed({held_h_q[H_W-1], held_h_q}) + filt_step_q;
+  wire signed [H_W:0] filtered_i = held_wide_i + step_i;  // stays in 16 bits
+  wire signed [H_W:0] filtered_q = held_wide_q + step_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pilot_h_i = filter ? filt_h_i[H_W-1:0] : ls_h_i;
-  assign pilot_h_q = filter ? filt_h_q[H_W-1:0] : ls_h_q;
+  assign pilot_h_i = filter ? filtered_i[H_W-1:0] : ls_h_i;
+  assign pilot_h_q = filter ? filtered_q[H_W-1:0] : ls_h_q;
 
   // difference times 2^-s, rounded to nearest; the sum stays between G and LS
   function automatic signed [H_W:0] filter_step;
