@@ -464,7 +464,8 @@ one carrier per 2 cycles. At the first sample where the check holds, symbol
   CNT_DROP_SYM and adds its programmed cell count to CNT_DROP_CELL.
 
 A symbol is checked only while its own readout runs, so a stall that ends
-before the check holds drops nothing.
+before the check holds drops nothing. A symbol whose programmed cell count
+(CELLS) is 0 is never abandoned.
 
 APB4
 ----

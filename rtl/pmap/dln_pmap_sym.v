@@ -541,7 +541,10 @@ module dln_pmap_sym #(
   // READOUT AND STREAM
   // Only a symbol past its checks, whose readout feeds the stream, can be
   // found late.
-  wire late_check = (sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN) || (sym_state_q == ST_RUN);
+  // A symbol programmed with no cell gives fdi nothing to end an abandon on,
+  // so it is never flagged.
+  wire late_check = (sym_cells_q != 15'd0) &&
+      ((sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN) || (sym_state_q == ST_RUN));
 
   dln_pmap_read #(
       .PIPE_LEN(PIPE_LEN),

@@ -180,6 +180,7 @@ Weaknesses found by tests, probes or reasoning:
   not written yet.
 - The late-readout check counts six cycles per fill sample and a margin of
   1,024 cycles, so a symbol can be abandoned a little earlier than it must.
-- fdi ends an abandon at the last cell of the late symbol. A late symbol with
-  no data cell at all (every carrier a pilot) gives no cell, so fdi would go
-  on discarding until a later symbol with the same index arrives.
+- fdi ends an abandon at the last cell of the late symbol. A symbol
+  programmed with no cell is never flagged late, but one programmed with
+  cells whose carriers hold no data cell at all gives no cell, and fdi would
+  then go on discarding until a later symbol with the same index arrives.
