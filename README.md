@@ -34,16 +34,19 @@ What runs in this release, each item exercised by `make test`:
 - Symbol timing, distance detector, lock, window placement, fill, descriptors
   with shadow-bank tags, and the tracking checks at each preamble (dln_sync).
 - Memory-based in-place FFT from 1K to 32K with block floating point,
-  CORDIC twiddles and ping-pong buffers (dln_fft; 1K to 32K run at the top
-  level, 64 points to 32K in its unit test).
-- Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN (dln_pmap).
-- Least-squares pilots, Dx-grid hold, linear interpolation, one shared
-  reciprocal and CSI (dln_chest).
+  CORDIC twiddles and ping-pong buffers (dln_fft; 1K and 2K run at the top
+  level, 64 points to 8K in its unit test).
+- Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN, and the
+  check that finds a readout which can no longer meet its swap (dln_pmap).
+- Least-squares pilots, a per-carrier hold or first-order time filter on the
+  Dx grid, linear or Catmull-Rom cubic interpolation, one shared reciprocal
+  and CSI (dln_chest).
 - Integer carrier search on continual pilots and the additive offset words
   (dln_trk).
 - Frequency de-interleaver in one cell buffer, in-place or drained mode,
-  flush, count-mismatch and drop handling, elastic buffer and AXI4-Stream
-  output (dln_fdi).
+  flush, count-mismatch and drop handling, symbols abandoned at full rate
+  after a late readout so that every symbol's pilots reach chest and trk
+  (DR-14), elastic buffer and AXI4-Stream output (dln_fdi).
 - APB4 registers, two shadow banks, table apertures, status, counters and the
   interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
 
@@ -90,32 +93,27 @@ specification's and the requirements'.
 
 | Figure | Target or limit | Measured | By |
 |---|---|---|---|
-| SRAM macro bits, large build | at most 3.3 Mbit | 2,801,664 | `make synth` (count) |
-| SRAM macro bits, small build | at most 0.85 Mbit | 813,056 | `make synth` (count) |
-| Hardware multipliers (18 x 18 or less), each build | at most 32 | 27 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 216,393 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz | met by 0.28 ns, 233,097 cells (estimate before layout) | `make synth` |
-| Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.90 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
-| Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.97 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
-| Equalized-cell MER, 4K flat channel, 30 dB SNR | within 0.5 dB | 29.11 dB against 29.26 dB | `make test` (`top_e2e_4k`) |
-| Equalized-cell MER, 8K flat channel, 30 dB SNR | within 0.5 dB | 28.89 dB against 29.07 dB | `make test` (`top_e2e_8k`) |
-| Equalized-cell MER, 16K flat channel, 30 dB SNR | within 0.5 dB | 29.09 dB against 29.29 dB | `make test` (`top_e2e_16k`) |
-| Equalized-cell MER, 32K flat channel, 30 dB SNR | within 0.5 dB | 28.80 dB against 29.01 dB | `make test` (`top_e2e_32k`) |
-| Equalized-cell MER, extended carriers at 8K, 16K and 32K, offset near 32 preamble carriers | within 0.5 dB | 28.83, 29.00 and 28.71 dB against 29.01, 29.19 and 28.93 dB | `make test` (`top_e2e_8k_ext` to `top_e2e_32k_ext`) |
+| SRAM macro bits, large build | at most 3.3 Mbit | 2,840,576 | `make synth` (count) |
+| SRAM macro bits, small build | at most 0.85 Mbit | 833,536 | `make synth` (count) |
+| Hardware multipliers (18 x 18 or less), each build | at most 32 | 28 | `make synth` (count) |
+| Clock, large build, slow corner | 64 MHz | met by 0.50 ns, 224,818 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz | met by 0.26 ns, 240,621 cells (estimate before layout) | `make synth` |
+| Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
+| Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.94 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
 | 32K transform | (N/4 per pass plus drain) | 65,684 cycles | `make test` (`unit_fft`) |
-| 32K, GI 1/128, end of a window to its last carrier at fdi, worst symbol | within one symbol, 231,168 cycles | 154,211 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| FFT SQNR, random full-scale input, 64 to 32K points | 42 dB (unit threshold) | 45.5 to 50.6 dB | `make test` (`unit_fft`) |
-| FFT SQNR, low-level random input (rms 24 LSB), 16K and 32K | 42 dB (unit threshold) | 46.8 and 45.3 dB | `make test` (`unit_fft`) |
+| 32K transform plus readout, GI 1/128 | within one symbol, 231,168 cycles | 121,366 cycles (52.5 %) | `make test` (`unit_fft`) |
+| FFT SQNR, random full-scale input, 64 to 8K points | 42 dB (unit threshold) | 45.3 to 50.2 dB | `make test` (`unit_fft`) |
 | Resampler MER at plus and minus 50 ppm | 40 dB (unit threshold) | 48.9 dB | `make test` (`unit_fe`) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 
-Not measured in this release: MER on the two multipath profiles
-(requirement 3(b)), 500 preambles at 10 dB at the top level
+Not measured in this release: MER at 8K and 32K and on the two multipath
+profiles (requirement 3(b)), 500 preambles at 10 dB at the top level
 (requirement 3(c); the designer of dln_pre ran `unit_pre` once on 500
 preambles made by `dv/py/pre_vectors.py` and all were detected, but that run
-is not part of `make test`, covers detection only, and was not repeated), line and branch coverage, and `make pnr`, which is
+is not part of `make test`, covers detection only, and was not repeated), a 32K symbol through the whole
+chain (requirement 3(d)), line and branch coverage, and `make pnr`, which is
 not written yet.
 
 ## Known issues
@@ -126,12 +124,17 @@ without failing it):
 - `top_random`: no sample-clock loop is built, and the rate estimate from the
   lock interval cannot resolve tens of ppm at 1K and 2K, so it is given as
   zero and cells drift when the test draws a clock offset.
+- `top_bank_switch`: at 1K and 2K a preamble's decode arrives after the first
+  window behind it has been filled, so that symbol keeps the old shadow bank
+  (DR-1 holds only when the decode comes first).
+- `top_size_change`: for the same reason a symbol windowed at the old size
+  after a size-changing preamble is output before tracking ends (DR-16).
 
-Surviving mutants: 10 of the 29 rows of `dv/mutants/mutants.tsv` survive
-their tests (M07, M08, M10, M11, M13, M17, M21, M23, M27, M28). The rule of
+Surviving mutants: 9 of the 29 rows of `dv/mutants/mutants.tsv` survive
+their tests (M07, M08, M11, M13, M17, M21, M23, M27, M28). The rule of
 at most two waived survivors is not met. Three (M21, M27, M28) were proved
 equivalent once, but the proof scripts are not in the repository yet; the
-proofs for M08, M10 and M23 did not finish; M07 and M13 are proposed waivers;
+proofs for M08 and M23 did not finish; M07 and M13 are proposed waivers;
 M11 and M17 change behaviour that the specification does not pin down.
 `dv/mutants/known_survivors.list` gives each row's reason, and
 `make mutants-ci` reports them without failing.
@@ -141,11 +144,7 @@ Not built:
 - The fine-frequency, common-phase and sample-clock loops in dln_trk (DR-6 in
   tracking, DR-9); the phase word stays 0 and the words do not move in
   tracking.
-- Cubic interpolation and the first-order time filter in dln_chest; CHEST[0]
-  and CHEST[2:1] are ignored.
 - Pilot-based MER, statistics, and the loss of lock on a low MER (DR-13).
-- Continuing a stalled readout at full rate so that chest and trk see the
-  pilots of a dropped symbol (DR-14).
 - `make pnr`, coverage measurement and the formal target in CI.
 
 Weaknesses found by tests, probes or reasoning:
@@ -157,15 +156,6 @@ Weaknesses found by tests, probes or reasoning:
   8-sample window finds about 23 of 39 symbol peaks in a NumPy study.
 - The window is placed with no margin at backoff 0; a preamble index off by
   one at low SNR can put it a sample late for one averaging block.
-- The model draws a PRBS of 9 to 16 bits with random taps, whose period can
-  be shorter than the carrier count. The P2 pilots then add up to peaks that
-  clip the 12-bit input from 4K on, while the reference receiver sees the
-  signal unclipped, which cost 5 dB of MER at 4K and 8 dB at 8K. The runs from
-  4K on therefore load a maximal 16-bit PRBS, and `top_random` draws only 1K
-  and 2K.
-- At 32K the first data symbol after P2 reaches fdi at about 3.2 cycles per
-  carrier (88,500 cycles after its transform, against 54,600 for the other
-  symbols), and it is the worst case of the 3(d) figure.
 - FFT SQNR is 45 to 50 dB on random full-scale input; the unit test's
   threshold of 42 dB was set from the MER budget after the first runs showed
   the first choice of 45 dB was missed.
@@ -175,8 +165,6 @@ Weaknesses found by tests, probes or reasoning:
   an earlier run of the same flow met it by 0.008 ns; nothing has been placed
   or routed.
 - S1 distance saturates at 127 in SIG_RESULT.
-- The elaboration check warns that reads of RAM arrays whose depth is not a
-  power of two can pass their end.
 - The top-level scoreboard's per-cell and CSI tolerances are the testbench's
   own choice (6 sigma from the SNR and channel plus three times the reference
   receiver's error); exact drop accounting is off in the reset and
@@ -187,5 +175,12 @@ Weaknesses found by tests, probes or reasoning:
   setup phase in the second cycle after `rst_n` rises.
 - The fdi no-loss proof with output stalls is bounded at depth 184, which
   covers only the first 40 or so output beats of a 64-cell symbol.
-- `rtl/chest/dln_chest.v` and `rtl/pmap/dln_pmap_sym.v` are past the 600-line
-  guideline.
+- The four estimator combinations and the readout through a stall (DR-14)
+  are tested in the unit tests only; their top-level tests at 8K and 32K are
+  not written yet.
+- The late-readout check counts six cycles per fill sample and a margin of
+  1,024 cycles, so a symbol can be abandoned a little earlier than it must.
+- fdi ends an abandon at the last cell of the late symbol. A symbol
+  programmed with no cell is never flagged late, but one programmed with
+  cells whose carriers hold no data cell at all gives no cell, and fdi would
+  then go on discarding until a later symbol with the same index arrives.
