@@ -551,12 +551,42 @@ module dln_csr #(
       end
     end
   endgenerate
+  // STATE SNAPSHOT
+  // sync's state is registered from gi's known bits, so gi's fields are
+  // delayed by the same cycle to be read with it.
+  reg  [11:0] state_nsym_q;
+  reg  [ 2:0] state_known_q;
+  reg  [ 2:0] state_guard_q;
+  reg  [ 3:0] state_log2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_nsym_q  <= 12'hFFF;
+      state_known_q <= 3'b000;
+      state_guard_q <= 3'd0;
+      state_log2_q  <= 4'd11;
+    end else begin
+      state_nsym_q  <= gi_nsym;
+      state_known_q <= gi_known;
+      state_guard_q <= gi_guard_entry;
+      state_log2_q  <= gi_fft_log2;
+    end
+  end
+
   // sync passes through IDLE for one cycle after a software reset; while
   // enabled that cycle already reads as SEARCH
   wire [ 2:0] state_shown = !csr_enable_q ? DLN_ST_IDLE :
                             (sync_state == DLN_ST_IDLE) ? DLN_ST_SEARCH : sync_state;
   wire [31:0] state_word = {
-    gi_nsym, 2'b00, gi_known, gi_guard_entry, gi_fft_log2, 3'b000, sync_lock, 1'b0, state_shown
+    state_nsym_q,
+    2'b00,
+    state_known_q,
+    state_guard_q,
+    state_log2_q,
+    3'b000,
+    sync_lock,
+    1'b0,
+    state_shown
   };
 
   always @(*) begin
