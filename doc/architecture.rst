@@ -139,7 +139,8 @@ chest passes only data cells: ``ch_valid`` and ``ch_ready`` with ``ch_i``,
 ``ch_q``, ``ch_csi``, ``ch_first``, ``ch_last``, ``ch_abort`` and ``ch_desc``,
 with the same abort rule. Every pilot's least-squares estimate goes to trk on
 ``ch_tap_valid`` with ``ch_tap_carrier``, ``ch_tap_est``, ``ch_tap_first``,
-``ch_tap_last`` and ``ch_tap_desc``.
+``ch_tap_last`` and ``ch_tap_desc``. ``ch_tap_loop`` marks the taps of
+loop pilots (Tracking loops in the specification).
 
 Output events
 ~~~~~~~~~~~~~

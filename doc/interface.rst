@@ -301,7 +301,188 @@ increments CNT_WEAK and is ignored, and so is a preamble that finds the capture
 banks busy (CNT_PRE_BUSY). When tracking ends, STATE.LOCK clears, IRQ bits
 LOCK_LOST is set, CNT_LOCK_LOST increments, symbols whose window precedes the
 ending preamble finish their output, and acquisition restarts at GUARD with
-the controller's reset rules.
+the controller's reset rules. A low pilot-based MER also ends tracking
+(Tracking loops).
+
+Tracking loops
+--------------
+
+In TRACK three loops measure what is left of the carrier and sample-clock
+offsets after the front end and move the words sent to it. They compare the
+continual pilots of two consecutive data symbols, as in Li and Zhang's
+estimator ("DVB-T2 Receiver: Physical Layer Simulator", Section 3.2.3), and
+filter the result with fixed-point proportional-integral filters whose gains
+are powers of two from register TRK. The same pilots give the pilot-based
+MER.
+
+Loop pilots and pairs
+~~~~~~~~~~~~~~~~~~~~~
+
+The loop pilots are the carriers ``k`` of the CP list with
+``(k + Ksp) mod Dx`` not 0 and ``0 < k < C-1``. They are continual pilots in
+every data symbol and never scattered or edge pilots, so their set is the same
+in every data symbol of a bank. With ``Dx = 1`` there are none, and the loops
+and the MER do nothing. ``H(l,k)`` is the estimate of loop pilot ``k`` in
+symbol ``l``: the received FFT bin divided by the pilot's value, as a 12-bit
+mantissa with the symbol's exponent (Internal formats).
+
+A pair is two data symbols ``l-1`` and ``l`` of one frame, with
+``l > NP2``, whose windows were filled one after the other in TRACK and which
+were both read out whole. A pair is skipped, and changes neither the words nor
+the MER, when it spans a preamble (so the first data symbol of a frame is
+never the second of a pair), when either symbol was dropped, discarded or cut
+short, or when the two symbols use different shadow banks. Window moves take
+effect only before a frame's first P2 symbol, so no pair spans one. P2
+symbols are never part of a pair.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+For every pair the loop pilots are split into four quarters by carrier:
+quarter 0 holds ``k < q1``, quarter 1 ``q1 <= k < q2``, quarter 2
+``q2 <= k < q1 + q2`` and quarter 3 the rest, with ``q1 = floor(C/4)`` and
+``q2 = floor(C/2)``. With ``conj`` the complex conjugate:
+
+- ``Z_b`` is the sum over the loop pilots of quarter ``b`` of
+  ``conj(H(l-1,k)) * H(l,k)``, and ``Z = Z_0 + Z_1 + Z_2 + Z_3``.
+- ``theta = arg(Z)`` and ``phi_b = arg(Z_b)``, in turns from -1/2 to 1/2.
+- The slope ``s`` is the sum for ``b = 0, 1, 2`` of ``phi_(b+1) - phi_b``,
+  each difference wrapped into -1/2 to 1/2 turn. Four quarters keep each
+  difference below half a turn at 50 ppm at 32K (DR-6).
+- The frequency error is ``e_f = theta * 2^32 / N`` and the rate error is
+  ``e_r = -s * 2^32 / N``, both in word units and truncated towards minus
+  infinity.
+
+The frequency error is about ``N / (N + G)`` of the true residual, and the
+rate error between 0.6 and 0.8 of it for continual pilots spread evenly over
+the carriers. The integral paths take out the difference.
+
+Filters
+~~~~~~~
+
+With TRK.LOOP_ENABLE set, every pair that is not skipped updates the words
+once, within 2,000 cycles of the pair's last pilot. A shift field of 0 turns
+its path off, and a value ``x`` from 1 to 15 gives the gain ``2^-x``, an
+arithmetic shift right of the error:
+
+- frequency: ``FREQ_WORD += (e_f >> Kpf) + I_f``, then ``I_f += e_f >> Kif``
+  (TRK[15:12] = Kpf, TRK[19:16] = Kif);
+- rate: ``RATE_WORD += (e_r >> Kpr) + I_r``, then ``I_r += e_r >> Kir``
+  (TRK[23:20] = Kpr, TRK[27:24] = Kir), only for a pair in which each quarter
+  holds at least one loop pilot; RATE_WORD saturates at plus and minus
+  ``2^23 - 1`` and ``I_r`` at plus and minus ``2^19``;
+- common phase: ``PHASE_WORD += (theta * 2^16) >> Kc`` (TRK[31:28] = Kc),
+  modulo 2^16.
+
+FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
+plus and minus ``2^24``. The integrals clear when tracking ends and at a
+software reset, and the words keep their values. The front end takes the
+words at the next ``sync_fe_update`` in a guard interval, so a window never
+sees a word change. The common-phase path turns the following symbols back by
+the phase that the pair measured, so the held pilots of the channel estimate
+and the current symbol stay in phase while the frequency path settles.
+
+TRK resets to 0, so the loops are off until firmware sets LOOP_ENABLE and the
+shifts. We recommend Kpf = 2, Kif = 6, Kpr = 2, Kir = 6 and Kc = 3 (TRK =
+0x36262200 plus the search fields); the figures below hold for these values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Frequency pull-in range
+     - residual up to plus or minus 0.35 carrier at every guard interval up
+       to 1/4
+   * - Rate pull-in range
+     - residual up to plus or minus 50 ppm at every size and guard interval
+       up to 1/4
+   * - Settling
+     - within 60 pairs from the edge of either range, to the accuracy below
+   * - Accuracy at 30 dB SNR, flat channel, at least 8 loop pilots per
+       quarter
+     - FREQ_WORD within 0.002 carrier and RATE_WORD within 2 ppm of the
+       channel, RMS over the pairs after settling
+   * - Carrier drift followed
+     - a ramp of up to 0.001 carrier per symbol, with a lag below 0.006
+       carrier and no error in the steady state
+   * - Equalized-cell MER
+     - within 0.5 dB of the real-arithmetic receiver at 30 dB SNR once
+       settled, at up to plus or minus 50 ppm and the drift above
+
+The acquisition residuals that the loops start from are the guard
+correlator's fractional error and the sample-clock estimate of sync. At 1K
+and 2K that estimate is 0, so the rate loop starts from the whole clock
+offset, and the first frame's cells may miss the MER figure.
+
+Pilot-based MER
+~~~~~~~~~~~~~~~
+
+Every pair that is not skipped is measured in TRACK, whatever LOOP_ENABLE.
+With ``P_l`` the sum over the loop pilots of ``|H(l,k)|^2``, scaled to the
+exponent of symbol ``l-1``, the pilot error power of the pair is
+``E = P_(l-1) + P_l - 2 * |Z|``, the sum of
+``|H(l,k) * exp(-j*2*pi*theta) - H(l-1,k)|^2``, and its ratio is
+``r = E / (P_(l-1) + P_l)``. A pair whose exponents differ by more than 2
+is skipped.
+
+MER[15:0] is the mean of ``min(65535, floor(65536 * r))`` over a block of
+``2^x`` measured pairs (``x`` = MER_CTRL[3:0], 0 to 8), truncated, and it is
+written at the end of each block. MER[16] is set at the first write and
+cleared, with the block, when tracking ends and at a software reset; the last
+value stays readable. The MER in dB is ``10*log10(65536 / MER[15:0])``. On a
+flat channel the ratio is about ``1 / (A^2 * SNR)``, with ``A`` the boost of
+the continual pilots, because the error holds the noise of two estimates and
+the reference the power of two.
+
+Loss of lock
+~~~~~~~~~~~~
+
+Tracking ends on any of the causes below, and LOCK_CAUSE holds the cause of
+the last end. If two causes come in the same cycle, the lower number is
+recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LOCK_CAUSE
+     - Cause
+     - When
+   * - 1
+     - timing miss
+     - a preamble in TRACK more than TRACK.TOLERANCE samples from its
+       expected place
+   * - 2
+     - size change
+     - a strong decode in TRACK whose FFT size differs from the current one
+   * - 3
+     - unmapped size
+     - a strong decode in TRACK whose size is unmapped or above the build's
+       maximum
+   * - 4
+     - low MER
+     - ``floor(65536 * r)`` above MER_CTRL[23:8] for MER_CTRL[31:24]
+       consecutive measured pairs
+   * - 0
+     - none
+     - reset value; LOCK_CAUSE is kept across a software reset
+
+For the MER cause, each measured pair above the threshold adds one to a
+count and a measured pair at or below it clears the count. Skipped pairs
+leave it. The count clears when tracking ends. When it reaches MER_CTRL[31:24]
+(0 turns the check off), tracking ends at the first sample of the next guard
+interval, as for a timing miss: STATE.LOCK clears, IRQ bit LOCK_LOST is set,
+CNT_LOCK_LOST increments, symbols whose windows are complete finish their
+output, and acquisition restarts at GUARD with the controller's reset rules,
+the integer search included when TRK.SEARCH_ENABLE is set. The words keep
+their values, and every later acquisition estimate is added to them.
+
+Statistics
+~~~~~~~~~~
+
+CNT_SYM_OUT counts the output beats with ``m_axis_tlast`` high that are
+taken, one per symbol output whole. CNT_FRAMES counts the windows of a
+frame's first symbol (index 0) that are filled while STATE is TRACK.
 
 Cell output
 -----------
@@ -486,8 +667,9 @@ Register map
      - MER_CTRL
      - RW
      - 0
-     - [3:0] MER averaging, 2^x symbols; [23:8] LOSS_THRESHOLD in MER units;
-       [31:24] LOSS_COUNT in symbols, 0 turns the MER loss of lock off
+     - [3:0] MER averaging, 2^x measured pairs, 0 to 8; [23:8]
+       LOSS_THRESHOLD in MER units; [31:24] LOSS_COUNT in measured pairs, 0
+       turns the MER loss of lock off (Tracking loops)
    * - 0x100
      - PILOT
      - RW, banked
@@ -844,15 +1026,10 @@ Rules for parts not yet built
 These rules hold once the parts behind them are built. This release does not
 implement them, and the README lists them as known issues.
 
-- In tracking, when the pilot-based MER stays below a programmable threshold
-  for a programmable number of consecutive symbols, tracking ends as for a
-  timing miss and acquisition restarts, the integer search included.
 - When a stalled readout can no longer finish before the swap that needs its
   buffer, the symbol is dropped at the de-interleaver's input and counted, and
   its readout goes on at full rate, so that channel estimation and tracking
   receive the pilots of every symbol.
-- The fine-frequency, common-phase and sample-clock loops use only pairs of
-  consecutive data symbols of one frame.
 
 Internal formats
 ----------------
