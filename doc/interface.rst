@@ -370,12 +370,12 @@ arithmetic shift right of the error:
 - rate: ``RATE_WORD += (e_r >> Kpr) + I_r``, then ``I_r += e_r >> Kir``
   (TRK[23:20] = Kpr, TRK[27:24] = Kir), only for a pair in which each quarter
   holds at least one loop pilot; RATE_WORD saturates at plus and minus
-  ``2^23 - 1`` and ``I_r`` at plus and minus ``2^19``;
+  ``2^23 - 1`` and ``I_r`` at plus and minus ``2^19 - 1``;
 - common phase: ``PHASE_WORD += (theta * 2^16) >> Kc`` (TRK[31:28] = Kc),
   modulo 2^16.
 
 FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
-plus and minus ``2^24``. The integrals clear when tracking ends and at a
+plus and minus ``2^24 - 1``. The integrals clear when tracking ends and at a
 software reset, and the words keep their values. The front end takes the
 words at the next ``sync_fe_update`` in a guard interval, so a window never
 sees a word change. The common-phase path turns the following symbols back by

@@ -32,6 +32,9 @@ rtl/chest/dln_chest_div.v
 rtl/chest/dln_chest_eq.v
 rtl/trk/dln_trk.v
 rtl/trk/dln_trk_search.v
+rtl/trk/dln_trk_pair.v
+rtl/trk/dln_trk_eval.v
+rtl/trk/dln_trk_mer.v
 rtl/fdi/dln_fdi.v
 rtl/fdi/dln_fdi_gen.v
 rtl/fdi/dln_fdi_out.v

@@ -127,7 +127,16 @@ module dln_top #(
   wire [             2:0] sync_state;
   wire                    sync_lock;
   wire                    sync_lock_lost;
+  wire [             2:0] sync_lock_cause;
   wire                    sync_stop;
+
+  // MER AND STATISTICS
+  wire [            15:0] trk_mer;
+  wire                    trk_mer_valid;
+  wire                    trk_mer_loss;
+  wire                    stat_sym_out = m_axis_tvalid & m_axis_tready & m_axis_tlast;
+  wire                    stat_frame = sync_fill_done & sync_fill_desc[DLN_DESC_FIRST] &
+                                       (sync_state == DLN_ST_TRACK);
 
   // WORK BUFFER
   wire                    fft_work_valid;
@@ -184,6 +193,7 @@ module dln_top #(
   wire                    ch_tap_first;
   wire                    ch_tap_last;
   wire [  DLN_DESC_W-1:0] ch_tap_desc;
+  wire                    ch_tap_loop;
   wire                    chest_cfg_err;
 
   // DE-INTERLEAVER EVENTS
@@ -275,7 +285,12 @@ module dln_top #(
       .fdi_drop_sym    (fdi_drop_sym),
       .fdi_drop_cells  (fdi_drop_cells),
       .fdi_count_err   (fdi_count_err),
-      .fdi_cfg_err     (fdi_cfg_err)
+      .fdi_cfg_err     (fdi_cfg_err),
+      .trk_mer         (trk_mer),
+      .trk_mer_valid   (trk_mer_valid),
+      .sync_lock_cause (sync_lock_cause),
+      .stat_sym_out    (stat_sym_out),
+      .stat_frame      (stat_frame)
   );
 
   dln_fe u_fe (
@@ -421,6 +436,7 @@ module dln_top #(
       .gi_known       (gi_known),
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
+      .trk_mer_loss   (trk_mer_loss),
       .fft_drop       (fft_drop),
       .sync_fill_valid(sync_fill_valid),
       .sync_fill_addr (sync_fill_addr),
@@ -435,6 +451,7 @@ module dln_top #(
       .sync_state     (sync_state),
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
+      .sync_lock_cause(sync_lock_cause),
       .sync_stop      (sync_stop)
   );
 
@@ -555,6 +572,7 @@ module dln_top #(
       .ch_tap_first  (ch_tap_first),
       .ch_tap_last   (ch_tap_last),
       .ch_tap_desc   (ch_tap_desc),
+      .ch_tap_loop   (ch_tap_loop),
       .chest_cfg_err (chest_cfg_err)
   );
 
@@ -594,11 +612,15 @@ module dln_top #(
       .ch_tap_first     (ch_tap_first),
       .ch_tap_last      (ch_tap_last),
       .ch_tap_desc      (ch_tap_desc),
+      .ch_tap_loop      (ch_tap_loop),
       .trk_freq_word    (trk_freq_word),
       .trk_phase_word   (trk_phase_word),
       .trk_rate_word    (trk_rate_word),
       .trk_search_done  (trk_search_done),
-      .trk_int_offset   (trk_int_offset)
+      .trk_int_offset   (trk_int_offset),
+      .trk_mer          (trk_mer),
+      .trk_mer_valid    (trk_mer_valid),
+      .trk_mer_loss     (trk_mer_loss)
   );
 
   dln_fdi #(

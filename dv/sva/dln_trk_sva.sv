@@ -14,7 +14,11 @@ module dln_trk_sva #(
     input logic        trk_search_done,
     input logic [31:0] trk_freq_word,
     input logic [15:0] trk_phase_word,
-    input logic [23:0] trk_rate_word
+    input logic [23:0] trk_rate_word,
+    input logic        sync_tracking,
+    input logic        ch_tap_valid,
+    input logic        trk_mer_loss,
+    input logic        trk_mer_valid
 );
 
   // SEARCH PORT
@@ -46,9 +50,34 @@ module dln_trk_sva #(
       sw_rst |=> trk_freq_word == '0 && trk_rate_word == '0)
   else $error("words not cleared by the software reset");
 
-  a_phase_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_phase_word == '0)
-  else $error("phase word moved");
+  a_phase_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sync_tracking && !$past(sync_tracking) && !sw_rst |=> $stable(trk_phase_word))
+  else $error("phase word moved outside tracking");
+
+  a_rate_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_rate_word != 24'h800000)
+  else $error("rate word beyond its saturation");
+
+  // TAPS AND PAIRS
+  a_tap_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ch_tap_valid |=> !ch_tap_valid)
+  else $error("taps in consecutive cycles would meet the store's write");
+
+  a_loss_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_mer_loss |=> !trk_mer_loss)
+  else $error("MER loss longer than one cycle");
+
+  a_loss_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_mer_loss |-> sync_tracking)
+  else $error("MER loss outside tracking");
+
+  a_mer_valid_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !sync_tracking |=> !trk_mer_valid)
+  else $error("MER valid outside tracking");
+
+  c_mer_loss :
+  cover property (@(posedge clk) trk_mer_loss);
 
   c_search :
   cover property (@(posedge clk) trk_search_done && sync_state == 3'd5);

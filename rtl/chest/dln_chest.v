@@ -35,6 +35,7 @@ module dln_chest #(
     output reg              ch_tap_first,
     output reg              ch_tap_last,
     output reg  [     31:0] ch_tap_desc,
+    output reg              ch_tap_loop,
     output reg              chest_cfg_err
 );
 
@@ -661,6 +662,7 @@ module dln_chest #(
       ch_tap_first   <= fr_tap_first_q;
       ch_tap_last    <= f2_last_q;
       ch_tap_desc    <= fr_desc_q;
+      ch_tap_loop    <= (f2_type_q == DLN_CT_CP) && !f2_grid_q;
     end
 
     // INTERPOLATOR DATA

@@ -75,7 +75,14 @@ module dln_csr #(
     input wire        fdi_drop_sym,
     input wire [15:0] fdi_drop_cells,
     input wire        fdi_count_err,
-    input wire        fdi_cfg_err
+    input wire        fdi_cfg_err,
+
+    // MER, LOSS OF LOCK AND STATISTICS
+    input wire [15:0] trk_mer,
+    input wire        trk_mer_valid,
+    input wire [ 2:0] sync_lock_cause,
+    input wire        stat_sym_out,
+    input wire        stat_frame
 );
 
   `include "dln_defs.vh"
@@ -83,7 +90,7 @@ module dln_csr #(
   `include "dln_limits.vh"
 
   // REGISTER COUNTS
-  localparam integer ACQ_REGS = DLN_ACQ_WORDS - 1;  // the spare word is not a register
+  localparam integer ACQ_REGS = DLN_ACQ_WORDS;
   localparam integer SYM_REGS = DLN_SYM_WORDS - 1;
   localparam integer CNT_REGS = 8;
   localparam integer CFGERR_W = 6;
@@ -121,7 +128,8 @@ module dln_csr #(
         DLN_A_SIG: acq_mask = 32'h01FF_7F3F;
         DLN_A_NP2: acq_mask = 32'h00FF_FFFF;
         DLN_A_TRACK: acq_mask = 32'h000F_FFFF;
-        DLN_A_TRK: acq_mask = 32'h0000_013F;
+        DLN_A_TRK: acq_mask = 32'hFFFF_F33F;
+        DLN_A_MER_CTRL: acq_mask = 32'hFFFF_FF0F;
         default: acq_mask = 32'hFFFF_FFFF;
       endcase
     end
@@ -177,8 +185,10 @@ module dln_csr #(
   wire dec_sym = (apb_word >= DLN_SYM_BASE) && (apb_word_ext < SYM_END);
   wire dec_status = (apb_word >= DLN_REG_STATE) && (apb_word <= STATUS_LAST);
   wire dec_cnt = (apb_word >= DLN_REG_CNT_IN_OVF) && (apb_word <= CNT_LAST);
-  wire dec_ro = (apb_word == DLN_REG_ID) || (apb_word == DLN_REG_CFG_ERR) || dec_status;
-  wire dec_reg = dec_ctrl | dec_acq | dec_sym | dec_status | dec_cnt;
+  wire dec_mer = (apb_word == DLN_REG_MER) || (apb_word == DLN_REG_LOCK_CAUSE);
+  wire dec_stat = (apb_word == DLN_REG_CNT_SYM_OUT) || (apb_word == DLN_REG_CNT_FRAMES);
+  wire dec_ro = (apb_word == DLN_REG_ID) || (apb_word == DLN_REG_CFG_ERR) || dec_status || dec_mer;
+  wire dec_reg = dec_ctrl | dec_acq | dec_sym | dec_status | dec_cnt | dec_mer | dec_stat;
   wire        dec_pmap = ((apb_word >= DLN_TBL_CP_BASE) && (apb_word_ext < TBL_CP_END)) ||
                          ((apb_word >= DLN_TBL_TR_BASE) && (apb_word_ext < TBL_TR_END));
   wire        dec_sig = ((apb_word >= DLN_TBL_SIG_BASE) && (apb_word_ext < TBL_SIG_END)) ||
@@ -307,7 +317,7 @@ module dln_csr #(
     end
   endgenerate
 
-  assign cfg_acq = {32'h0, csr_acq_q};
+  assign cfg_acq = csr_acq_q;
 
   // SYMBOL REGISTERS AND SHADOW BANKS
   // The first adoption after a reset fills bank 0 and every later one the
@@ -464,6 +474,43 @@ module dln_csr #(
     end
   endgenerate
 
+  // MER AND STATISTICS
+  wire        stat_sym_clear = wr_commit & (apb_word == DLN_REG_CNT_SYM_OUT);
+  wire        stat_frame_clear = wr_commit & (apb_word == DLN_REG_CNT_FRAMES);
+  wire [31:0] stat_sym_count;
+  wire [31:0] stat_frame_count;
+
+  dln_csr_counter #(
+      .INC_W(1)
+  ) u_sym_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stat_sym_clear),
+      .increment(stat_sym_out),
+      .count    (stat_sym_count)
+  );
+
+  dln_csr_counter #(
+      .INC_W(1)
+  ) u_frames (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stat_frame_clear),
+      .increment(stat_frame),
+      .count    (stat_frame_count)
+  );
+
+  reg [31:0] stat_read_value;
+
+  always @(*) begin
+    case (apb_word)
+      DLN_REG_MER:         stat_read_value = {15'h0, trk_mer_valid, trk_mer};
+      DLN_REG_LOCK_CAUSE:  stat_read_value = {29'h0, sync_lock_cause};
+      DLN_REG_CNT_SYM_OUT: stat_read_value = stat_sym_count;
+      default:             stat_read_value = stat_frame_count;
+    endcase
+  end
+
   // READBACK CAPTURE
   reg [31:0] csr_pre_frac_q;
   reg [31:0] csr_pre_index_q;
@@ -498,7 +545,7 @@ module dln_csr #(
 
   // READ MUX
   // zero words pad the indexed reads to whole powers of two
-  wire [32*16-1:0] acq_read = {{(32 * (16 - ACQ_REGS)) {1'b0}}, csr_acq_q};
+  wire [32*16-1:0] acq_read = csr_acq_q;
   wire [32*32-1:0] sym_read = {{(32 * (32 - SYM_REGS)) {1'b0}}, csr_live_q};
   // sync passes through IDLE for one cycle after a software reset; while
   // enabled that cycle already reads as SEARCH
@@ -516,6 +563,8 @@ module dln_csr #(
       csr_read_value = sym_read[32*apb_sym_index+:32];
     end else if (dec_cnt) begin
       csr_read_value = cnt_value[apb_cnt_index];
+    end else if (dec_mer || dec_stat) begin
+      csr_read_value = stat_read_value;
     end else begin
       case (apb_word)
         DLN_REG_ID:         csr_read_value = DLN_ID_VALUE | FFT_MAX_LOG2;

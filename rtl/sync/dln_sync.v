@@ -33,6 +33,7 @@ module dln_sync #(
     input wire        gi_param_change,
 
     input wire trk_search_done,
+    input wire trk_mer_loss,
     input wire fft_drop,
 
     // FILL
@@ -51,6 +52,7 @@ module dln_sync #(
     output wire [ 2:0] sync_state,
     output wire        sync_lock,
     output wire        sync_lock_lost,
+    output wire [ 2:0] sync_lock_cause,
     output wire        sync_stop
 );
 
@@ -436,7 +438,8 @@ module dln_sync #(
   end
 
   // ACQUISITION AND TRACKING CONTROL
-  wire trk_lose = trk_on_q & ((pa_miss) | sg_conflict | gi_param_change);
+  wire mer_lose;
+  wire trk_lose = trk_on_q & ((pa_miss) | sg_conflict | gi_param_change | mer_lose);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -623,6 +626,34 @@ module dln_sync #(
     end
   end
 
+  // MER LOSS OF LOCK
+  // A low MER ends tracking at the next guard, where no window is being filled.
+  reg       mer_pending_q;
+  reg [2:0] lock_cause_q;
+
+  assign mer_lose = mer_pending_q & upd_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mer_pending_q <= 1'b0;
+    end else if (sw_rst || !trk_on_q || trk_lose) begin
+      mer_pending_q <= 1'b0;
+    end else if (trk_mer_loss) begin
+      mer_pending_q <= 1'b1;
+    end
+  end
+
+  // lowest cause number first
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_cause_q <= 3'd0;
+    end else if (trk_lose) begin
+      lock_cause_q <= pa_miss ? 3'd1 :
+                      ((sg_conflict & sg_valid_q) | gi_param_change) ? 3'd2 :
+                      sg_conflict ? 3'd3 : 3'd4;
+    end
+  end
+
   // STATE
   // After tracking ends the state reads GUARD until the controller has
   // dropped its symbol count or the grid starts again, so it never shows
@@ -674,6 +705,7 @@ module dln_sync #(
   assign sync_state      = st_state_q;
   assign sync_lock       = trk_on_q;
   assign sync_lock_lost  = trk_end_q;
+  assign sync_lock_cause = lock_cause_q;
   assign sync_stop       = trk_end_q;
 
   // The fft reports its own drops downstream; sync keeps no state on them.

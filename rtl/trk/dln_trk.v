@@ -42,13 +42,19 @@ module dln_trk #(
     input wire        ch_tap_first,
     input wire        ch_tap_last,
     input wire [31:0] ch_tap_desc,
+    input wire        ch_tap_loop,
 
     // WORDS TO THE FRONT END
     output reg  [31:0] trk_freq_word,
-    output wire [15:0] trk_phase_word,
+    output reg  [15:0] trk_phase_word,
     output reg  [23:0] trk_rate_word,
     output reg         trk_search_done,
-    output wire [ 6:0] trk_int_offset
+    output wire [ 6:0] trk_int_offset,
+
+    // PILOT-BASED MER
+    output wire [15:0] trk_mer,
+    output wire        trk_mer_valid,
+    output wire        trk_mer_loss
 );
 
   `include "dln_defs.vh"
@@ -57,7 +63,7 @@ module dln_trk #(
 
   localparam integer W_TRK = 32 * DLN_A_TRK;
   localparam integer TRK_ENABLE = 8;
-  localparam [DLN_CP_ADDR_W:0] TAP_LIMIT = DLN_CP_MAX[DLN_CP_ADDR_W:0];
+  localparam integer LOOP_ENABLE = 9;
 
   // OFFSET STATE ENTRY
   reg         offset_state_q;
@@ -104,7 +110,178 @@ module dln_trk #(
       .offset_word   (search_word)
   );
 
-  // FREQUENCY AND RATE WORDS
+  // LOOP PILOT PAIRS
+  localparam integer SUM_W = 36;
+  localparam integer POWER_W = 36;
+  localparam integer WIDE_W = POWER_W + 6;
+  localparam integer W_MER = 32 * DLN_A_MER_CTRL;
+
+  wire                   loop_clr = sw_rst || !sync_tracking;
+  wire                   loop_track = (sync_state == DLN_ST_TRACK);
+  wire                   pair_valid;
+  wire [4*2*SUM_W-1:0]   pair_z;
+  wire [          3:0]   pair_filled;
+  wire [  POWER_W-1:0]   pair_power_prev;
+  wire [  POWER_W-1:0]   pair_power_cur;
+  wire signed [     2:0] pair_exp_diff;
+  wire [          3:0]   pair_log2;
+
+  dln_trk_pair #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .SUM_W       (SUM_W),
+      .POWER_W     (POWER_W)
+  ) u_pair (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clr            (loop_clr),
+      .track          (loop_track),
+      .cfg_sym0       (cfg_sym0),
+      .cfg_sym1       (cfg_sym1),
+      .tap_valid      (ch_tap_valid),
+      .tap_carrier    (ch_tap_carrier),
+      .tap_est        (ch_tap_est),
+      .tap_first      (ch_tap_first),
+      .tap_last       (ch_tap_last),
+      .tap_loop       (ch_tap_loop),
+      .tap_desc       (ch_tap_desc),
+      .pair_valid     (pair_valid),
+      .pair_z         (pair_z),
+      .pair_filled    (pair_filled),
+      .pair_power_prev(pair_power_prev),
+      .pair_power_cur (pair_power_cur),
+      .pair_exp_diff  (pair_exp_diff),
+      .pair_log2      (pair_log2)
+  );
+
+  // PAIR EVALUATION
+  wire                     eval_valid;
+  wire signed [      15:0] eval_theta;
+  wire signed [      17:0] eval_slope;
+  wire                     eval_slope_ok;
+  wire        [       3:0] eval_log2;
+  wire        [WIDE_W-1:0] eval_error;
+  wire        [WIDE_W-1:0] eval_reference;
+
+  dln_trk_eval #(
+      .SUM_W  (SUM_W),
+      .POWER_W(POWER_W)
+  ) u_eval (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clr            (loop_clr),
+      .pair_valid     (pair_valid),
+      .pair_z         (pair_z),
+      .pair_filled    (pair_filled),
+      .pair_power_prev(pair_power_prev),
+      .pair_power_cur (pair_power_cur),
+      .pair_exp_diff  (pair_exp_diff),
+      .pair_log2      (pair_log2),
+      .eval_valid     (eval_valid),
+      .eval_theta     (eval_theta),
+      .eval_slope     (eval_slope),
+      .eval_slope_ok  (eval_slope_ok),
+      .eval_log2      (eval_log2),
+      .eval_error     (eval_error),
+      .eval_reference (eval_reference)
+  );
+
+  // PILOT-BASED MER
+  dln_trk_mer #(
+      .WIDE_W(WIDE_W)
+  ) u_mer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sw_rst        (sw_rst),
+      .clr           (!sync_tracking),
+      .mer_ctrl      (cfg_acq[W_MER+:32]),
+      .eval_valid    (eval_valid),
+      .eval_error    (eval_error),
+      .eval_reference(eval_reference),
+      .trk_mer       (trk_mer),
+      .trk_mer_valid (trk_mer_valid),
+      .trk_mer_loss  (trk_mer_loss)
+  );
+
+  // LOOP FILTERS
+  // Errors in word units: one turn per symbol is 2^32 / N in either word.
+  localparam signed [32:0] INT_FREQ_MAX = 33'sd16777215;
+  localparam signed [26:0] INT_RATE_MAX = 27'sd524287;
+  localparam signed [26:0] RATE_MAX = 27'sd8388607;
+
+  wire [3:0] gain_freq_p = cfg_acq[W_TRK+12+:4];
+  wire [3:0] gain_freq_i = cfg_acq[W_TRK+16+:4];
+  wire [3:0] gain_rate_p = cfg_acq[W_TRK+20+:4];
+  wire [3:0] gain_rate_i = cfg_acq[W_TRK+24+:4];
+  wire [3:0] gain_phase = cfg_acq[W_TRK+28+:4];
+  wire loop_enable = cfg_acq[W_TRK+LOOP_ENABLE];
+  wire [4:0] error_shift = 5'd16 - {1'b0, eval_log2};
+
+  wire signed [31:0] error_freq = {{16{eval_theta[15]}}, eval_theta} <<< error_shift;
+  wire signed [25:0] error_rate = -({{8{eval_slope[17]}}, eval_slope} <<< error_shift);
+
+  function automatic signed [31:0] gain32;
+    input signed [31:0] value;
+    input [3:0] shift;
+    begin
+      gain32 = (shift == 4'd0) ? 32'sd0 : (value >>> shift);
+    end
+  endfunction
+
+  function automatic signed [25:0] gain26;
+    input signed [25:0] value;
+    input [3:0] shift;
+    begin
+      gain26 = (shift == 4'd0) ? 26'sd0 : (value >>> shift);
+    end
+  endfunction
+
+  reg                loop_step_q;
+  reg                loop_rate_q;
+  reg signed [31:0]  freq_prop_q;
+  reg signed [31:0]  freq_int_step_q;
+  reg signed [25:0]  rate_prop_q;
+  reg signed [25:0]  rate_int_step_q;
+  reg signed [15:0]  phase_step_q;
+  reg signed [24:0]  int_freq_q;
+  reg signed [20:0]  int_rate_q;
+
+  wire signed [32:0] int_freq_sum = {{8{int_freq_q[24]}}, int_freq_q} + {freq_int_step_q[31], freq_int_step_q};
+  wire signed [26:0] int_rate_sum = {{6{int_rate_q[20]}}, int_rate_q} + {rate_int_step_q[25], rate_int_step_q};
+  wire signed [26:0] rate_sum = {{3{trk_rate_word[23]}}, trk_rate_word} + {rate_prop_q[25], rate_prop_q} +
+      {{6{int_rate_q[20]}}, int_rate_q};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [32:0] int_freq_sat = (int_freq_sum > INT_FREQ_MAX) ? INT_FREQ_MAX :
+      (int_freq_sum < -INT_FREQ_MAX) ? -INT_FREQ_MAX : int_freq_sum;
+  wire signed [26:0] int_rate_sat = (int_rate_sum > INT_RATE_MAX) ? INT_RATE_MAX :
+      (int_rate_sum < -INT_RATE_MAX) ? -INT_RATE_MAX : int_rate_sum;
+  wire signed [26:0] rate_sat = (rate_sum > RATE_MAX) ? RATE_MAX : (rate_sum < -RATE_MAX) ? -RATE_MAX : rate_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] loop_freq_term = loop_step_q ? (freq_prop_q + {{7{int_freq_q[24]}}, int_freq_q}) : 32'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_step_q <= 1'b0;
+      loop_rate_q <= 1'b0;
+    end else if (loop_clr) begin
+      loop_step_q <= 1'b0;
+      loop_rate_q <= 1'b0;
+    end else begin
+      loop_step_q <= eval_valid && loop_enable && loop_track;
+      loop_rate_q <= eval_valid && loop_enable && loop_track && eval_slope_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eval_valid) begin
+      freq_prop_q     <= gain32(error_freq, gain_freq_p);
+      freq_int_step_q <= gain32(error_freq, gain_freq_i);
+      rate_prop_q     <= gain26(error_rate, gain_rate_p);
+      rate_int_step_q <= gain26(error_rate, gain_rate_i);
+      phase_step_q    <= (gain_phase == 4'd0) ? 16'sd0 : (eval_theta >>> gain_phase);
+    end
+  end
+
+  // FREQUENCY, PHASE AND RATE WORDS
   // Every estimate is a residual measured after the front end, so each is added.
   wire sig_take = sig_done && sig_strong && sig_size_ok && !sync_tracking;
   wire [31:0] sig_term = sig_take ?
@@ -116,65 +293,42 @@ module dln_trk #(
     if (!rst_n) begin
       trk_freq_word   <= 32'd0;
       trk_rate_word   <= 24'd0;
+      trk_phase_word  <= 16'd0;
       trk_search_done <= 1'b0;
+      int_freq_q      <= 25'sd0;
+      int_rate_q      <= 21'sd0;
     end else if (sw_rst) begin
       trk_freq_word   <= 32'd0;
       trk_rate_word   <= 24'd0;
+      trk_phase_word  <= 16'd0;
       trk_search_done <= 1'b0;
+      int_freq_q      <= 25'sd0;
+      int_rate_q      <= 21'sd0;
     end else begin
-      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term;
+      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term + loop_freq_term;
       trk_search_done <= search_done || (offset_enter && !search_enable);
       if (sync_rate_valid) begin
         trk_rate_word <= trk_rate_word + sync_rate_est;
+      end else if (loop_rate_q) begin
+        trk_rate_word <= rate_sat[23:0];
+      end
+      if (loop_step_q) begin
+        trk_phase_word <= trk_phase_word + phase_step_q;
+      end
+
+      // integrals clear when tracking ends
+      if (!sync_tracking) begin
+        int_freq_q <= 25'sd0;
+        int_rate_q <= 21'sd0;
+      end else begin
+        if (loop_step_q) begin
+          int_freq_q <= int_freq_sat[24:0];
+        end
+        if (loop_rate_q) begin
+          int_rate_q <= int_rate_sat[20:0];
+        end
       end
     end
   end
-
-  // The phase loop is not built yet, so the phase word stays at zero.
-  assign trk_phase_word = 16'd0;
-
-  // PREVIOUS-SYMBOL TAPS
-  reg  [DLN_CP_ADDR_W:0] tap_index_q;
-  reg  [DLN_CP_ADDR_W:0] tap_count_q;
-  reg  [ DLN_DESC_W-1:0] tap_desc_q;
-  wire [DLN_CP_ADDR_W:0] tap_index = ch_tap_first ? {(DLN_CP_ADDR_W + 1) {1'b0}} : tap_index_q;
-  wire                   tap_write = ch_tap_valid && (tap_index < TAP_LIMIT);
-  wire [           23:0] tap_rdata;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_index_q <= {(DLN_CP_ADDR_W + 1) {1'b0}};
-      tap_count_q <= {(DLN_CP_ADDR_W + 1) {1'b0}};
-      tap_desc_q  <= {DLN_DESC_W{1'b0}};
-    end else if (sw_rst) begin
-      tap_index_q <= {(DLN_CP_ADDR_W + 1) {1'b0}};
-      tap_count_q <= {(DLN_CP_ADDR_W + 1) {1'b0}};
-    end else if (ch_tap_valid) begin
-      if (tap_write) begin
-        tap_index_q <= tap_index + 1'b1;
-      end
-      if (ch_tap_last) begin
-        tap_count_q <= tap_write ? tap_index + 1'b1 : tap_index;
-        tap_desc_q  <= ch_tap_desc;
-      end
-    end
-  end
-
-  dln_ram_sp #(
-      .WIDTH(24),
-      .DEPTH(DLN_CP_MAX)
-  ) u_tap_store (
-      .clk  (clk),
-      .en   (tap_write),
-      .we   (tap_write),
-      .addr (tap_index[DLN_CP_ADDR_W-1:0]),
-      .wmask({24{1'b1}}),
-      .wdata(ch_tap_est),
-      .rdata(tap_rdata)
-  );
-
-  // The loops that read the store are not built yet.
-  wire unused_trk = &{1'b0, cfg_acq, cfg_sym0, cfg_sym1, ch_tap_carrier, tap_rdata, tap_count_q,
-                      tap_desc_q};
 
 endmodule

@@ -62,7 +62,8 @@ module tb_csr;
     add_reg(16'h06C, RW, 32'h0011_1111, 32'h00FF_FFFF);  // NP2
     add_reg(16'h070, RW, 32'h0000_0804, 32'hFFFF_FFFF);  // SYNC
     add_reg(16'h074, RW, 32'h0002_0040, 32'h000F_FFFF);  // TRACK
-    add_reg(16'h078, RW, 32'h0, 32'h0000_013F);  // TRK
+    add_reg(16'h078, RW, 32'h0, 32'hFFFF_F33F);  // TRK
+    add_reg(16'h07C, RW, 32'h0, 32'hFFFF_FF0F);  // MER_CTRL
     add_reg(16'h100, RW, 32'h0, 32'h013F_1F3F);  // PILOT
     add_reg(16'h104, RW, 32'h0, 32'h7FFF_7FFF);  // CARRIERS
     add_reg(16'h108, RW, 32'h0, 32'h0000_7FFF);  // SPOFF
@@ -80,8 +81,8 @@ module tb_csr;
     add_reg(16'h138, RW, 32'h0, 32'h00FF_FFFF);  // PERM_E1
     add_reg(16'h13C, RW, 32'h0, 32'hFFFF_FFFF);  // PERM_O0
     add_reg(16'h140, RW, 32'h0, 32'h00FF_FFFF);  // PERM_O1
-    for (int a = 'h200; a <= 'h228; a += 4) add_reg(a[15:0], RO, 32'h0, 32'h0);
-    for (int a = 'h240; a <= 'h25C; a += 4) add_reg(a[15:0], RC, 32'h0, 32'h0);
+    for (int a = 'h200; a <= 'h230; a += 4) add_reg(a[15:0], RO, 32'h0, 32'h0);
+    for (int a = 'h240; a <= 'h264; a += 4) add_reg(a[15:0], RC, 32'h0, 32'h0);
   endfunction
 
   // CLOCK, RESET, DUT
@@ -123,6 +124,9 @@ module tb_csr;
   logic [14:0] gi_guard_len = '0;
   logic [11:0] gi_nsym = '0;
   logic [15:0] trk_phase_word = '0;
+  logic [15:0] trk_mer = '0;
+  logic trk_mer_valid = 0, stat_sym_out = 0, stat_frame = 0;
+  logic [2:0] sync_lock_cause = '0;
   logic [23:0] trk_rate_word = '0;
   logic pmap_count_err = 0, pmap_cfg_err = 0, chest_cfg_err = 0, fdi_drop_sym = 0;
   logic fdi_count_err = 0, fdi_cfg_err = 0;
@@ -197,7 +201,12 @@ module tb_csr;
       .fdi_drop_sym   (fdi_drop_sym),
       .fdi_drop_cells (fdi_drop_cells),
       .fdi_count_err  (fdi_count_err),
-      .fdi_cfg_err    (fdi_cfg_err)
+      .fdi_cfg_err    (fdi_cfg_err),
+      .trk_mer        (trk_mer),
+      .trk_mer_valid  (trk_mer_valid),
+      .sync_lock_cause(sync_lock_cause),
+      .stat_sym_out   (stat_sym_out),
+      .stat_frame     (stat_frame)
   );
 
   dln_apb_checker #(
@@ -429,13 +438,12 @@ module tb_csr;
     bad = '{
         16'h0014,
         16'h003C,
-        16'h007C,
         16'h00FC,
         16'h0144,
         16'h01FC,
-        16'h022C,
+        16'h0234,
         16'h023C,
-        16'h0260,
+        16'h026C,
         16'h1000,
         16'h1FFC,
         16'h4000 + 16'(4 * TR_ENTRIES),
@@ -707,6 +715,30 @@ module tb_csr;
     trk_int_offset = 7'h00;
     read_expect(16'h224, 32'h45, "TRK_OFFSET");
     write_ok(16'h008, 32'h3FF);
+
+    // MER, loss-of-lock cause and the statistics counters
+    trk_mer = 16'hA5C3;
+    trk_mer_valid = 1;
+    sync_lock_cause = 3'd4;
+    @(negedge clk);
+    read_expect(16'h22C, 32'h0001_A5C3, "MER with valid");
+    read_expect(16'h230, 32'h4, "LOCK_CAUSE");
+    trk_mer_valid = 0;
+    sync_lock_cause = 3'd1;
+    @(negedge clk);
+    read_expect(16'h22C, 32'h0000_A5C3, "MER without valid");
+    read_expect(16'h230, 32'h1, "LOCK_CAUSE timing miss");
+    trk_mer = 16'h0;
+    sync_lock_cause = 3'd0;
+    for (int i = 0; i < 5; i++) pulse(stat_sym_out);
+    for (int i = 0; i < 3; i++) pulse(stat_frame);
+    read_expect(16'h260, 32'd5, "CNT_SYM_OUT");
+    read_expect(16'h264, 32'd3, "CNT_FRAMES");
+    write_ok(16'h260, 32'h0);
+    read_expect(16'h260, 32'd0, "CNT_SYM_OUT cleared");
+    read_expect(16'h264, 32'd3, "CNT_FRAMES kept");
+    write_ok(16'h264, 32'h0);
+    read_expect(16'h264, 32'd0, "CNT_FRAMES cleared");
   endtask
 
   // shadow banks: live copy, first adoption into bank 0, then alternating

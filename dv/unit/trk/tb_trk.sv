@@ -48,6 +48,10 @@ module tb_trk;
   logic                  ch_tap_first = 1'b0;
   logic                  ch_tap_last = 1'b0;
   logic [DLN_DESC_W-1:0] ch_tap_desc = '0;
+  logic                  ch_tap_loop = 1'b0;
+  logic [          15:0] trk_mer;
+  logic                  trk_mer_valid;
+  logic                  trk_mer_loss;
   logic [          31:0] trk_freq_word;
   logic [          15:0] trk_phase_word;
   logic [          23:0] trk_rate_word;
@@ -90,11 +94,15 @@ module tb_trk;
       .ch_tap_first     (ch_tap_first),
       .ch_tap_last      (ch_tap_last),
       .ch_tap_desc      (ch_tap_desc),
+      .ch_tap_loop      (ch_tap_loop),
       .trk_freq_word    (trk_freq_word),
       .trk_phase_word   (trk_phase_word),
       .trk_rate_word    (trk_rate_word),
       .trk_search_done  (trk_search_done),
-      .trk_int_offset   (trk_int_offset)
+      .trk_int_offset   (trk_int_offset),
+      .trk_mer          (trk_mer),
+      .trk_mer_valid    (trk_mer_valid),
+      .trk_mer_loss     (trk_mer_loss)
   );
 
   always #5 clk = ~clk;
@@ -104,6 +112,7 @@ module tb_trk;
   int checks = 0;
   logic [31:0] model_freq = '0;
   logic [23:0] model_rate = '0;
+  logic [15:0] model_phase = '0;
 
   task automatic fail(input string msg);
     errors++;
@@ -125,7 +134,7 @@ module tb_trk;
     if (trk_rate_word !== model_rate) begin
       fail($sformatf("%s: rate word %h, expected %h", where, trk_rate_word, model_rate));
     end
-    if (trk_phase_word !== 16'd0) fail($sformatf("%s: phase word moved", where));
+    if (trk_phase_word !== model_phase) fail($sformatf("%s: phase word moved", where));
     checks++;
   endtask
 
@@ -353,6 +362,399 @@ module tb_trk;
     repeat (5) @(negedge clk);
   endtask
 
+  // TRACKING LOOPS
+  // Taps of consecutive symbols are made from known offsets; the expected
+  // values come from those offsets and from real arithmetic on the taps sent.
+  localparam real TWO32 = 4294967296.0;
+  localparam int BASE_EXP = 8;
+
+  int  lp_log2;
+  int  lp_guard;
+  int  lp_c;
+  int  lp_carrier[$];  // every pilot tap of a symbol, increasing
+  bit  lp_loop[$];
+  real lp_gain_re[$];
+  real lp_gain_im[$];
+  int  lp_prev_re[$];  // loop taps of the last symbol sent, at the exponent BASE_EXP
+  int  lp_prev_im[$];
+  int  lp_cur_re[$];
+  int  lp_cur_im[$];
+  real lp_phase;  // turns
+  real lp_tau;  // samples the window is early
+  int  evals = 0;
+  int  losses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.eval_valid) evals <= evals + 1;
+    if (rst_n && trk_mer_loss) losses <= losses + 1;
+  end
+
+  function automatic real rabs(input real v);
+    return (v < 0.0) ? -v : v;
+  endfunction
+
+  function automatic real gauss();
+    real u1 = (real'($urandom_range(1_000_000, 1))) / 1_000_001.0;
+    real u2 = (real'($urandom_range(1_000_000, 0))) / 1_000_001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // loop pilots spread over the carriers, other pilots on a grid of 12, edge pilot last
+  task automatic loop_setup(input int log2n, input int guard, input int c, input int loops);
+    bit used[int];
+    int list[$];
+    lp_log2 = log2n;
+    lp_guard = guard;
+    lp_c = c;
+    for (int k = 0; k < c - 1; k += 12) used[k] = 1'b0;
+    while (list.size() < loops) begin
+      int k = $urandom_range(c - 2, 1);
+      if (!used.exists(k)) begin
+        used[k] = 1'b1;
+        list.push_back(k);
+      end
+    end
+    used[c-1] = 1'b0;
+    lp_carrier.delete();
+    lp_loop.delete();
+    lp_gain_re.delete();
+    lp_gain_im.delete();
+    foreach (used[k]) begin
+      real amp = 350.0 + real'($urandom_range(250, 0));
+      real ang = 2.0 * PI * real'($urandom_range(999, 0)) / 1000.0;
+      lp_carrier.push_back(k);
+      lp_loop.push_back(used[k]);
+      lp_gain_re.push_back(amp * $cos(ang));
+      lp_gain_im.push_back(amp * $sin(ang));
+    end
+    lp_phase = 0.0;
+    lp_tau = 0.0;
+    lp_prev_re.delete();
+    lp_prev_im.delete();
+    cfg_sym0 = '0;
+    cfg_sym0[32*DLN_S_CARRIERS+16+:15] = 15'(c);
+    cfg_sym1 = cfg_sym0;
+  endtask
+
+  function automatic logic [11:0] sat12(input real v);
+    int r = $rtoi(v >= 0.0 ? v + 0.5 : v - 0.5);
+    if (r > 2047) r = 2047;
+    if (r < -2047) r = -2047;
+    return 12'(r);
+  endfunction
+
+  // one symbol of taps; the whole symbol is turned by lp_phase and delayed by lp_tau
+  task automatic send_symbol(input int number, input bit p2, input bit pair, input bit bank,
+                             input int expo, input real noise_sd, input bit cut_short);
+    int n = 1 << lp_log2;
+    int count = cut_short ? lp_carrier.size() / 2 : lp_carrier.size();
+    real scale = 2.0 ** real'(BASE_EXP - expo);
+    logic [DLN_DESC_W-1:0] desc = '0;
+    desc[DLN_DESC_SYM_LSB+:12] = 12'(number);
+    desc[DLN_DESC_P2] = p2;
+    desc[DLN_DESC_CPPAIR] = pair;
+    desc[DLN_DESC_BANK] = bank;
+    desc[DLN_DESC_LOG2_LSB+:4] = 4'(lp_log2);
+    desc[DLN_DESC_EXP_LSB+:5] = 5'(expo);
+    lp_cur_re.delete();
+    lp_cur_im.delete();
+    for (int i = 0; i < count; i++) begin
+      // the delay turns each carrier by its frequency, bin K0 + k - N/2 with K0 = (N - C) / 2
+      real ang = 2.0 * PI * (lp_phase - real'(lp_carrier[i] - lp_c / 2) * lp_tau / real'(n));
+      real hr = lp_gain_re[i] * $cos(ang) - lp_gain_im[i] * $sin(ang) + noise_sd * gauss();
+      real hi = lp_gain_re[i] * $sin(ang) + lp_gain_im[i] * $cos(ang) + noise_sd * gauss();
+      logic [11:0] mi = sat12(hr * scale);
+      logic [11:0] mq = sat12(hi * scale);
+      @(negedge clk);
+      ch_tap_valid = 1'b1;
+      ch_tap_first = (i == 0);
+      ch_tap_last = (i == lp_carrier.size() - 1);
+      ch_tap_carrier = 15'(lp_carrier[i]);
+      ch_tap_est = {mq, mi};
+      ch_tap_loop = lp_loop[i];
+      ch_tap_desc = desc;
+      if (lp_loop[i]) begin
+        // back to the base exponent for the expected MER
+        lp_cur_re.push_back(int'($signed(mi)) * (1 << (expo - BASE_EXP + 2)) / 4);
+        lp_cur_im.push_back(int'($signed(mq)) * (1 << (expo - BASE_EXP + 2)) / 4);
+      end
+      @(negedge clk);
+      ch_tap_valid = 1'b0;
+      if ($urandom_range(7, 0) == 0) repeat ($urandom_range(4, 1)) @(negedge clk);
+    end
+    repeat (150) @(negedge clk);
+  endtask
+
+  // pilot error over reference, from the taps sent, as the register scales it
+  function automatic int expected_ratio();
+    real zr = 0.0, zi = 0.0, pp = 0.0, pc = 0.0, r;
+    foreach (lp_cur_re[i]) begin
+      zr += real'(lp_prev_re[i]) * real'(lp_cur_re[i]) + real'(lp_prev_im[i]) * real'(lp_cur_im[i]);
+      zi += real'(lp_prev_re[i]) * real'(lp_cur_im[i]) - real'(lp_prev_im[i]) * real'(lp_cur_re[i]);
+      pp += real'(lp_prev_re[i]) ** 2 + real'(lp_prev_im[i]) ** 2;
+      pc += real'(lp_cur_re[i]) ** 2 + real'(lp_cur_im[i]) ** 2;
+    end
+    r = (pp + pc - 2.0 * $sqrt(zr * zr + zi * zi)) / (pp + pc);
+    return (r * 65536.0 > 65535.0) ? 65535 : $rtoi(r * 65536.0);
+  endfunction
+
+  // arguments of the four quarter sums and of their total, from the taps sent
+  task automatic expected_angles(output real theta, output real slope);
+    real zr[4], zi[4], tr = 0.0, ti = 0.0, a[4];
+    int q1 = lp_c / 4, q2 = lp_c / 2;
+    int j = 0;
+    for (int b = 0; b < 4; b++) begin
+      zr[b] = 0.0;
+      zi[b] = 0.0;
+    end
+    foreach (lp_carrier[i]) begin
+      if (lp_loop[i]) begin
+        int k = lp_carrier[i];
+        int b = (k < q1) ? 0 : (k < q2) ? 1 : (k < q1 + q2) ? 2 : 3;
+        zr[b] += real'(lp_prev_re[j]) * real'(lp_cur_re[j]) + real'(lp_prev_im[j]) * real'(lp_cur_im[j]);
+        zi[b] += real'(lp_prev_re[j]) * real'(lp_cur_im[j]) - real'(lp_prev_im[j]) * real'(lp_cur_re[j]);
+        j++;
+      end
+    end
+    slope = 0.0;
+    for (int b = 0; b < 4; b++) begin
+      tr += zr[b];
+      ti += zi[b];
+      a[b] = $atan2(zi[b], zr[b]) / (2.0 * PI);
+    end
+    for (int b = 0; b < 3; b++) begin
+      real d = a[b+1] - a[b];
+      if (d >= 0.5) d -= 1.0;
+      if (d < -0.5) d += 1.0;
+      slope += d;
+    end
+    theta = $atan2(ti, tr) / (2.0 * PI);
+  endtask
+
+  function automatic logic [31:0] trk_field(input int kpf, input int kif, input int kpr, input int kir,
+                                            input int kc, input bit enable);
+    return (32'(kc) << 28) | (32'(kir) << 24) | (32'(kpr) << 20) | (32'(kif) << 16) |
+           (32'(kpf) << 12) | (32'(enable) << 9);
+  endfunction
+
+  // one pair from known rotations; each path alone moves its word by the spec's formula
+  task automatic discriminator_case(input int log2n, input int c, input real dphase, input real dtau);
+    int n = 1 << log2n;
+    int start;
+    real theta, slope, exp_f, exp_r, exp_p, tol_f, tol_r;
+    logic [31:0] f0;
+    logic [23:0] r0;
+    logic [15:0] p0;
+    loop_setup(log2n, n / 4, c, 64);
+    cfg_acq[32*DLN_A_TRK+:32] = trk_field(1, 0, 1, 0, 1, 1);
+    send_symbol(5, 0, 0, 1'b0, BASE_EXP, 0.0, 0);
+    lp_prev_re = lp_cur_re;
+    lp_prev_im = lp_cur_im;
+    lp_phase += dphase;
+    lp_tau += dtau;
+    f0 = trk_freq_word;
+    r0 = trk_rate_word;
+    p0 = trk_phase_word;
+    start = evals;
+    send_symbol(6, 0, 1, 1'b0, BASE_EXP, 0.0, 0);
+    expected_angles(theta, slope);
+    if (evals != start + 1) fail($sformatf("%0d evaluations for one pair", evals - start));
+    exp_f = theta * TWO32 / real'(n) / 2.0;
+    exp_r = -slope * TWO32 / real'(n) / 2.0;
+    exp_p = theta * 65536.0 / 2.0;
+    // the angle is good to a few units of 2^-16 turn
+    tol_f = 4.0 * 65536.0 / real'(n);
+    tol_r = 12.0 * 65536.0 / real'(n);
+    if (rabs(real'($signed(32'(trk_freq_word - f0))) - exp_f) > tol_f)
+      fail($sformatf("%0dK frequency step %0d, expected %0.1f", n / 1024, $signed(trk_freq_word - f0), exp_f));
+    if (rabs(real'($signed(24'(trk_rate_word - r0))) - exp_r) > tol_r)
+      fail($sformatf("%0dK rate step %0d, expected %0.1f", n / 1024, $signed(trk_rate_word - r0), exp_r));
+    if (rabs(real'($signed(16'(trk_phase_word - p0))) - exp_p) > 4.0)
+      fail($sformatf("%0dK phase step %0d, expected %0.1f", n / 1024, $signed(trk_phase_word - p0), exp_p));
+    $display("%0dK pair: theta %0.5f slope %0.5f turns; steps %0d %0d %0d, expected %0.1f %0.1f %0.1f",
+             n / 1024, theta, slope, $signed(32'(trk_freq_word - f0)), $signed(24'(trk_rate_word - r0)),
+             $signed(16'(trk_phase_word - p0)), exp_f, exp_r, exp_p);
+    checks++;
+  endtask
+
+  // closed loop: each symbol sees the words of two symbols before, as the front end would
+  task automatic closed_loop(input int log2n, input int guard, input int c, input int loops,
+                             input real offset, input real ppm, input real drift, input int frames,
+                             input real noise_sd, output real freq_err, output real rate_err);
+    int n = 1 << log2n;
+    real carrier = TWO32 / real'(n);
+    logic [31:0] fw[$];
+    logic [23:0] rw[$];
+    logic [15:0] pw[$];
+    real ferr_sum = 0.0, rerr_sum = 0.0;
+    int tail = 0;
+    int number = 0;
+    // the words start from 0, so the offsets are the residuals of acquisition
+    @(negedge clk);
+    sw_rst = 1'b1;
+    @(negedge clk);
+    sw_rst = 1'b0;
+    loop_setup(log2n, guard, c, loops);
+    cfg_acq[32*DLN_A_TRK+:32] = trk_field(2, 6, 2, 6, 3, 1);
+    for (int f = 0; f < frames; f++) begin
+      for (int l = 0; l < 20; l++) begin
+        real resid, rate_resid;
+        fw.push_back(trk_freq_word);
+        rw.push_back(trk_rate_word);
+        pw.push_back(trk_phase_word);
+        if (fw.size() > 2) begin
+          void'(fw.pop_front());
+          void'(rw.pop_front());
+        end
+        offset += drift;
+        resid = offset - real'($signed(fw[0])) / carrier;
+        rate_resid = ppm * 1e-6 - real'($signed(rw[0])) / TWO32;
+        lp_phase += resid * real'(n + guard) / real'(n);
+        if (pw.size() > 3) begin
+          lp_phase -= real'($signed(16'(pw[2] - pw[1]))) / 65536.0;
+          void'(pw.pop_front());
+        end
+        lp_tau += rate_resid * real'(n + guard);
+        send_symbol(l, l == 0, l > 1, 1'b0, BASE_EXP, noise_sd, 0);
+        if ($test$plusargs("LOOP_TRACE"))
+          $display("f%0d l%0d resid %0.4f rate %0.2f ppm phase %0.4f F %0.4f", f, l, resid, rate_resid * 1e6,
+                   lp_phase, real'($signed(trk_freq_word)) / carrier);
+        if (f == frames - 1 && l >= 10) begin
+          ferr_sum += (real'($signed(trk_freq_word)) / carrier - offset) ** 2;
+          rerr_sum += (real'($signed(trk_rate_word)) / TWO32 * 1e6 - ppm) ** 2;
+          tail++;
+        end
+        number++;
+      end
+    end
+    freq_err = $sqrt(ferr_sum / real'(tail));
+    rate_err = $sqrt(rerr_sum / real'(tail));
+    $display("%0dK closed loop, offset %0.3f carrier, %0.1f ppm, drift %0.4f: RMS error %0.5f carrier, %0.3f ppm",
+             n / 1024, offset, ppm, drift, freq_err, rate_err);
+  endtask
+
+  task automatic loop_tests();
+    real fe, re;
+    int start, start_loss;
+    sync_tracking = 1'b1;
+    sync_state = DLN_ST_TRACK;
+    cfg_acq[32*DLN_A_MER_CTRL+:32] = '0;
+
+    // DISCRIMINATORS
+    discriminator_case(10, 853, 0.0731, 0.0);
+    discriminator_case(10, 853, -0.21, 0.05);
+    discriminator_case(15, 27841, 0.013, 1.49);
+    discriminator_case(15, 27841, -0.3, -1.49);
+    discriminator_case(13, 6817, 0.4, 0.3);
+
+    // SKIPPED PAIRS
+    loop_setup(11, 512, 1705, 40);
+    cfg_acq[32*DLN_A_TRK+:32] = trk_field(2, 6, 2, 6, 3, 1);
+    start = evals;
+    send_symbol(3, 0, 0, 1'b0, BASE_EXP, 2.0, 0);
+    send_symbol(4, 0, 1, 1'b0, BASE_EXP, 2.0, 0);  // counts
+    send_symbol(5, 0, 0, 1'b0, BASE_EXP, 2.0, 0);  // first data symbol of a frame
+    send_symbol(7, 0, 1, 1'b0, BASE_EXP, 2.0, 0);  // symbol 6 lost
+    send_symbol(8, 0, 1, 1'b0, BASE_EXP, 2.0, 1);  // cut short
+    send_symbol(9, 0, 1, 1'b0, BASE_EXP, 2.0, 0);  // after a cut symbol
+    send_symbol(10, 0, 1, 1'b1, BASE_EXP, 2.0, 0);  // other bank
+    send_symbol(11, 0, 1, 1'b1, BASE_EXP + 3, 2.0, 0);  // exponent 3 apart
+    send_symbol(12, 1, 1, 1'b1, BASE_EXP + 3, 2.0, 0);  // P2
+    send_symbol(13, 0, 1, 1'b1, BASE_EXP + 3, 2.0, 0);  // counts
+    send_symbol(14, 0, 1, 1'b1, BASE_EXP + 1, 2.0, 0);  // counts, exponent 2 apart
+    sync_state = DLN_ST_OFFSET;
+    send_symbol(15, 0, 1, 1'b1, BASE_EXP + 1, 2.0, 0);  // not in TRACK
+    sync_state = DLN_ST_TRACK;
+    sync_tracking = 1'b0;
+    @(negedge clk);
+    sync_tracking = 1'b1;
+    send_symbol(16, 0, 1, 1'b1, BASE_EXP + 1, 2.0, 0);  // tracking restarted
+    if (evals != start + 3) fail($sformatf("%0d pairs measured, expected 3", evals - start));
+    checks++;
+
+    // MER OF A BLOCK
+    for (int avg = 0; avg <= 3; avg += 3) begin
+      int sum = 0;
+      real noise_sd = (avg == 0) ? 20.0 : 6.0;
+      loop_setup(12, 128, 3409, 120);
+      cfg_acq[32*DLN_A_MER_CTRL+:32] = 32'(avg);
+      sync_tracking = 1'b0;
+      @(negedge clk);
+      sync_tracking = 1'b1;
+      send_symbol(20, 0, 1, 1'b0, BASE_EXP, noise_sd, 0);
+      for (int p = 0; p < (1 << avg); p++) begin
+        lp_prev_re = lp_cur_re;
+        lp_prev_im = lp_cur_im;
+        lp_phase += 0.01;
+        send_symbol(21 + p, 0, 1, 1'b0, (p == 1) ? BASE_EXP + 1 : BASE_EXP, noise_sd, 0);
+        sum += expected_ratio();
+        if (p < (1 << avg) - 1 && trk_mer_valid) fail("MER valid before its first block");
+      end
+      sum = sum >> avg;
+      if (!trk_mer_valid) fail("MER not valid after a block");
+      if (rabs(real'(trk_mer) - real'(sum)) > 2.0 + 0.02 * real'(sum))
+        fail($sformatf("MER %0d over 2^%0d pairs, expected %0d", trk_mer, avg, sum));
+      $display("MER over 2^%0d pairs: %0d (%0.2f dB), expected %0d", avg, trk_mer,
+               10.0 * $log10(65536.0 / real'(trk_mer)), sum);
+      checks++;
+    end
+
+    // LOSS OF LOCK ON MER
+    for (int above = 0; above < 2; above++) begin
+      int ratio;
+      loop_setup(10, 256, 853, 48);
+      send_symbol(30, 0, 1, 1'b0, BASE_EXP, 15.0, 0);
+      lp_prev_re = lp_cur_re;
+      lp_prev_im = lp_cur_im;
+      send_symbol(31, 0, 1, 1'b0, BASE_EXP, 15.0, 0);
+      ratio = expected_ratio();
+      // threshold far on the chosen side of the measured ratio
+      cfg_acq[32*DLN_A_MER_CTRL+:32] = (32'd4 << 24) | (32'(above ? ratio / 3 : ratio * 3) << 8);
+      start_loss = losses;
+      for (int p = 0; p < 6; p++) begin
+        send_symbol(32 + p, 0, 1, 1'b0, BASE_EXP, 15.0, 0);
+        if (above && losses != start_loss + ((p >= 3) ? 1 : 0))
+          fail($sformatf("%0d losses after %0d pairs above the threshold", losses - start_loss, p + 1));
+      end
+      if (!above && losses != start_loss) fail("loss of lock below the threshold");
+      checks++;
+    end
+    cfg_acq[32*DLN_A_MER_CTRL+:32] = '0;
+
+    // CLOSED LOOPS
+    closed_loop(10, 256, 853, 48, 0.3, -45.0, 0.0, 5, 6.0, fe, re);
+    if (fe > 0.002 || re > 2.0) fail("1K loops missed the accuracy");
+    closed_loop(11, 64, 1705, 64, -0.3, 50.0, 0.001, 5, 6.0, fe, re);
+    if (fe > 0.01 || re > 2.0) fail("2K loops missed the accuracy under drift");
+    closed_loop(15, 256, 27841, 400, -0.25, 45.0, 0.0, 4, 6.0, fe, re);
+    if (fe > 0.002 || re > 2.0) fail("32K loops missed the accuracy");
+    checks++;
+
+    // loops off: words stay
+    begin
+      logic [31:0] f0 = trk_freq_word;
+      logic [23:0] r0 = trk_rate_word;
+      logic [15:0] p0 = trk_phase_word;
+      cfg_acq[32*DLN_A_TRK+:32] = trk_field(2, 6, 2, 6, 3, 0);
+      lp_phase += 0.1;
+      send_symbol(18, 0, 1, 1'b0, BASE_EXP, 6.0, 0);
+      if (trk_freq_word != f0 || trk_rate_word != r0 || trk_phase_word != p0)
+        fail("words moved with the loops off");
+    end
+
+    // back to the state of the word tests
+    cfg_acq[32*DLN_A_TRK+:32] = '0;
+    sync_tracking = 1'b0;
+    sync_state = DLN_ST_SYNC;
+    @(negedge clk);
+    sw_rst = 1'b1;
+    model_freq = '0;
+    model_rate = '0;
+    @(negedge clk);
+    sw_rst = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
   // MAIN
   initial begin
     int off;
@@ -439,40 +841,8 @@ module tb_trk;
     end
     run_search(10, 853, 30, 16, $urandom_range(32, 0) - 16, -1);
 
-    // previous-symbol tap store: every tap of the last symbol in arrival order
-    for (int sym = 0; sym < 2; sym++) begin
-      int taps;
-      logic [23:0] est[$];
-      logic [DLN_DESC_W-1:0] desc;
-      int kept;
-      taps = $urandom_range(60, 20) + sym * DLN_CP_MAX;
-      desc = $urandom();
-      est.delete();
-      for (int i = 0; i < taps; i++) begin
-        @(negedge clk);
-        ch_tap_valid = 1'b1;
-        ch_tap_first = (i == 0);
-        ch_tap_last = (i == taps - 1);
-        ch_tap_carrier = 15'(3 * i);
-        ch_tap_est = $urandom();
-        ch_tap_desc = desc;
-        est.push_back(ch_tap_est);
-        @(negedge clk);
-        ch_tap_valid = 1'b0;
-      end
-      @(negedge clk);
-      kept = (taps < DLN_CP_MAX) ? taps : DLN_CP_MAX;
-      if (dut.tap_count_q != kept)
-        fail($sformatf("tap count %0d, expected %0d", dut.tap_count_q, kept));
-      if (dut.tap_desc_q != desc) fail("tap descriptor not kept");
-      for (int i = 0; i < kept; i++) begin
-        if (dut.u_tap_store.u_model.ram_mem_q[i] !== est[i]) begin
-          fail($sformatf(
-               "tap %0d stored %h, expected %h", i, dut.u_tap_store.u_model.ram_mem_q[i], est[i]));
-        end
-      end
-      checks++;
-    end
+    // tracking loops and MER on pilot taps with known offsets
+    loop_tests();
 
     // software reset clears the words
     pulse_estimates(1, 1, 1, 1, 1);
