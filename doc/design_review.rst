@@ -68,8 +68,10 @@ Findings of the first review
      - sync estimates the rate from the drift of its corrections and trk
        preloads it before the first fill; at least four sub-bands; whole-sample
        window moves from the averaged preamble error.
-     - ``unit_sync`` (rate estimates at 45 and -38 ppm, passes); the rate
-       loop is not built and the 32K case has no test yet
+     - ``unit_sync`` (rate estimates at 45 and -38 ppm, passes);
+       ``unit_trk`` (four quarters, one pair at 1.49 samples of drift and
+       the closed rate loop at 32K and 45 ppm on taps, passes); no top-level
+       test yet
    * - DR-7
      - 32K with a sink ready 40 % of cycles. A drop-on-full output buffer
        loses most of every symbol while the work buffer sits idle.
@@ -90,7 +92,7 @@ Findings of the first review
      - minor
      - Loops use only pairs of consecutive data symbols and skip a pair that
        spans a preamble.
-     - No test yet: the loops are not built
+     - ``unit_trk`` (skipped pairs, passes); no top-level test yet
    * - DR-10
      - The signature RAM has no macro shape, and the capture buffer is exact
        only with one sample per word.
@@ -135,8 +137,8 @@ Findings of the second review
        stays set while every cell is wrong.
      - major
      - Tracking ends when the pilot-based MER stays under a threshold for a
-       number of symbols. Not built yet, because MER is later work.
-     - No test yet
+       number of measured pairs.
+     - ``unit_trk`` (the loss count, passes); no top-level test yet
    * - DR-14
      - Long backpressure stalls the readout, so chest and trk see no pilots
        while the carrier drifts, and the first cells after the stall are

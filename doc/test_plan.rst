@@ -43,7 +43,10 @@ Unit tests
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts
    * - ``unit_trk``
-     - Additive word updates and the integer search at 1K to 32K
+     - Additive word updates and the integer search at 1K to 32K; each
+       loop's step for one pair against real arithmetic on the taps; skipped
+       pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
+       closed loops at 1K, 2K with a carrier ramp, and 32K at 45 ppm (DR-6)
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset
@@ -101,12 +104,13 @@ Planned cases
 
 These cases wait for parts that are not built yet.
 
-- Loss of lock on a low MER (DR-13): in tracking, offset the carrier by 0.86
-  carrier between two preambles; tracking must end and re-acquire.
+- Loss of lock on a low MER (DR-13) at the top level: in tracking, offset
+  the carrier by 0.86 carrier between two preambles; tracking must end and
+  re-acquire.
 - Pilots during a stall (DR-14): hold ``tready`` low for many symbols while
   the carrier drifts; the first cells after the stall must be within
   tolerance.
-- Loop pairs across a preamble (DR-9) and the rate loop at 32K and 45 ppm
-  (DR-6).
+- The loops at the top level: plus and minus 50 ppm, a carrier ramp, pairs
+  across a preamble (DR-9) and 32K at 45 ppm (DR-6).
 - MER at 8K and 32K on the three channels (requirement 3(b)) and 500
   preambles at 10 dB (requirement 3(c)) at the top level.

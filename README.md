@@ -39,13 +39,16 @@ What runs in this release, each item exercised by `make test`:
 - Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN (dln_pmap).
 - Least-squares pilots, Dx-grid hold, linear interpolation, one shared
   reciprocal and CSI (dln_chest).
-- Integer carrier search on continual pilots and the additive offset words
-  (dln_trk).
+- Integer carrier search on continual pilots, the additive offset words, and
+  fine-frequency, common-phase and sample-clock loops with PI filters on pairs
+  of consecutive data symbols, pilot-based MER and the loss of lock on a low
+  MER (dln_trk).
 - Frequency de-interleaver in one cell buffer, in-place or drained mode,
   flush, count-mismatch and drop handling, elastic buffer and AXI4-Stream
   output (dln_fdi).
-- APB4 registers, two shadow banks, table apertures, status, counters and the
-  interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
+- APB4 registers, two shadow banks, table apertures, status, MER and
+  loss-of-lock cause, counters and statistics, and the interrupt (dln_csr),
+  with a C header in `sw/dln_regs.h`.
 
 Both builds come from one source: `rtl/dln_large.f` (1K to 32K) and
 `rtl/dln_small.f` (1K to 8K).
@@ -90,17 +93,20 @@ specification's and the requirements'.
 
 | Figure | Target or limit | Measured | By |
 |---|---|---|---|
-| SRAM macro bits, large build | at most 3.3 Mbit | 2,801,664 | `make synth` (count) |
-| SRAM macro bits, small build | at most 0.85 Mbit | 813,056 | `make synth` (count) |
-| Hardware multipliers (18 x 18 or less), each build | at most 32 | 27 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 216,393 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz | met by 0.28 ns, 233,097 cells (estimate before layout) | `make synth` |
+| SRAM macro bits, large build | at most 3.3 Mbit | 2,850,816 | `make synth` (count) |
+| SRAM macro bits, small build | at most 0.85 Mbit | 825,344 | `make synth` (count) |
+| Hardware multipliers (18 x 18 or less), each build | at most 32 | 30 | `make synth` (count) |
+| Clock, large build, slow corner | 64 MHz | met by 0.05 ns, 242,450 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz | met by 0.13 ns, 259,733 cells (estimate before layout) | `make synth` |
 | Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
 | Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.94 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
 | 32K transform | (N/4 per pass plus drain) | 65,684 cycles | `make test` (`unit_fft`) |
 | 32K transform plus readout, GI 1/128 | within one symbol, 231,168 cycles | 121,366 cycles (52.5 %) | `make test` (`unit_fft`) |
 | FFT SQNR, random full-scale input, 64 to 8K points | 42 dB (unit threshold) | 45.3 to 50.2 dB | `make test` (`unit_fft`) |
 | Resampler MER at plus and minus 50 ppm | 40 dB (unit threshold) | 48.9 dB | `make test` (`unit_fe`) |
+| Tracking loops, 1K, 0.3 carrier and -45 ppm from zero words | 0.002 carrier and 2 ppm RMS (specification) | 0.0001 carrier, 0.14 ppm | `make test` (`unit_trk`, taps only) |
+| Tracking loops, 32K GI 1/128, -0.25 carrier and +45 ppm | 0.002 carrier and 2 ppm RMS | 0.0007 carrier, 0.16 ppm | `make test` (`unit_trk`, taps only) |
+| Tracking loops, 2K, ramp of 0.001 carrier per symbol | lag below 0.006 carrier | 0.0024 carrier RMS | `make test` (`unit_trk`, taps only) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
@@ -118,9 +124,10 @@ not written yet.
 Failing tests (listed in `dv/known_failing.list`, reported by `make test`
 without failing it):
 
-- `top_random`: no sample-clock loop is built, and the rate estimate from the
-  lock interval cannot resolve tens of ppm at 1K and 2K, so it is given as
-  zero and cells drift when the test draws a clock offset.
+- `top_random`: the rate estimate from the lock interval cannot resolve tens
+  of ppm at 1K and 2K, so it is given as zero; the test checks RATE_WORD
+  within 5 ppm when STATE reaches TRACK, before any pair has been measured,
+  and its environment leaves TRK.LOOP_ENABLE at 0.
 - `top_bank_switch`: at 1K and 2K a preamble's decode arrives after the first
   window behind it has been filled, so that symbol keeps the old shadow bank
   (DR-1 holds only when the decode comes first).
@@ -138,21 +145,26 @@ M11 and M17 change behaviour that the specification does not pin down.
 
 Not built:
 
-- The fine-frequency, common-phase and sample-clock loops in dln_trk (DR-6 in
-  tracking, DR-9); the phase word stays 0 and the words do not move in
-  tracking.
 - Cubic interpolation and the first-order time filter in dln_chest; CHEST[0]
   and CHEST[2:1] are ignored.
-- Pilot-based MER, statistics, and the loss of lock on a low MER (DR-13).
 - Continuing a stalled readout at full rate so that chest and trk see the
   pilots of a dropped symbol (DR-14).
 - `make pnr`, coverage measurement and the formal target in CI.
 
 Weaknesses found by tests, probes or reasoning:
 
-- The integer carrier search can settle on an alias at the pilot spacing on
-  the twelve-tap channel (seen once at 1K, a result of +6 carriers where 0 was
-  right).
+- The integer carrier search can settle on a wrong offset on the twelve-tap
+  channel (seen once at 1K, +6 carriers where 0 was right). The metric
+  multiplies neighbouring continual pilots of one symbol, and on a channel
+  with 49 samples of delay spread, or with the window some samples away from
+  the channel's delay centre, neighbours tens of carriers apart are no longer
+  coherent. A NumPy study of the metric at 1K and 25 dB found a wrong result
+  in 4 % of draws with 30 pilots and the window on the first path, 13 % and
+  29 % with it 10 and 25 samples off, 25 to 67 % with 20 pilots, and none
+  with 45 pilots. The search is unchanged.
+- The loops are measured on taps made by the unit testbench only; no
+  top-level test enables them yet, and the first frame after lock at 1K and
+  2K starts from the whole clock offset.
 - Guard detection with the twelve-tap profile and a guard equal to an
   8-sample window finds about 23 of 39 symbol peaks in a NumPy study.
 - The window is placed with no margin at backoff 0; a preamble index off by
@@ -162,9 +174,10 @@ Weaknesses found by tests, probes or reasoning:
   the first choice of 45 dB was missed.
 - The resampler reaches 42 to 49 dB MER, which may cost 0.1 to 0.3 dB of the
   MER budget at 30 dB SNR.
-- Synthesis meets 64 MHz by 0.27 ns only by its estimate before layout, and
-  an earlier run of the same flow met it by 0.008 ns; nothing has been placed
-  or routed.
+- Synthesis meets 64 MHz by 0.05 ns only by its estimate before layout, on a
+  path in dln_chest's interpolator (anchor FIFO to the slope product), and
+  earlier runs of the same flow met it by 0.008 and 0.27 ns; nothing has been
+  placed or routed.
 - S1 distance saturates at 127 in SIG_RESULT.
 - The elaboration check warns that reads of RAM arrays whose depth is not a
   power of two can pass their end.
