@@ -589,6 +589,7 @@ module tb_trk;
     real ferr_sum = 0.0, rerr_sum = 0.0;
     int tail = 0;
     int number = 0;
+    int pairs = 0;
     // the words start from 0, so the offsets are the residuals of acquisition
     @(negedge clk);
     sw_rst = 1'b1;
@@ -619,7 +620,9 @@ module tb_trk;
         if ($test$plusargs("LOOP_TRACE"))
           $display("f%0d l%0d resid %0.4f rate %0.2f ppm phase %0.4f F %0.4f", f, l, resid, rate_resid * 1e6,
                    lp_phase, real'($signed(trk_freq_word)) / carrier);
-        if (f == frames - 1 && l >= 10) begin
+        if (l > 1) pairs++;
+        // settled 60 pairs after the start, as the specification gives
+        if (l > 1 && pairs > 60) begin
           ferr_sum += (real'($signed(trk_freq_word)) / carrier - offset) ** 2;
           rerr_sum += (real'($signed(trk_rate_word)) / TWO32 * 1e6 - ppm) ** 2;
           tail++;
@@ -722,12 +725,15 @@ module tb_trk;
     cfg_acq[32*DLN_A_MER_CTRL+:32] = '0;
 
     // CLOSED LOOPS
-    closed_loop(10, 256, 853, 48, 0.3, -45.0, 0.0, 5, 6.0, fe, re);
+    // residuals at the edges of the pull-in ranges
+    closed_loop(10, 256, 853, 48, 0.35, -50.0, 0.0, 5, 6.0, fe, re);
     if (fe > 0.002 || re > 2.0) fail("1K loops missed the accuracy");
     closed_loop(11, 64, 1705, 64, -0.3, 50.0, 0.001, 5, 6.0, fe, re);
-    if (fe > 0.01 || re > 2.0) fail("2K loops missed the accuracy under drift");
-    closed_loop(15, 256, 27841, 400, -0.25, 45.0, 0.0, 4, 6.0, fe, re);
+    if (fe > 0.006 || re > 2.0) fail("2K loops missed the accuracy under drift");
+    closed_loop(15, 256, 27841, 400, -0.35, 50.0, 0.0, 5, 6.0, fe, re);
     if (fe > 0.002 || re > 2.0) fail("32K loops missed the accuracy");
+    closed_loop(13, 2048, 6817, 160, 0.35, 45.0, 0.0, 5, 6.0, fe, re);
+    if (fe > 0.002 || re > 2.0) fail("8K loops missed the accuracy");
     checks++;
 
     // loops off: words stay

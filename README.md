@@ -104,9 +104,9 @@ specification's and the requirements'.
 | 32K transform plus readout, GI 1/128 | within one symbol, 231,168 cycles | 121,366 cycles (52.5 %) | `make test` (`unit_fft`) |
 | FFT SQNR, random full-scale input, 64 to 8K points | 42 dB (unit threshold) | 45.3 to 50.2 dB | `make test` (`unit_fft`) |
 | Resampler MER at plus and minus 50 ppm | 40 dB (unit threshold) | 48.9 dB | `make test` (`unit_fe`) |
-| Tracking loops, 1K, 0.3 carrier and -45 ppm from zero words | 0.002 carrier and 2 ppm RMS (specification) | 0.0001 carrier, 0.14 ppm | `make test` (`unit_trk`, taps only) |
-| Tracking loops, 32K GI 1/128, -0.25 carrier and +45 ppm | 0.002 carrier and 2 ppm RMS | 0.0007 carrier, 0.16 ppm | `make test` (`unit_trk`, taps only) |
-| Tracking loops, 2K, ramp of 0.001 carrier per symbol | lag below 0.006 carrier | 0.0024 carrier RMS | `make test` (`unit_trk`, taps only) |
+| Tracking loops, 1K GI 1/4, 0.35 carrier and -50 ppm from zero words, after 60 pairs | 0.002 carrier and 2 ppm RMS (specification) | 0.0004 carrier, 0.26 ppm | `make test` (`unit_trk`, taps only) |
+| Tracking loops, 32K GI 1/128, -0.35 carrier and +50 ppm, after 60 pairs | 0.002 carrier and 2 ppm RMS | 0.0006 carrier, 0.13 ppm | `make test` (`unit_trk`, taps only) |
+| Tracking loops, 2K, ramp of 0.001 carrier per symbol | lag below 0.006 carrier | 0.0021 carrier RMS | `make test` (`unit_trk`, taps only) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
