@@ -427,7 +427,8 @@ exponent of symbol ``l-1``, the pilot error power of the pair is
 is skipped.
 
 MER[15:0] is the mean of ``min(65535, floor(65536 * r))`` over a block of
-``2^x`` measured pairs (``x`` = MER_CTRL[3:0], 0 to 8), truncated, and it is
+``2^x`` measured pairs (``x`` = MER_CTRL[3:0], 0 to 8, and values above 8
+act as 8), truncated, and it is
 written at the end of each block. MER[16] is set at the first write and
 cleared, with the block, when tracking ends and at a software reset; the last
 value stays readable. The MER in dB is ``10*log10(65536 / MER[15:0])``. On a
