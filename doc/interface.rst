@@ -331,7 +331,8 @@ A pair is two data symbols ``l-1`` and ``l`` of one frame, with
 were both read out whole. A pair is skipped, and changes neither the words nor
 the MER, when it spans a preamble (so the first data symbol of a frame is
 never the second of a pair), when either symbol was dropped, discarded or cut
-short, or when the two symbols use different shadow banks. Window moves take
+short, when the two symbols use different shadow banks, or when their
+exponents differ by more than 2. Window moves take
 effect only before a frame's first P2 symbol, so no pair spans one. P2
 symbols are never part of a pair.
 
@@ -423,8 +424,7 @@ With ``P_l`` the sum over the loop pilots of ``|H(l,k)|^2``, scaled to the
 exponent of symbol ``l-1``, the pilot error power of the pair is
 ``E = P_(l-1) + P_l - 2 * |Z|``, the sum of
 ``|H(l,k) * exp(-j*2*pi*theta) - H(l-1,k)|^2``, and its ratio is
-``r = E / (P_(l-1) + P_l)``. A pair whose exponents differ by more than 2
-is skipped.
+``r = E / (P_(l-1) + P_l)``.
 
 MER[15:0] is the mean of ``min(65535, floor(65536 * r))`` over a block of
 ``2^x`` measured pairs (``x`` = MER_CTRL[3:0], 0 to 8, and values above 8
