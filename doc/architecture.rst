@@ -142,6 +142,15 @@ with the same abort rule. Every pilot's least-squares estimate goes to trk on
 ``ch_tap_last`` and ``ch_tap_desc``. ``ch_tap_loop`` marks the taps of
 loop pilots (Tracking loops in the specification).
 
+trk keeps the loop-pilot taps of the last symbol in its store, one entry per
+loop pilot in carrier order, and each new loop pilot reads its predecessor
+and writes itself in the next cycle; taps come at most every other cycle.
+After each pair it updates the words and passes the pilot-based MER to csr on
+``trk_mer`` and ``trk_mer_valid``. ``trk_mer_loss`` pulses when the MER count
+reaches MER_CTRL.LOSS_COUNT; sync then ends tracking at the next guard
+interval. ``sync_lock_cause`` holds the cause of the last end for
+LOCK_CAUSE.
+
 Output events
 ~~~~~~~~~~~~~
 
