@@ -75,8 +75,33 @@ module dln_trk_eval #(
   reg n2_total_q;
   reg [SHIFT_W-1:0] shift_z_q;
 
-  wire signed [VEC_W-1:0] feed_re = vec_re_q[feed_index_q];
-  wire signed [VEC_W-1:0] feed_im = vec_im_q[feed_index_q];
+  reg signed [VEC_W-1:0] feed_re;
+  reg signed [VEC_W-1:0] feed_im;
+
+  always @(*) begin
+    case (feed_index_q)
+      3'd0: begin
+        feed_re = vec_re_q[0];
+        feed_im = vec_im_q[0];
+      end
+      3'd1: begin
+        feed_re = vec_re_q[1];
+        feed_im = vec_im_q[1];
+      end
+      3'd2: begin
+        feed_re = vec_re_q[2];
+        feed_im = vec_im_q[2];
+      end
+      3'd3: begin
+        feed_re = vec_re_q[3];
+        feed_im = vec_im_q[3];
+      end
+      default: begin
+        feed_re = vec_re_q[4];
+        feed_im = vec_im_q[4];
+      end
+    endcase
+  end
   wire [VEC_W-1:0] feed_abs_re = feed_re[VEC_W-1] ? -feed_re : feed_re;
   wire [VEC_W-1:0] feed_abs_im = feed_im[VEC_W-1] ? -feed_im : feed_im;
 
