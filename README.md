@@ -165,6 +165,11 @@ Weaknesses found by tests, probes or reasoning:
 - The loops are measured on taps made by the unit testbench only; no
   top-level test enables them yet, and the first frame after lock at 1K and
   2K starts from the whole clock offset.
+- The top-level scoreboard resynchronizes only after a reset. After a loss of
+  lock and a new acquisition it matches the first output P2 symbol with the
+  oldest frame not yet output, so the cells of a correct frame are compared
+  with an earlier one (seen in a local run with the MER loss forced, and
+  likely behind part of `top_size_change`).
 - Guard detection with the twelve-tap profile and a guard equal to an
   8-sample window finds about 23 of 39 symbol peaks in a NumPy study.
 - The window is placed with no margin at backoff 0; a preamble index off by
