@@ -722,6 +722,11 @@ module tb_trk;
       if (!above && losses != start_loss) fail("loss of lock below the threshold");
       checks++;
     end
+    // a count of 0 turns the check off, however low the threshold
+    cfg_acq[32*DLN_A_MER_CTRL+:32] = 32'h0000_0000;
+    start_loss = losses;
+    for (int p = 0; p < 3; p++) send_symbol(40 + p, 0, 1, 1'b0, BASE_EXP, 15.0, 0);
+    if (losses != start_loss) fail("loss of lock with the count at 0");
     cfg_acq[32*DLN_A_MER_CTRL+:32] = '0;
 
     // CLOSED LOOPS
