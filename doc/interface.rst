@@ -346,10 +346,16 @@ quarter 0 holds ``k < q1``, quarter 1 ``q1 <= k < q2``, quarter 2
 
 - ``Z_b`` is the sum over the loop pilots of quarter ``b`` of
   ``conj(H(l-1,k)) * H(l,k)``, and ``Z = Z_0 + Z_1 + Z_2 + Z_3``.
-- ``theta = arg(Z)`` and ``phi_b = arg(Z_b)``, in turns from -1/2 to 1/2.
-- The slope ``s`` is the sum for ``b = 0, 1, 2`` of ``phi_(b+1) - phi_b``,
-  each difference wrapped into -1/2 to 1/2 turn. Four quarters keep each
-  difference below half a turn at 50 ppm at 32K (DR-6).
+- ``phi_b = arg(Z_b)``, in turns from -1/2 to 1/2, and ``d_b`` is
+  ``phi_(b+1) - phi_b`` wrapped into -1/2 to 1/2 turn, for ``b = 0, 1, 2``.
+- The slope is ``s = d_0 + d_1 + d_2``. Four quarters keep each difference
+  below half a turn at 50 ppm at 32K (DR-6).
+- The common phase ``theta`` is the mean of the four quarter phases unwrapped
+  along the slope, ``phi_0 + (3*d_0 + 2*d_1 + d_2)/4``, wrapped into -1/2 to
+  1/2 turn, when every quarter holds a loop pilot, and ``arg(Z)`` otherwise.
+  At 50 ppm at 32K the slope turns the band by more than a turn, and ``Z``
+  then nearly cancels, so ``arg(Z)`` alone would not hold the frequency
+  loop's pull-in.
 - The frequency error is ``e_f = theta * 2^32 / N`` and the rate error is
   ``e_r = -s * 2^32 / N``, both in word units and truncated towards minus
   infinity.
@@ -423,8 +429,9 @@ Every pair that is not skipped is measured in TRACK, whatever LOOP_ENABLE.
 With ``P_l`` the sum over the loop pilots of ``|H(l,k)|^2``, scaled to the
 exponent of symbol ``l-1``, the pilot error power of the pair is
 ``E = P_(l-1) + P_l - 2 * |Z|``, the sum of
-``|H(l,k) * exp(-j*2*pi*theta) - H(l-1,k)|^2``, and its ratio is
-``r = E / (P_(l-1) + P_l)``.
+``|H(l,k) * exp(-j*2*pi*arg(Z)) - H(l-1,k)|^2``, and its ratio is
+``r = E / (P_(l-1) + P_l)``. The ratio also holds the pilots' phase slope, so
+the MER reads low while the rate loop pulls in from a large residual.
 
 MER[15:0] is the mean of ``min(65535, floor(65536 * r))`` over a block of
 ``2^x`` measured pairs (``x`` = MER_CTRL[3:0], 0 to 8, and values above 8

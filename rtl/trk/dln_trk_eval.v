@@ -162,6 +162,16 @@ module dln_trk_eval #(
   wire signed [17:0] slope_sum = {{2{diff_01[15]}}, diff_01} + {{2{diff_12[15]}}, diff_12} +
       {{2{diff_23[15]}}, diff_23};
 
+  // The quarter phases unwrapped along the slope and averaged give the phase
+  // at the middle of the band. arg(Z) alone fails once the slope turns the
+  // band by about a turn (50 ppm at 32K), because Z then nearly cancels.
+  wire signed [18:0] centre_sum = ({{3{diff_01[15]}}, diff_01} <<< 1) + {{3{diff_01[15]}}, diff_01} +
+      ({{3{diff_12[15]}}, diff_12} <<< 1) + {{3{diff_23[15]}}, diff_23};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [18:0] centre_step = centre_sum >>> 2;  // within 1.5 turns, wrapped below
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [15:0] centre_theta = angle_q[1] + centre_step[15:0];
+
   // powers and magnitude on the exponent of the earlier symbol
   wire [1:0] exp_up = ev_exp_diff_q[2] ? 2'd0 : ev_exp_diff_q[1:0];
   wire [1:0] exp_down = ev_exp_diff_q[2] ? (~ev_exp_diff_q[1:0] + 2'd1) : 2'd0;
@@ -249,7 +259,7 @@ module dln_trk_eval #(
       end
     end
     if (finish_q) begin
-      eval_theta     <= angle_q[0];
+      eval_theta     <= (&ev_filled_q) ? centre_theta : angle_q[0];
       eval_slope     <= slope_sum;
       eval_slope_ok  <= &ev_filled_q;
       eval_log2      <= ev_log2_q;

@@ -529,6 +529,20 @@ module tb_trk;
       slope += d;
     end
     theta = $atan2(ti, tr) / (2.0 * PI);
+    // with every quarter filled, the mean of the unwrapped quarter phases
+    if (zr[0] != 0.0 && zr[1] != 0.0 && zr[2] != 0.0 && zr[3] != 0.0) begin
+      real u = a[0], mean = a[0];
+      for (int b = 0; b < 3; b++) begin
+        real d = a[b+1] - a[b];
+        if (d >= 0.5) d -= 1.0;
+        if (d < -0.5) d += 1.0;
+        u += d;
+        mean += u;
+      end
+      theta = mean / 4.0;
+      while (theta >= 0.5) theta -= 1.0;
+      while (theta < -0.5) theta += 1.0;
+    end
   endtask
 
   function automatic logic [31:0] trk_field(input int kpf, input int kif, input int kpr, input int kir,
