@@ -96,8 +96,8 @@ specification's and the requirements'.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,850,816 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 825,344 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 30 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz | met by 0.05 ns, 242,450 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz | met by 0.13 ns, 259,733 cells (estimate before layout) | `make synth` |
+| Clock, large build, slow corner | 64 MHz | met by 0.63 ns, 244,191 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz | met by 0.23 ns, 259,957 cells (estimate before layout) | `make synth` |
 | Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
 | Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.94 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
 | 32K transform | (N/4 per pass plus drain) | 65,684 cycles | `make test` (`unit_fft`) |
@@ -179,10 +179,10 @@ Weaknesses found by tests, probes or reasoning:
   the first choice of 45 dB was missed.
 - The resampler reaches 42 to 49 dB MER, which may cost 0.1 to 0.3 dB of the
   MER budget at 30 dB SNR.
-- Synthesis meets 64 MHz by 0.05 ns only by its estimate before layout, on a
-  path in dln_chest's interpolator (anchor FIFO to the slope product), and
-  earlier runs of the same flow met it by 0.008 and 0.27 ns; nothing has been
-  placed or routed.
+- Synthesis meets 64 MHz only by its estimate before layout, on a path in
+  dln_chest's interpolator (anchor FIFO to the slope product); runs of the
+  same flow have met it by 0.008 to 0.63 ns; nothing has been placed or
+  routed.
 - S1 distance saturates at 127 in SIG_RESULT.
 - The elaboration check warns that reads of RAM arrays whose depth is not a
   power of two can pass their end.
