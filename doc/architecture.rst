@@ -165,7 +165,17 @@ chest passes only data cells: ``ch_valid`` and ``ch_ready`` with ``ch_i``,
 ``ch_q``, ``ch_csi``, ``ch_first``, ``ch_last``, ``ch_abort`` and ``ch_desc``,
 with the same abort rule. Every pilot's least-squares estimate goes to trk on
 ``ch_tap_valid`` with ``ch_tap_carrier``, ``ch_tap_est``, ``ch_tap_first``,
-``ch_tap_last`` and ``ch_tap_desc``.
+``ch_tap_last`` and ``ch_tap_desc``. ``ch_tap_loop`` marks the taps of
+loop pilots (Tracking loops in the specification).
+
+trk keeps the loop-pilot taps of the last symbol in its store, one entry per
+loop pilot in carrier order, and each new loop pilot reads its predecessor
+and writes itself in the next cycle; taps come at most every other cycle.
+After each pair it updates the words and passes the pilot-based MER to csr on
+``trk_mer`` and ``trk_mer_valid``. ``trk_mer_loss`` pulses when the MER count
+reaches MER_CTRL.LOSS_COUNT; sync then ends tracking at the next guard
+interval. ``sync_lock_cause`` holds the cause of the last end for
+LOCK_CAUSE.
 
 Output events
 ~~~~~~~~~~~~~

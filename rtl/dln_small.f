@@ -39,6 +39,9 @@ rtl/chest/dln_chest_interp.v
 rtl/chest/dln_chest_pilot.v
 rtl/trk/dln_trk.v
 rtl/trk/dln_trk_search.v
+rtl/trk/dln_trk_pair.v
+rtl/trk/dln_trk_eval.v
+rtl/trk/dln_trk_mer.v
 rtl/fdi/dln_fdi.v
 rtl/fdi/dln_fdi_gen.v
 rtl/fdi/dln_fdi_out.v

@@ -134,7 +134,13 @@ module dln_top #(
   wire [             2:0] sync_state;
   wire                    sync_lock;
   wire                    sync_lock_lost;
+  wire [             2:0] sync_lock_cause;
   wire                    sync_stop;
+
+  // MER AND STATISTICS
+  wire [            15:0] trk_mer;
+  wire                    trk_mer_valid;
+  wire                    trk_mer_loss;
 
   // WORK BUFFER
   wire                    fft_work_valid;
@@ -197,6 +203,7 @@ module dln_top #(
   wire                    ch_tap_first;
   wire                    ch_tap_last;
   wire [  DLN_DESC_W-1:0] ch_tap_desc;
+  wire                    ch_tap_loop;
   wire                    chest_cfg_err;
 
   // DE-INTERLEAVER EVENTS
@@ -308,7 +315,10 @@ module dln_top #(
       .fdi_drop_sym    (fdi_drop_sym),
       .fdi_drop_cells  (fdi_drop_cells),
       .fdi_count_err   (fdi_count_err),
-      .fdi_cfg_err     (fdi_cfg_err)
+      .fdi_cfg_err     (fdi_cfg_err),
+      .trk_mer         (trk_mer),
+      .trk_mer_valid   (trk_mer_valid),
+      .sync_lock_cause (sync_lock_cause)
   );
 
   dln_fe u_fe (
@@ -457,6 +467,7 @@ module dln_top #(
       .gi_known       (gi_known),
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
+      .trk_mer_loss   (trk_mer_loss),
       .fft_drop       (fft_drop),
       .csr_bank_busy  (csr_bank_busy),
       .sync_fill_valid(sync_fill_valid),
@@ -479,6 +490,7 @@ module dln_top #(
       .sync_state     (sync_state),
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
+      .sync_lock_cause(sync_lock_cause),
       .sync_stop      (sync_stop)
   );
 
@@ -609,6 +621,7 @@ module dln_top #(
       .ch_tap_first  (ch_tap_first),
       .ch_tap_last   (ch_tap_last),
       .ch_tap_desc   (ch_tap_desc),
+      .ch_tap_loop   (ch_tap_loop),
       .chest_cfg_err (chest_cfg_err)
   );
 
@@ -648,11 +661,15 @@ module dln_top #(
       .ch_tap_first     (ch_tap_first),
       .ch_tap_last      (ch_tap_last),
       .ch_tap_desc      (ch_tap_desc),
+      .ch_tap_loop      (ch_tap_loop),
       .trk_freq_word    (trk_freq_word),
       .trk_phase_word   (trk_phase_word),
       .trk_rate_word    (trk_rate_word),
       .trk_search_done  (trk_search_done),
-      .trk_int_offset   (trk_int_offset)
+      .trk_int_offset   (trk_int_offset),
+      .trk_mer          (trk_mer),
+      .trk_mer_valid    (trk_mer_valid),
+      .trk_mer_loss     (trk_mer_loss)
   );
 
   dln_fdi #(
