@@ -570,11 +570,14 @@ module dln_csr #(
   endgenerate
   // STATE SNAPSHOT
   // sync's state is registered from gi's known bits, so gi's fields are
-  // delayed by the same cycle to be read with it.
+  // delayed by the same cycle to be read with it. A software reset loads the
+  // controller's initial values at once, because an access in the next cycle
+  // must see its result.
   reg  [11:0] state_nsym_q;
   reg  [ 2:0] state_known_q;
   reg  [ 2:0] state_guard_q;
   reg  [ 3:0] state_log2_q;
+  wire [ 6:0] state_init = csr_acq_q[32*DLN_A_INIT+:7];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -582,6 +585,11 @@ module dln_csr #(
       state_known_q <= 3'b000;
       state_guard_q <= 3'd0;
       state_log2_q  <= 4'd11;
+    end else if (sw_rst) begin
+      state_nsym_q  <= 12'hFFF;
+      state_known_q <= 3'b000;
+      state_guard_q <= state_init[DLN_A_INIT_GI_LSB+:3];
+      state_log2_q  <= state_init[DLN_A_INIT_LOG2_LSB+:4];
     end else begin
       state_nsym_q  <= gi_nsym;
       state_known_q <= gi_known;

@@ -81,7 +81,8 @@ module tb_csr;
     add_reg(16'h138, RW, 32'h0, 32'h00FF_FFFF);  // PERM_E1
     add_reg(16'h13C, RW, 32'h0, 32'hFFFF_FFFF);  // PERM_O0
     add_reg(16'h140, RW, 32'h0, 32'h00FF_FFFF);  // PERM_O1
-    for (int a = 'h200; a <= 'h230; a += 4) add_reg(a[15:0], RO, 32'h0, 32'h0);
+    add_reg(16'h200, RO, 32'hFFF0_0B00, 32'h0);  // STATE: IDLE, INIT's reset values, 4,095 symbols
+    for (int a = 'h204; a <= 'h230; a += 4) add_reg(a[15:0], RO, 32'h0, 32'h0);
     for (int a = 'h240; a <= 'h268; a += 4) add_reg(a[15:0], RC, 32'h0, 32'h0);
   endfunction
 
@@ -682,6 +683,8 @@ module tb_csr;
 
   task automatic test_readback();
     logic [31:0] expected;
+    logic [31:0] init;
+    bit err;
     gi_nsym = 12'($urandom);
     gi_known = 3'b101;
     gi_guard_entry = 3'd6;
@@ -693,12 +696,14 @@ module tb_csr;
     trk_phase_word = 16'hBEEF;
     trk_rate_word = 24'h80_0001;
     @(negedge clk);
-    // STATE shows IDLE while disabled, and SEARCH for sync's IDLE while enabled
-    expected = {gi_nsym, 2'b00, 3'b101, 3'd6, 4'd13, 3'b000, 1'b1, 1'b0, 3'd0};
+    // STATE shows IDLE with the controller's initial values while disabled,
+    // gi's fields while enabled, and SEARCH for sync's IDLE while enabled
     write_ok(16'h004, 32'h0);
+    apb_read(16'h040, init, err);
+    expected = {12'hFFF, 2'b00, 3'b000, init[6:4], init[3:0], 3'b000, 1'b1, 1'b0, 3'd0};
     read_expect(16'h200, expected, "STATE while disabled");
     write_ok(16'h004, 32'h1);
-    expected[2:0] = 3'd6;
+    expected = {gi_nsym, 2'b00, 3'b101, 3'd6, 4'd13, 3'b000, 1'b1, 1'b0, 3'd6};
     read_expect(16'h200, expected, "STATE");
     sync_state = 3'd0;
     @(negedge clk);
