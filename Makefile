@@ -6,7 +6,7 @@ BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
 export SIM_CMD SIM_ELAB_CMD
 
-.PHONY: all lint test crosscheck elab synth formal mutants mutants-ci clean
+.PHONY: all lint test test-long crosscheck elab synth formal mutants mutants-ci clean
 
 all: lint test elab
 
@@ -19,6 +19,10 @@ lint:
 test: crosscheck
 	python3 dv/py/check_header.py
 	python3 dv/run_tests.py --build $(BUILD)/test
+
+# the 32K runs that do not fit in CI's time
+test-long:
+	python3 dv/run_tests.py --list dv/tests_long.list --build $(BUILD)/test-long
 
 # the reference model's vectors, made afresh and checked against NumPy
 CROSSCHECK_SEEDS = 1 2 3 4 5 6 7 8

@@ -418,29 +418,42 @@ class dln_cfg;
   rand int backpressure;  // 0 none, 1 random, 2 random with stalls
   rand int s1_index;
 
-  constraint c_size {fft_log2 inside {10, 11};}
+  int max_log2;  // largest size drawn
+
+  constraint c_size {fft_log2 inside {[10 : max_log2]};}
   constraint c_gi {gi_frac inside {128, 256, 512, 1024, 32, 608, 304};}
   constraint c_pattern {
     (dx == 3 && dy == 4) || (dx == 6 && dy == 4) || (dx == 6 && dy == 2) ||
     (dx == 12 && dy == 4) || (dx == 12 && dy == 2) || (dx == 24 && dy == 2) ||
     (dx == 3 && dy == 2);
+    fft_log2 == 15 -> dx >= 6;  // grid store
   }
   constraint c_p2 {
     dp2 inside {2, 3, 6};
     np2 inside {1, 2};
   }
-  constraint c_frame {nsym inside {[4 : 7]};}
+  constraint c_frame {
+    fft_log2 <= 12 -> nsym inside {[4 : 7]};
+    fft_log2 >= 13 -> nsym inside {[4 : 5]};
+  }
   constraint c_ksp {ksp inside {[0 : 11]};}
   constraint c_channel {
     channel inside {CH_FLAT, CH_LONG_ECHO, CH_TWELVE};
     channel != CH_FLAT -> dx inside {3, 6};
-    channel == CH_LONG_ECHO -> (fft_log2 == 11 && dx == 3);
-    channel == CH_LONG_ECHO -> (fft_log2 == 10 -> gi_frac >= 608) && (fft_log2 == 11 -> gi_frac >= 304);
-    channel == CH_TWELVE -> (fft_log2 == 10 -> gi_frac >= 256) && (fft_log2 == 11 -> gi_frac >= 128);
+    // linear interpolation holds while Dx / N stays at 3 / 2048 or less; G at least 152 and 64 samples
+    channel == CH_LONG_ECHO -> fft_log2 >= 11 && (fft_log2 == 11 -> dx == 3);
+    channel == CH_LONG_ECHO -> (fft_log2 == 11 -> gi_frac >= 304) && (fft_log2 == 12 -> gi_frac >= 256) &&
+        (fft_log2 == 13 -> gi_frac >= 128) && (fft_log2 == 14 -> gi_frac >= 128);
+    channel == CH_TWELVE -> (fft_log2 == 10 -> gi_frac >= 256) && (fft_log2 == 11 -> gi_frac >= 128) &&
+        (fft_log2 == 12 -> gi_frac >= 128);
   }
   constraint c_offsets {
     fft_log2 == 10 -> cfo_int >= -20 && cfo_int <= 20;
     fft_log2 == 11 -> cfo_int >= -40 && cfo_int <= 40;
+    fft_log2 == 12 -> cfo_int >= -80 && cfo_int <= 80;
+    fft_log2 == 13 -> cfo_int >= -160 && cfo_int <= 160;
+    fft_log2 == 14 -> cfo_int >= -320 && cfo_int <= 320;
+    fft_log2 == 15 -> cfo_int >= -640 && cfo_int <= 640;
     cfo_frac_milli >= -500 && cfo_frac_milli <= 500;
     ppm_tenths >= -300 && ppm_tenths <= 300;
   }
@@ -475,6 +488,7 @@ class dln_cfg;
 
   function new();
     fft_log2 = 10;
+    max_log2 = 11;
     gi_frac = 512;
     dx = 3;
     dy = 4;

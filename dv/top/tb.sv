@@ -43,7 +43,7 @@ module tb;
   // COVER POINTS OF THE TEST PLAN
   covergroup cg_plan with function sample (int lg, int gi, int dx, int dy, int channel, int bp, bit drops,
                                            bit indep);
-    cp_size: coverpoint lg {bins k1 = {10}; bins k2 = {11};}
+    cp_size: coverpoint lg {bins k1 = {10}; bins k2 = {11}; bins k4 = {12}; bins k8 = {13}; bins k16 = {14}; bins k32 = {15};}
     cp_guard: coverpoint gi {bins entry[] = {[0 : 6]};}
     cp_dx: coverpoint dx {bins dx[] = {3, 6, 12, 24};}
     cp_dy: coverpoint dy {bins dy[] = {2, 4};}
@@ -121,6 +121,7 @@ module tb;
     dln_cfg c = env.new_cfg();
     dln_cfg list[$];
     c.srandom(seed);
+    c.max_log2 = BUILD_LOG2;
     if (!c.randomize()) $fatal(1, "configuration randomization failed");
     list.push_back(c);
     env.setup(list, env.rng.range(0, 1));
@@ -351,6 +352,8 @@ module tb;
                                                                       env.sb.cells - cells_before));
   endtask
 
+`include "tests_full.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -375,6 +378,25 @@ module tb;
           "hwreset": t_hwreset();
           "swreset": t_swreset(0);
           "disable": t_swreset(1);
+          "mer_8k_flat": t_full_mer(13, CH_FLAT);
+          "mer_8k_long": t_full_mer(13, CH_LONG_ECHO);
+          "mer_8k_twelve": t_full_mer(13, CH_TWELVE);
+          "mer_32k_flat": t_full_mer(15, CH_FLAT);
+          "mer_32k_long": t_full_mer(15, CH_LONG_ECHO);
+          "mer_32k_twelve": t_full_mer(15, CH_TWELVE);
+          "guard_8k_twelve": t_full_guard(13, CH_TWELVE, FULL_GI_1_128);
+          "guard_8k_long": t_full_guard(13, CH_LONG_ECHO, FULL_GI_19_256);
+          "guard_32k_twelve": t_full_guard(15, CH_TWELVE, FULL_GI_1_32);
+          "guard_32k_long": t_full_guard(15, CH_LONG_ECHO, FULL_GI_19_256);
+          "rate_32k_inplace": t_full_rate(0);
+          "rate_32k_drained": t_full_rate(1);
+          "ext_8k": t_full_extended(13, 1);
+          "ext_16k": t_full_extended(14, -1);
+          "ext_32k": t_full_extended(15, 1);
+          "ext_32k_low": t_full_extended(15, -1);
+          "dr2_small_16k": t_full_dr2_small(14);
+          "dr2_small_32k": t_full_dr2_small(15);
+          "round_32k": t_full_round();
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
