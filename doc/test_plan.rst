@@ -85,6 +85,108 @@ Top-level tests
    * - ``top_hw_reset``, ``top_sw_reset``, ``top_disable``
      - Each reset alone in mid-traffic with an access in the first cycle
        after it
+   * - ``top_mer_8k_*``, ``top_mer_32k_*``
+     - Requirement 3(b): MER within 0.5 dB of the reference receiver at
+       30 dB SNR on the flat, long-echo and twelve-tap channels, two seeds
+       each, and the reference receiver's own MER checked (below)
+   * - ``top_guard_8k_twelve``, ``top_guard_8k_long``
+     - Guard detection and lock on the two profiles at 8K with guards of 64
+       and 608 samples
+   * - ``top_ext_8k``
+     - Extended carriers at 8K with the carrier offset at the edge of the
+       preamble search range
+   * - ``top_dr2_small_16k``
+     - The small build tracking 8K meets 16K frames of the same length
+       (DR-2)
+   * - ``top_random_s2`` .. ``top_random_s5``, ``top_random_small_s1`` ..
+       ``top_random_small_s4``
+     - ``top_random`` on more seeds, up to 8K on each build
+
+Full-size runs
+--------------
+
+These tests are in ``dv/top/tests_full.svh``. Every plan is checked on the
+adopted size, guard and symbol count, on ``GUARD_LEN`` and on lock at the end,
+besides the scoreboard's usual checks. The multipath tests draw the tap phases
+once per seed.
+
+A pass within 0.5 dB of the reference receiver means nothing if the
+reference receiver itself fails, so every MER test also compares the
+reference receiver's MER over the plan with the MER that the true channel
+gives (the noise variance of each cell divided by its channel gain). The two
+must be within 2 dB, and the reference receiver must not be more than 0.3 dB
+better. Least-squares noise through linear interpolation costs at most 1.5 dB
+with boosts of 1.2 or more, and we leave 0.5 dB for interpolation error on
+the profiles. The long-echo profile's notches bring the MER with the true
+channel down to about 20 dB at 30 dB SNR, so the 3(b) comparison there is
+made at that level.
+
+The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
+than both profiles, and Dx = 3 at 8K and Dx = 6 at 32K, the smallest that the
+large build's grid store allows.
+
+Symbol rate at 32K
+~~~~~~~~~~~~~~~~~~
+
+Requirement 3(d) is measured by ``top_rate_32k_inplace`` and
+``top_rate_32k_drained`` (FDI.INDEPENDENT 0 and 1) at 32K, GI 1/128
+(``G`` = 256), six symbols a frame, with ``tready`` always high. The symbol
+period is ``7 (N + G)`` = 231,168 cycles. For every symbol output we record
+the cycle in which its last useful sample is taken at ``in_valid`` (the
+transmitter's sample, so the core's window, which ends at or before it, is
+favoured by at most the window backoff) and the cycle in which its ``tlast``
+beat is taken. The difference is the symbol's latency.
+
+- In the drained mode the symbol is written into the cell buffer and read out
+  in its own pass, so its latency must be at most one symbol period.
+- In the in-place mode a symbol's cells leave while the next symbol is
+  written, so one symbol period is subtracted first and the rest must be at
+  most one symbol period. The frame's last symbol, flushed without a
+  successor, is held to the same bound and reported apart.
+- Over the run the latency of a symbol may exceed that of the first output
+  symbol with the same index by at most one guard interval (7G cycles), so
+  the output keeps pace with the input.
+- ``CNT_DROP_SYM``, ``CNT_DROP_CELL`` and IRQ bit OUT_DROP stay 0 (the
+  elastic buffer never overflows), ``CNT_SYM_OUT`` equals the symbols that
+  the scoreboard saw complete, ``CNT_FRAMES`` lies between the frames output
+  and the frames sent, and ``CNT_PRE_MISS`` stays 0. The input overflow
+  counter stays 0, as in every test.
+
+The specification does not give the de-interleaver's latency in either mode,
+so the subtraction above is our reading of "one in-place exchange per
+symbol". The bound it checks is requirement 3(d)'s.
+
+Corner cases and long runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-long`` runs ``dv/tests_long.list``, the 32K runs that do not fit
+in CI's ten minutes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_rate_32k_inplace``, ``top_rate_32k_drained``
+     - Requirement 3(d), above
+   * - ``top_guard_32k_twelve``, ``top_guard_32k_long``
+     - Guard detection and lock on the two profiles at 32K with guards of
+       1,024 and 2,432 samples
+   * - ``top_round_32k``
+     - The shortest guard at 32K on the long-echo channel with a clock
+       offset of 20 ppm, so that a frame is not a whole number of symbols in
+       input samples and the count must be rounded
+   * - ``top_ext_16k``, ``top_ext_32k``, ``top_ext_32k_low``
+     - Extended carriers (C of 13,921 and 27,841 before the phase rule) with
+       the carrier offset 32 to 32.4 preamble carriers, up and down
+   * - ``top_dr2_small_32k``
+     - The small build tracking 8K meets 32K frames of the same length (DR-2)
+   * - ``top_random_full_s1``, ``_s6``, ``_s9``, ``_s13``
+     - ``top_random`` drawing every size of the large build
+
+``top_random`` draws the size from 1K to the build's largest, or to
+``+MAX_LOG2``. The two simulators' constraint solvers draw differently from
+one seed, so the CI lines cap the size at 8K and the long list leaves it open.
 
 ``make crosscheck`` exports the model's transforms and interleaver sequences
 and checks them against NumPy.
@@ -108,5 +210,4 @@ These cases wait for parts that are not built yet.
   tolerance.
 - Loop pairs across a preamble (DR-9) and the rate loop at 32K and 45 ppm
   (DR-6).
-- MER at 8K and 32K on the three channels (requirement 3(b)) and 500
-  preambles at 10 dB (requirement 3(c)) at the top level.
+- 500 preambles at 10 dB (requirement 3(c)) at the top level.

@@ -26,6 +26,13 @@ function automatic real rabs(real x);
   return (x < 0.0) ? -x : x;
 endfunction
 
+// equalized cell part as the port carries it, 1.0 = 512, saturated to 12 bits
+function automatic real port_cell(real x);
+  if (x > 2047.0 / 512.0) return 2047.0 / 512.0;
+  if (x < -4.0) return -4.0;
+  return x;
+endfunction
+
 // ERROR COUNTING
 int unsigned n_errors = 0;
 int unsigned n_checks = 0;
@@ -273,6 +280,9 @@ class dln_tables;
     // PRBS of the carriers
     prbs_len = rng.range(9, 16);
     prbs_taps = (rng.bits32() & ((32'd1 << prbs_len) - 1)) | 1;
+    // Past 2K a short PRBS period repeats the P2 pilot comb into time-domain peaks that clip
+    // at the input, so the sizes above 2K take maximal taps.
+    if (c_min > 2048) prbs_taps = maximal_taps(rng, prbs_len);
     prbs_init = (rng.bits32() & ((32'd1 << prbs_len) - 1)) | (32'd1 << (prbs_len - 1));
     compute_w(32768);
 
@@ -1113,6 +1123,9 @@ class dln_rx;
       if (den < 1e-30) den = 1e-30;
       sym.m_re[q] = (yr[cfg.k0+k] * hr[k] + yi[cfg.k0+k] * hi[k]) / den;
       sym.m_im[q] = (yi[cfg.k0+k] * hr[k] - yr[cfg.k0+k] * hi[k]) / den;
+      // The port saturates the cell, so a cell in a deep notch is compared as the port carries it.
+      sym.m_re[q] = port_cell(sym.m_re[q]);
+      sym.m_im[q] = port_cell(sym.m_im[q]);
       sym.h2[q] = den;
       ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi);
       den = gain * gain * (chr * chr + chi * chi);

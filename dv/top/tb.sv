@@ -122,6 +122,7 @@ module tb;
     dln_cfg list[$];
     c.srandom(seed);
     c.max_log2 = BUILD_LOG2;
+    void'($value$plusargs("MAX_LOG2=%d", c.max_log2));
     if (!c.randomize()) $fatal(1, "configuration randomization failed");
     list.push_back(c);
     env.setup(list, env.rng.range(0, 1));

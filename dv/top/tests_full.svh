@@ -59,13 +59,15 @@ endfunction
 
 // CHECKS
 // The reference receiver must work on the plan, or a pass within 0.5 dB of it means nothing.
+// A cell's error with the true channel is capped at the largest that the saturated port allows.
 function automatic void full_check_model();
-  real sv = 0.0, sn = 0.0, genie, model;
+  real sv = 0.0, sn = 0.0, cap, genie, model;
   foreach (env.tx.syms[i]) begin
     dln_sym s = env.tx.syms[i];
     for (int q = 0; q < s.cd; q++) begin
       sv += s.v_re[q] ** 2 + s.v_im[q] ** 2;
-      sn += s.sig2[q];
+      cap = (rabs(s.v_re[q]) + 4.0) ** 2 + (rabs(s.v_im[q]) + 4.0) ** 2;
+      sn += (s.sig2[q] < cap) ? s.sig2[q] : cap;
     end
   end
   genie = 10.0 * $log10(sv / sn);
@@ -153,7 +155,7 @@ endtask
 task automatic t_full_rate(bit independent);
   dln_cfg c = full_cfg(15, CH_FLAT, FULL_GI_1_128, 6);
   dln_cfg list[$] = '{c};
-  longint period, latency, excess, worst, worst_last, growth;
+  longint period, latency, excess, worst, worst_last, longest, longest_last, growth;
   longint first_of_l[int];
   int measured, last_measured, output_frames;
   int frame_seen[int];
@@ -174,8 +176,10 @@ task automatic t_full_rate(bit independent);
 
   // per symbol: last useful input sample to tlast, less one symbol in the in-place exchange
   period = 7 * longint'(c.n + c.g);
-  worst = 0;
-  worst_last = 0;
+  worst = -period;
+  worst_last = -period;
+  longest = 0;
+  longest_last = 0;
   growth = 0;
   measured = 0;
   last_measured = 0;
@@ -192,9 +196,11 @@ task automatic t_full_rate(bit independent);
     if (frame_last) begin
       last_measured++;
       if (excess > worst_last) worst_last = excess;
+      if (latency > longest_last) longest_last = latency;
     end else begin
       measured++;
       if (excess > worst) worst = excess;
+      if (latency > longest) longest = latency;
     end
     if (!first_of_l.exists(sym.l)) first_of_l[sym.l] = latency;
     else if (latency - first_of_l[sym.l] > growth) growth = latency - first_of_l[sym.l];
@@ -203,9 +209,13 @@ task automatic t_full_rate(bit independent);
              sym.frame, sym.l, latency, excess - period, period));
   end
   output_frames = frame_seen.num();
-  $display("rate: %s mode, symbol period %0d cycles; %0d symbols measured, worst %0d cycles (%0.1f %%); %0d frame-last symbols, worst %0d cycles (%0.1f %%); latency growth over the run %0d cycles",
-           independent ? "drained" : "in-place", period, measured, worst, 100.0 * worst / period, last_measured,
-           worst_last, 100.0 * worst_last / period, growth);
+  $display("rate: %s mode, symbol period %0d cycles, one-symbol latency %0s subtracted", independent ? "drained" : "in-place",
+           period, independent ? "not" : "");
+  $display("rate: %0d symbols, longest latency %0d cycles, checked value %0d cycles (%0.1f %% of the period)", measured,
+           longest, worst, 100.0 * worst / period);
+  $display("rate: %0d frame-last symbols, longest latency %0d cycles, checked value %0d cycles (%0.1f %% of the period)",
+           last_measured, longest_last, worst_last, 100.0 * worst_last / period);
+  $display("rate: latency growth over the run %0d cycles", growth);
   tb_check(measured + last_measured >= c.nsym, $sformatf("only %0d symbols timed", measured + last_measured));
   tb_check(growth <= 7 * c.g, $sformatf("latency grew by %0d cycles over the run, more than a guard interval", growth));
 
