@@ -114,8 +114,11 @@ A pass within 0.5 dB of the reference receiver means nothing if the
 reference receiver itself fails, so every MER test also compares the
 reference receiver's MER over the plan with the MER that the true channel
 gives (the noise variance of each cell divided by its channel gain). The two
-must be within 2 dB, and the reference receiver must not be more than 0.3 dB
-better. Least-squares noise through linear interpolation costs at most 1.5 dB
+must be within 2 dB, and on the flat channel the reference receiver must not
+be more than 0.3 dB better. A cell's error with the true channel is capped at
+the largest that the saturated output allows, and the reference receiver's
+cells are saturated as the port saturates them, because a few cells in deep
+notches otherwise decide the MER of the profiles. Least-squares noise through linear interpolation costs at most 1.5 dB
 with boosts of 1.2 or more, and we leave 0.5 dB for interpolation error on
 the profiles. The long-echo profile's notches bring the MER with the true
 channel down to about 20 dB at 30 dB SNR, so the 3(b) comparison there is

@@ -74,9 +74,13 @@ function automatic void full_check_model();
   model = env.model_mer();
   $display("model: MER with the true channel %0.2f dB, reference receiver %0.2f dB (%0.2f dB apart)", genie, model,
            genie - model);
-  tb_check(model >= genie - FULL_MODEL_LOSS_DB && model <= genie + 0.3, $sformatf(
-           "test design: reference receiver MER %0.2f dB, %0.2f dB from the true-channel MER %0.2f dB", model,
-           genie - model, genie));
+  tb_check(model >= genie - FULL_MODEL_LOSS_DB, $sformatf(
+             "test design: reference receiver MER %0.2f dB, %0.2f dB below the true-channel MER %0.2f dB", model,
+             genie - model, genie));
+  // Saturation bounds a notch's error below the cap, so only the flat channel has an upper bound.
+  if (env.base.channel == CH_FLAT)
+    tb_check(model <= genie + 0.3, $sformatf(
+             "test design: reference receiver MER %0.2f dB above the true-channel MER %0.2f dB", model, genie));
 endfunction
 
 // size, guard and count adopted, lock held, GUARD_LEN the frame's
