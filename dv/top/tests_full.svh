@@ -246,8 +246,9 @@ endtask
 task automatic t_full_extended(int lg, int sign);
   dln_cfg c = full_cfg(lg, CH_FLAT, FULL_GI_1_128);
   dln_cfg list[$] = '{c};
-  int per_pre = c.n / 1024;  // symbol carriers per preamble carrier
+  int per_pre;  // symbol carriers per preamble carrier
   env.setup(list, 1);
+  per_pre = c.n / 1024;
   full_set_carriers(c, full_ext_carriers(lg, c.dx * c.dy));
   c.cfo_int = sign * (32 * per_pre + env.rng.range(0, (3 * per_pre) / 8));
   c.cfo_frac_milli = env.rng.range(-400, 400);
