@@ -98,9 +98,10 @@ Top-level tests
    * - ``top_dr2_small_16k``
      - The small build tracking 8K meets 16K frames of the same length
        (DR-2)
-   * - ``top_random_s2`` .. ``top_random_s5``, ``top_random_small_s1`` ..
-       ``top_random_small_s4``
-     - ``top_random`` on more seeds, up to 8K on each build
+   * - ``top_random_s2`` .. ``top_random_s5``, ``top_random_small_s6`` ..
+       ``top_random_small_s9``
+     - ``top_random`` on more seeds, up to 8K on each build (other seeds on
+       the small build, because a cap of 8K draws the same plan on both)
 
 Full-size runs
 --------------
