@@ -188,7 +188,9 @@ in CI's ten minutes:
    * - ``top_random_full_s1``, ``_s6``, ``_s9``, ``_s13``
      - ``top_random`` drawing every size of the large build
 
-``top_random`` draws the size from 1K to the build's largest, or to
+The six 32K MER runs of requirement 3(b) run in ``make test`` in the
+simulator only and in ``make test-long`` in Verilator, which takes about four
+times as long on them. ``top_random`` draws the size from 1K to the build's largest, or to
 ``+MAX_LOG2``. The two simulators' constraint solvers draw differently from
 one seed, so the CI lines cap the size at 8K and the long list leaves it open.
 

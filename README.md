@@ -72,6 +72,7 @@ Both builds come from one source: `rtl/dln_large.f` (1K to 32K) and
 ```
 make lint        # Verilator -Wall and slang on both builds
 make test        # NumPy cross-check, header check, unit and top-level tests in Verilator and the simulator
+make test-long   # the 32K runs outside CI: symbol rate, 32K guard and corner cases, random plans up to 32K
 make elab        # elaboration check of both builds: latches, loops, drivers
 make mutants-ci  # the mutant rows of the units whose own tests pass
 make synth       # resource count and synthesis of both builds (outside CI)
@@ -97,6 +98,14 @@ specification's and the requirements'.
 | Clock, small build, slow corner | 64 MHz | met by 0.28 ns, 233,097 cells (estimate before layout) | `make synth` |
 | Equalized-cell MER, 1K flat channel, 30 dB SNR | within 0.5 dB of the real-arithmetic receiver | 28.82 dB against 29.01 dB | `make test` (`top_e2e_1k`) |
 | Equalized-cell MER, 2K flat channel, 30 dB SNR | within 0.5 dB | 28.94 dB against 29.11 dB | `make test` (`top_e2e_2k`) |
+| Equalized-cell MER, 8K flat channel, 30 dB SNR, G = 256 | within 0.5 dB | 27.33 dB against 29.14 dB (missed); 28.55 dB against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
+| Equalized-cell MER, 8K long-echo profile, 30 dB SNR, G = 256 | within 0.5 dB | 19.04 dB against 19.18 dB; 20.91 dB against 21.29 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
+| Equalized-cell MER, 8K twelve-tap profile, 30 dB SNR, G = 256 | within 0.5 dB | 15.42 dB against 16.19 dB (missed); 16.51 dB against 19.68 dB (missed) | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
+| Equalized-cell MER, 32K flat channel, 30 dB SNR, GI 1/128 | within 0.5 dB | 11.40 dB against 29.31 dB (missed); no lock, guard never adopted (missed) | `make test` (`top_mer_32k_flat_s1`, `_s2`) |
+| Equalized-cell MER, 32K long-echo profile, 30 dB SNR, GI 1/128 | within 0.5 dB | lock only in the last frame, no cell output (missed); -5.57 dB against 18.33 dB (missed) | `make test` (`top_mer_32k_long_s1`, `_s2`) |
+| Equalized-cell MER, 32K twelve-tap profile, 30 dB SNR, GI 1/128 | within 0.5 dB | -7.96 dB against 24.15 dB (missed); no lock, guard never adopted (missed) | `make test` (`top_mer_32k_twelve_s1`, `_s2`) |
+| 32K symbol at GI 1/128, last input sample to `tlast`, tready high, drained mode | within one symbol period, 231,168 cycles | 169,649 cycles (73.4 %), no drop, growth 8 cycles over 17 symbols | `make test-long` (`top_rate_32k_drained`) |
+| 32K symbol at GI 1/128, last input sample to `tlast` less one symbol period, tready high, in-place mode | within one symbol period, 231,168 cycles | 124,151 cycles (53.7 %; 355,319 before the subtraction), no drop, growth 14 cycles over 16 symbols | `make test-long` (`top_rate_32k_inplace`) |
 | 32K transform | (N/4 per pass plus drain) | 65,684 cycles | `make test` (`unit_fft`) |
 | 32K transform plus readout, GI 1/128 | within one symbol, 231,168 cycles | 121,366 cycles (52.5 %) | `make test` (`unit_fft`) |
 | FFT SQNR, random full-scale input, 64 to 8K points | 42 dB (unit threshold) | 45.3 to 50.2 dB | `make test` (`unit_fft`) |
@@ -105,13 +114,16 @@ specification's and the requirements'.
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 
-Not measured in this release: MER at 8K and 32K and on the two multipath
-profiles (requirement 3(b)), 500 preambles at 10 dB at the top level
+The reference receiver's own MER is checked in every 3(b) run (see the test
+plan), and the long-echo and twelve-tap figures are low because the profiles'
+notches set the MER that even the true channel allows at 30 dB SNR. The 3(d)
+rows are measured from the ports as the test plan describes.
+
+Not measured in this release: 500 preambles at 10 dB at the top level
 (requirement 3(c); the designer of dln_pre ran `unit_pre` once on 500
 preambles made by `dv/py/pre_vectors.py` and all were detected, but that run
-is not part of `make test`, covers detection only, and was not repeated), a 32K symbol through the whole
-chain (requirement 3(d)), line and branch coverage, and `make pnr`, which is
-not written yet.
+is not part of `make test`, covers detection only, and was not repeated), line
+and branch coverage, and `make pnr`, which is not written yet.
 
 ## Known issues
 
