@@ -1,12 +1,8 @@
-// Full-size tests: MER at 8K and 32K, guard and lock, symbol rate at 32K, extended carriers, big preambles on the small build
-
 // GUARD FRACTIONS X 4096
 localparam int FULL_GI_1_128 = 32;
 localparam int FULL_GI_1_32 = 128;
-localparam int FULL_GI_1_16 = 256;
 localparam int FULL_GI_1_8 = 512;
 localparam int FULL_GI_19_256 = 304;
-localparam int FULL_GI_19_128 = 608;
 
 // REGISTERS BEYOND THE ENVIRONMENT'S MAP
 localparam int FULL_A_LOCK_CAUSE = 'h230;
@@ -21,7 +17,6 @@ localparam real FULL_MODEL_LOSS_DB = 2.0;
 // PORT TIMES
 longint full_in_cycle[int];  // symbol seq -> cycle of its last useful input sample
 longint full_tlast_cycle[int];  // symbol seq -> cycle of its tlast
-bit full_watching;
 
 // CONFIGURATIONS
 function automatic dln_cfg full_cfg(int lg, int channel, int gi_frac, int nsym = 4);
@@ -104,7 +99,6 @@ endtask
 task automatic full_watch_ports();
   int next = 0;
   int idx;
-  full_watching = 1;
   forever begin
     @(negedge clk);
     #4.5;
