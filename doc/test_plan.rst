@@ -189,7 +189,7 @@ in CI's ten minutes:
      - ``top_random`` drawing every size of the large build
 
 The six 32K MER runs of requirement 3(b) run in ``make test`` in the
-simulator only and in ``make test-long`` in Verilator, which takes about four
+simulator only and in ``make test-long`` in Verilator, which takes two to three
 times as long on them. ``top_random`` draws the size from 1K to the build's largest, or to
 ``+MAX_LOG2``. The two simulators' constraint solvers draw differently from
 one seed, so the CI lines cap the size at 8K and the long list leaves it open.
