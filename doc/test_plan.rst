@@ -111,19 +111,19 @@ adopted size, guard and symbol count, on ``GUARD_LEN`` and on lock at the end,
 besides the scoreboard's usual checks. The multipath tests draw the tap phases
 once per seed.
 
-A pass within 0.5 dB of the reference receiver means nothing if the
-reference receiver itself fails, so every MER test also compares the
-reference receiver's MER over the plan with the MER that the true channel
-gives (the noise variance of each cell divided by its channel gain). The two
-must be within 2 dB, and on the flat channel the reference receiver must not
-be more than 0.3 dB better. A cell's error with the true channel is capped at
-the largest that the saturated output allows, and the reference receiver's
-cells are saturated as the port saturates them, because a few cells in deep
-notches otherwise decide the MER of the profiles. Least-squares noise through linear interpolation costs at most 1.5 dB
-with boosts of 1.2 or more, and we leave 0.5 dB for interpolation error on
-the profiles. The long-echo profile's notches bring the MER with the true
-channel down to about 20 dB at 30 dB SNR, so the 3(b) comparison there is
-made at that level.
+A pass within 0.5 dB of the reference receiver means nothing if the reference
+receiver itself fails, so every MER test also compares the reference
+receiver's MER over the plan with the MER that the true channel gives (the
+noise variance of each cell divided by its channel gain). The two must be
+within 2 dB, and on the flat channel the reference receiver must not be more
+than 0.3 dB better. A cell's error with the true channel is capped at the
+largest that the saturated output allows, and the reference receiver's cells
+are saturated as the port saturates them, because a few cells in deep notches
+otherwise decide the MER of the profiles. Least-squares noise through linear
+interpolation costs at most 1.5 dB with boosts of 1.2 or more, and we leave
+0.5 dB for interpolation error on the profiles. The long-echo profile's
+notches bring the MER with the true channel down to about 20 dB at 30 dB SNR,
+so the 3(b) comparison there is made at that level.
 
 The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, and Dx = 3 at 8K and Dx = 6 at 32K, the smallest that the
@@ -188,10 +188,10 @@ in CI's ten minutes:
    * - ``top_random_full_s1``, ``_s6``, ``_s9``, ``_s13``
      - ``top_random`` drawing every size of the large build
 
-The six 32K MER runs of requirement 3(b) run in ``make test`` in the
-simulator only and in ``make test-long`` in Verilator, which takes two to three
-times as long on them. ``top_random`` draws the size from 1K to the build's largest, or to
-``+MAX_LOG2``. The two simulators' constraint solvers draw differently from
+The six 32K MER runs of requirement 3(b) run in ``make test`` in the simulator
+only and in ``make test-long`` in Verilator, which takes two to three times as
+long on them. ``top_random`` draws the size from 1K to the build's largest, or
+to ``+MAX_LOG2``. The two simulators' constraint solvers draw differently from
 one seed, so the CI lines cap the size at 8K and the long list leaves it open.
 
 ``make crosscheck`` exports the model's transforms and interleaver sequences
