@@ -126,8 +126,8 @@ notches bring the MER with the true channel down to about 20 dB at 30 dB SNR,
 so the 3(b) comparison there is made at that level.
 
 The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
-than both profiles, and Dx = 3 at 8K and Dx = 6 at 32K, the smallest that the
-large build's grid store allows.
+than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing
+that the large build's grid store allows there.
 
 Symbol rate at 32K
 ~~~~~~~~~~~~~~~~~~
