@@ -26,6 +26,13 @@ function automatic real rabs(real x);
   return (x < 0.0) ? -x : x;
 endfunction
 
+// equalized cell part as the port carries it, 1.0 = 512, saturated to 12 bits
+function automatic real port_cell(real x);
+  if (x > 2047.0 / 512.0) return 2047.0 / 512.0;
+  if (x < -4.0) return -4.0;
+  return x;
+endfunction
+
 // ERROR COUNTING
 int unsigned n_errors = 0;
 int unsigned n_checks = 0;
@@ -273,6 +280,9 @@ class dln_tables;
     // PRBS of the carriers
     prbs_len = rng.range(9, 16);
     prbs_taps = (rng.bits32() & ((32'd1 << prbs_len) - 1)) | 1;
+    // Past 2K a short PRBS period repeats the P2 pilot comb into time-domain peaks that clip
+    // at the input, so the sizes above 2K take maximal taps.
+    if (c_min > 2048) prbs_taps = maximal_taps(rng, prbs_len);
     prbs_init = (rng.bits32() & ((32'd1 << prbs_len) - 1)) | (32'd1 << (prbs_len - 1));
     compute_w(32768);
 
@@ -418,29 +428,42 @@ class dln_cfg;
   rand int backpressure;  // 0 none, 1 random, 2 random with stalls
   rand int s1_index;
 
-  constraint c_size {fft_log2 inside {10, 11};}
+  int max_log2;  // largest size drawn
+
+  constraint c_size {fft_log2 inside {[10 : max_log2]};}
   constraint c_gi {gi_frac inside {128, 256, 512, 1024, 32, 608, 304};}
   constraint c_pattern {
     (dx == 3 && dy == 4) || (dx == 6 && dy == 4) || (dx == 6 && dy == 2) ||
     (dx == 12 && dy == 4) || (dx == 12 && dy == 2) || (dx == 24 && dy == 2) ||
     (dx == 3 && dy == 2);
+    fft_log2 == 15 -> dx >= 6;  // grid store
   }
   constraint c_p2 {
     dp2 inside {2, 3, 6};
     np2 inside {1, 2};
   }
-  constraint c_frame {nsym inside {[4 : 7]};}
+  constraint c_frame {
+    fft_log2 <= 12 -> nsym inside {[4 : 7]};
+    fft_log2 >= 13 -> nsym inside {[4 : 5]};
+  }
   constraint c_ksp {ksp inside {[0 : 11]};}
   constraint c_channel {
     channel inside {CH_FLAT, CH_LONG_ECHO, CH_TWELVE};
     channel != CH_FLAT -> dx inside {3, 6};
-    channel == CH_LONG_ECHO -> (fft_log2 == 11 && dx == 3);
-    channel == CH_LONG_ECHO -> (fft_log2 == 10 -> gi_frac >= 608) && (fft_log2 == 11 -> gi_frac >= 304);
-    channel == CH_TWELVE -> (fft_log2 == 10 -> gi_frac >= 256) && (fft_log2 == 11 -> gi_frac >= 128);
+    // linear interpolation holds while Dx / N stays at 3 / 2048 or less; G at least 152 and 64 samples
+    channel == CH_LONG_ECHO -> fft_log2 >= 11 && (fft_log2 == 11 -> dx == 3);
+    channel == CH_LONG_ECHO -> (fft_log2 == 11 -> gi_frac >= 304) && (fft_log2 == 12 -> gi_frac >= 256) &&
+        (fft_log2 == 13 -> gi_frac >= 128) && (fft_log2 == 14 -> gi_frac >= 128);
+    channel == CH_TWELVE -> (fft_log2 == 10 -> gi_frac >= 256) && (fft_log2 == 11 -> gi_frac >= 128) &&
+        (fft_log2 == 12 -> gi_frac >= 128);
   }
   constraint c_offsets {
     fft_log2 == 10 -> cfo_int >= -20 && cfo_int <= 20;
     fft_log2 == 11 -> cfo_int >= -40 && cfo_int <= 40;
+    fft_log2 == 12 -> cfo_int >= -80 && cfo_int <= 80;
+    fft_log2 == 13 -> cfo_int >= -160 && cfo_int <= 160;
+    fft_log2 == 14 -> cfo_int >= -320 && cfo_int <= 320;
+    fft_log2 == 15 -> cfo_int >= -640 && cfo_int <= 640;
     cfo_frac_milli >= -500 && cfo_frac_milli <= 500;
     ppm_tenths >= -300 && ppm_tenths <= 300;
   }
@@ -475,6 +498,7 @@ class dln_cfg;
 
   function new();
     fft_log2 = 10;
+    max_log2 = 11;
     gi_frac = 512;
     dx = 3;
     dy = 4;
@@ -1099,6 +1123,9 @@ class dln_rx;
       if (den < 1e-30) den = 1e-30;
       sym.m_re[q] = (yr[cfg.k0+k] * hr[k] + yi[cfg.k0+k] * hi[k]) / den;
       sym.m_im[q] = (yi[cfg.k0+k] * hr[k] - yr[cfg.k0+k] * hi[k]) / den;
+      // The port saturates the cell, so a cell in a deep notch is compared as the port carries it.
+      sym.m_re[q] = port_cell(sym.m_re[q]);
+      sym.m_im[q] = port_cell(sym.m_im[q]);
       sym.h2[q] = den;
       ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi);
       den = gain * gain * (chr * chr + chi * chi);
