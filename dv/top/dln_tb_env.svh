@@ -54,6 +54,9 @@ localparam int A_CNT_MISMATCH = 'h250;
 localparam int A_CNT_DROP_SYM = 'h254;
 localparam int A_CNT_DROP_CELL = 'h258;
 localparam int A_CNT_LOCK_LOST = 'h25C;
+localparam int A_CNT_SYM_OUT = 'h260;
+localparam int A_CNT_FRAMES = 'h264;
+localparam int A_CNT_PRE_MISS = 'h268;
 localparam int A_CP_LIST = 'h2000;
 localparam int A_TR_LIST = 'h4000;
 localparam int A_SIGNATURES = 'h5000;
@@ -85,6 +88,7 @@ class dln_apb;
   virtual dln_tb_if vif;
   bit busy;
   bit in_reset;
+  int last_waits;  // wait states of the last transfer
 
   function new(virtual dln_tb_if v);
     vif = v;
@@ -138,6 +142,7 @@ class dln_apb;
     end
     rdata = vif.prdata;
     err = vif.pslverr;
+    last_waits = waits;
     if (addr < 'h2000)
       tb_check(waits == reg_waits, $sformatf("APB register 0x%04x took %0d wait states, expected %0d", addr,
                                              waits, reg_waits));
@@ -342,6 +347,9 @@ class dln_sb;
   bit after_soft_reset;
   int soft_allow;
   string first_failure;
+  // frames whose preamble ends tracking: the output resumes at a P2 symbol of a later frame, and the
+  // symbols from that frame on until then are not drops
+  int restart_frame[$];
 
   function new(dln_tx t, dln_driver d);
     tx = t;
@@ -364,6 +372,15 @@ class dln_sb;
     if (first_failure == "") first_failure = msg;
   endfunction
 
+  // first frame of a restart between the last symbol output and the first cell of symbol index idx
+  function int restart_between(int idx);
+    int last_frame = (last_seq >= 0) ? tx.syms[last_seq].frame : -1;
+    if (idx != 0) return -1;
+    foreach (restart_frame[i])
+      if (restart_frame[i] > last_frame && tx.frame_start[restart_frame[i]] <= drv.sent) return restart_frame[i];
+    return -1;
+  endfunction
+
   // matching symbol of a first beat: the latest when resynchronizing, else the next one
   function dln_sym find(int idx);
     dln_sym best = null;
@@ -383,6 +400,19 @@ class dln_sb;
     if (hard) begin
       in_sym = 0;
       cur = null;
+      // the counters start again from zero
+      missing_syms = 0;
+      missing_cells = 0;
+      opt_syms = 0;
+      opt_cells = 0;
+    end else if (accounting) begin
+      // whether a software reset counts the symbols it clears as dropped is left open: received
+      // symbols not yet output, and the one cut short, may each be counted
+      for (int s = last_seq + (in_sym ? 0 : 1); s < tx.syms.size(); s++) begin
+        if (s < 0 || tx.syms[s].end_rx > drv.sent) continue;
+        opt_syms++;
+        opt_cells += tx.syms[s].cd_prog;
+      end
     end
     resync = 1;
     after_soft_reset = !hard;
@@ -395,6 +425,7 @@ class dln_sb;
     bit p2f = user[13];
     real yi, yq, er, ei, e2, me2, tol, d2;
     int csi, csi_exp;
+    int restart_at;
     string where;
 
     if (after_soft_reset) begin
@@ -419,6 +450,8 @@ class dln_sb;
         note_failure($sformatf("symbol frame %0d l %0d ended after %0d of %0d cells", cur.frame, cur.l, q, cur.cd));
         field_errors++;
       end
+      restart_at = resync ? -1 : restart_between(idx);
+      if (restart_at >= 0) resync = 1;
       cur = find(idx);
       if (cur == null) begin
         tb_error($sformatf("first cell of symbol index %0d (P2 %0d) at input sample %0d matches no received symbol",
@@ -428,6 +461,15 @@ class dln_sb;
         in_sym = 0;
         orphan_beats = last ? 0 : 1;
         return;
+      end
+      if (restart_at >= 0 && accounting) begin
+        for (int s = last_seq + 1; s < cur.seq; s++) begin
+          // symbols held behind the ending preamble are discarded, which is not a drop
+          if (tx.syms[s].forbid || tx.syms[s].frame >= restart_at) continue;
+          missing_syms++;
+          missing_cells += tx.syms[s].cd_prog;
+          if (missing_syms <= 10) $display("symbol frame %0d l %0d missing before the restart", tx.syms[s].frame, tx.syms[s].l);
+        end
       end
       if (!resync && accounting) begin
         for (int s = last_seq + 1; s < cur.seq; s++) begin
@@ -588,6 +630,7 @@ class dln_sink;
   bit prev_last;
   longint last_beat_cycle;
   bit suspend;  // while rst_n is low
+  int tlast_taken;  // since the last rst_n, for CNT_SYM_OUT
 
   function new(virtual dln_tb_if v, dln_rng r, dln_sb s);
     vif = v;
@@ -657,6 +700,7 @@ class dln_sink;
         prev_last = vif.tlast;
         if (taken) begin
           last_beat_cycle = vif.cycle;
+          if (vif.tlast === 1'b1) tlast_taken++;
           sb.beat(vif.tdata, vif.tuser, vif.tlast);
         end
       end else prev_pending = 0;
@@ -685,6 +729,10 @@ class dln_monitor;
   dln_cfg base;
   bit words_on_track;
   virtual dln_tb_if vif;
+  // entries into and exits from TRACK, each between the input samples of two polls
+  int track_in_lo[$], track_in_hi[$], track_out_lo[$], track_out_hi[$];
+  bit in_track;
+  int poll_sent;
 
   function new(virtual dln_tb_if v, dln_apb a, dln_tx t, dln_driver d);
     vif = v;
@@ -728,6 +776,17 @@ class dln_monitor;
     bit [2:0] known = v[17:15];
     int nsym = v[31:20];
     bit ok;
+    if (st == ST_TRACK && !in_track) begin
+      track_in_lo.push_back(poll_sent);
+      track_in_hi.push_back(drv.sent);
+      in_track = 1;
+    end
+    if (st != ST_TRACK && in_track) begin
+      track_out_lo.push_back(poll_sent);
+      track_out_hi.push_back(drv.sent);
+      in_track = 0;
+    end
+    poll_sent = drv.sent;
     if (st != prev_state) begin
       history = {history, $sformatf(" %0d@%0d", st, vif.cycle)};
       ok = 0;
@@ -751,6 +810,16 @@ class dln_monitor;
     if (known[0] && !prev_known[0] && st != ST_GUARD) check_once(0, "size adopted outside GUARD");
     prev_state = st;
     prev_known = known;
+  endfunction
+
+  // a reset ends TRACK at a known input sample
+  function void track_break(int at);
+    if (in_track) begin
+      track_out_lo.push_back(at);
+      track_out_hi.push_back(at);
+      in_track = 0;
+    end
+    poll_sent = at;
   endfunction
 
   // a decoded preamble's index against the preambles sent
@@ -829,6 +898,10 @@ class dln_env;
   int lock_lost_min, lock_lost_max;
   int decode_err_min, decode_err_max;
   int mismatch_min, mismatch_max;
+  int weak_min, weak_max;
+  int busy_min, busy_max;
+  int stats_from;  // input sample from which the counters count, the last rst_n
+  bit pre_absent[int];  // frames sent without their preamble
   real mer_margin;
   bit check_words;
   int unsigned irq_enable;
@@ -857,6 +930,11 @@ class dln_env;
     decode_err_max = 0;
     mismatch_min = 0;
     mismatch_max = 0;
+    weak_min = 0;
+    weak_max = 0;
+    busy_min = 0;
+    busy_max = 0;
+    stats_from = 0;
     mer_margin = 1.5;
     check_words = 1;
     irq_enable = 32'h3FF;
@@ -1022,6 +1100,9 @@ class dln_env;
     vif.rst_n = 1;
     apb.in_reset = 0;
     apb.busy = 0;
+    mon.track_break(drv.sent);
+    stats_from = drv.sent;
+    sink.tlast_taken = 0;
   endtask
 
   task start();
@@ -1102,6 +1183,40 @@ class dln_env;
     end
   endtask
 
+  // Frame starts in TRACK, and those of frames sent without a preamble. The core's frame-start event
+  // for a preamble sent at input sample p lies between p and the end of its window, at most
+  // FRAME_EVENT_SPAN later, so a start that close to an entry into or exit from TRACK may count or not.
+  localparam int FRAME_EVENT_SPAN = 6000;
+
+  function void expected_frames(output int lo, output int hi, output int miss_lo, output int miss_hi);
+    int span = (base.fft_log2 > 13) ? 2 * FRAME_EVENT_SPAN : FRAME_EVENT_SPAN;
+    lo = 0;
+    hi = 0;
+    miss_lo = 0;
+    miss_hi = 0;
+    foreach (mon.frame_rx_start[f]) begin
+      int p = mon.frame_rx_start[f];
+      bit surely = 0, maybe = 0;
+      if (p < stats_from || p >= drv.sent) continue;
+      foreach (mon.track_in_lo[i]) begin
+        int out_lo = (i < mon.track_out_lo.size()) ? mon.track_out_lo[i] : 32'h7FFF_FFFF;
+        int out_hi = (i < mon.track_out_hi.size()) ? mon.track_out_hi[i] : 32'h7FFF_FFFF;
+        if (mon.track_in_hi[i] < p && out_lo > p + span) surely = 1;
+        else if (mon.track_in_lo[i] <= p + span && out_hi >= p) maybe = 1;
+      end
+      if (surely || maybe) begin
+        hi++;
+        if (pre_absent.exists(f)) miss_hi++;
+      end
+      if (surely) begin
+        lo++;
+        if (pre_absent.exists(f)) miss_lo++;
+      end
+    end
+    // the start expected after the last frame falls at the end of the input
+    if (mon.in_track) hi++;
+  endfunction
+
   function bit seen_guard(int glen);
     foreach (tx.frame_cfg[i]) if (tx.frame_cfg[i].g == glen) return 1;
     return 0;
@@ -1110,6 +1225,8 @@ class dln_env;
   task final_checks();
     int unsigned st, irq_st, cfg_err, c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll;
     int unsigned freq, rate, trk_off, sig_res, sig_off, glen;
+    int unsigned c_out, c_frames, c_miss;
+    int frames_lo, frames_hi, miss_lo, miss_hi;
     real mer_dut, mer_model, mer_dm, exp_freq, exp_rate, carrier_word;
     mon.enabled = 0;
     sb.close();
@@ -1124,6 +1241,9 @@ class dln_env;
     apb.read(A_CNT_DROP_SYM, c_dsym);
     apb.read(A_CNT_DROP_CELL, c_dcell);
     apb.read(A_CNT_LOCK_LOST, c_ll);
+    apb.read(A_CNT_SYM_OUT, c_out);
+    apb.read(A_CNT_FRAMES, c_frames);
+    apb.read(A_CNT_PRE_MISS, c_miss);
     apb.read(A_FREQ_WORD, freq);
     apb.read(A_RATE_WORD, rate);
     apb.read(A_TRK_OFFSET, trk_off);
@@ -1135,6 +1255,18 @@ class dln_env;
 
     $display("counters: in_ovf %0d pre_busy %0d weak %0d decode_err %0d mismatch %0d drop_sym %0d drop_cell %0d lock_lost %0d",
              c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll);
+    expected_frames(frames_lo, frames_hi, miss_lo, miss_hi);
+    $display("counters: sym_out %0d frames %0d pre_miss %0d; testbench: %0d tlast beats, %0d to %0d frame starts in TRACK, %0d to %0d of them without a preamble",
+             c_out, c_frames, c_miss, sink.tlast_taken, frames_lo, frames_hi, miss_lo, miss_hi);
+    tb_check(c_out == sink.tlast_taken, $sformatf("CNT_SYM_OUT %0d, %0d symbols ended with tlast", c_out, sink.tlast_taken));
+    tb_check(c_frames >= frames_lo && c_frames <= frames_hi, $sformatf("CNT_FRAMES %0d, expected %0d to %0d", c_frames,
+                                                                       frames_lo, frames_hi));
+    tb_check(c_miss >= miss_lo && c_miss <= miss_hi, $sformatf("CNT_PRE_MISS %0d, expected %0d to %0d", c_miss, miss_lo,
+                                                               miss_hi));
+    tb_check(c_weak >= weak_min && c_weak <= weak_max, $sformatf("CNT_WEAK %0d, expected %0d to %0d", c_weak, weak_min,
+                                                                 weak_max));
+    tb_check(c_busy >= busy_min && c_busy <= busy_max, $sformatf("CNT_PRE_BUSY %0d, expected %0d to %0d", c_busy,
+                                                                 busy_min, busy_max));
     if (st[16]) tb_check(seen_guard(glen), $sformatf("GUARD_LEN %0d matches no frame sent", glen));
     $display("status: GUARD_LEN %0d STATE 0x%08x IRQ_STATUS 0x%03x CFG_ERR 0x%02x SIG_RESULT 0x%08x SIG_OFFSET 0x%08x FREQ_WORD 0x%08x RATE_WORD 0x%08x TRK_OFFSET 0x%02x",
              glen, st, irq_st, cfg_err, sig_res, sig_off, freq, rate, trk_off);

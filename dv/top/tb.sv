@@ -221,7 +221,7 @@ module tb;
     env.setup(list, 1);
     env.lock_lost_min = 1;
     env.lock_lost_max = 1;
-    env.sb.accounting = 0;
+    env.sb.restart_frame.push_back(change_frame);
     env.tx.add_idle(700);
     add_frames(a, change_frame);
     add_frames(b, frames - 2);
@@ -274,7 +274,6 @@ module tb;
     int unsigned v;
     bit err;
     env.setup(list, 1);
-    env.sb.accounting = 0;
     env.tx.add_idle(700);
     add_frames(c, frames + 7);
     env.tx.add_frame(c, -1, 1);
@@ -316,7 +315,6 @@ module tb;
     int unsigned v, status_before;
     bit err;
     env.setup(list, 1);
-    env.sb.accounting = 0;
     env.lock_lost_max = 1;
     env.tx.add_idle(700);
     add_frames(c, frames + 7);
@@ -328,6 +326,7 @@ module tb;
     env.apb.acquire();
     env.apb.transfer(1, A_CTRL, disable_core ? 32'h0 : 32'h3, 4'hF, v, err);
     env.sb.restart(0);
+    env.mon.track_break(env.drv.sent);
     env.apb.transfer(0, A_STATE, 0, 0, v, err, 1);
     env.apb.busy = 0;
     tb_check(!err && v[2:0] == (disable_core ? ST_IDLE : ST_SEARCH) && v[4] == 0 && v[17:15] == 0, $sformatf(
@@ -350,6 +349,8 @@ module tb;
     tb_check(env.sb.cells - cells_before >= env.min_cells, $sformatf("only %0d cells after the reset",
                                                                       env.sb.cells - cells_before));
   endtask
+
+`include "tests_acq.svh"
 
   // MAIN
   initial begin
@@ -375,6 +376,9 @@ module tb;
           "hwreset": t_hwreset();
           "swreset": t_swreset(0);
           "disable": t_swreset(1);
+          "acq": t_acq(CH_FLAT, 0, 1);
+          "acq_twelve": t_acq(CH_TWELVE, 1, 0);
+          "tables": t_tables();
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
