@@ -86,6 +86,66 @@ Top-level tests
      - Each reset alone in mid-traffic with an access in the first cycle
        after it
 
+   * - ``top_acq_flat``
+     - Requirement 3(c): 500 preambles at 10 dB SNR on a flat channel, each
+       after a software reset so that sig searches its full range, with S1,
+       S2 and the FFT size drawn per preamble, integer offsets drawn over plus
+       or minus 32 preamble carriers and fractional ones over plus or minus
+       half a carrier. Firmware serves each DECODED or WEAK interrupt and
+       reads SIG_RESULT, SIG_OFFSET, PRE_INDEX and PRE_FRAC. A preamble counts
+       as decoded when S1, S2 and the size are the ones sent, PRE_INDEX is
+       within 32 samples of its start, and the integer offset plus PRE_FRAC
+       is within half a carrier of the offset sent. At least 99 % must be
+       decoded
+   * - ``top_acq_twelve``
+     - The same run with the twelve-tap profile and every S2 on the 1K entry,
+       printed without a bound
+   * - ``top_tables``
+     - Every table written whole with contents the test draws (the entries
+       past each list's length with random words), read back whole, and the
+       banked registers read back after each write; the chain then runs on
+       them while firmware writes and reads, in bursts on one entry, CP and
+       TR entries, signature words and preamble map words that the core
+       reads in tracking. Each write leaves the core's result the same
+       whether it reads the old or the new entry, so any other value shows as
+       wrong cells or a lost lock. The tables are read back again at the end
+   * - ``top_hold_size_8k_32k``, ``top_hold_size_32k_8k``
+     - A preamble that changes the FFT size between 8K and 32K in tracking;
+       the symbols held behind it are discarded and not counted as drops
+   * - ``top_hold_bank_32k``
+     - The bank switch of ``top_bank_switch`` at 32K (DR-1)
+   * - ``top_hold_miss``
+     - 1K, GI 1/128, 20 symbols per frame, one frame sent without its
+       preamble in tracking: its symbols are output, CNT_PRE_MISS counts
+       it and the lock holds (DR-17)
+   * - ``top_hold_weak``
+     - New banked values for a frame whose preamble decodes weak: the frame
+       is output with them, CNT_WEAK counts one (DR-18)
+   * - ``top_hold_stall``
+     - 1K, GI 1/128, two symbols per frame, the banked values changed every
+       frame, and two stalls of five frames each. Every output symbol is
+       matched by its cells to a frame and compared with that frame's
+       values (DR-19)
+
+Every top-level test ends by checking the counters against the testbench's
+own counts:
+
+- CNT_SYM_OUT equals the number of ``tlast`` beats taken since the last
+  ``rst_n``.
+- CNT_FRAMES lies between the frame starts that fall inside TRACK for
+  certain and those that may. A start is uncertain when it lies within
+  6,000 samples (12,000 above 8K) before an entry into or exit from TRACK
+  as the state monitor saw it, or at the end of the input.
+- CNT_PRE_MISS counts, by the same rule, the frames sent without a
+  preamble.
+- CNT_WEAK and CNT_PRE_BUSY are within the range that the test sets, zero
+  unless the test sends a weak preamble.
+- CNT_DROP_SYM and CNT_DROP_CELL match the symbols missing from the output.
+  Across a software reset or clearing ENABLE the symbols cleared in flight
+  may each be counted or not, because the specification leaves that open.
+  After ``rst_n`` the count starts again. After a preamble that ends
+  tracking the symbols held behind it are not drops.
+
 ``make crosscheck`` exports the model's transforms and interleaver sequences
 and checks them against NumPy.
 
@@ -108,5 +168,9 @@ These cases wait for parts that are not built yet.
   tolerance.
 - Loop pairs across a preamble (DR-9) and the rate loop at 32K and 45 ppm
   (DR-6).
-- MER at 8K and 32K on the three channels (requirement 3(b)) and 500
-  preambles at 10 dB (requirement 3(c)) at the top level.
+- MER at 8K and 32K on the three channels (requirement 3(b)).
+- A preamble that finds the capture banks busy inside its window in
+  tracking (DR-17). With legal frames the previous decode ends before the
+  next preamble is detected, so it cannot be made at the ports.
+
+``dv/tests_long.list`` repeats the preamble runs on further seeds.

@@ -350,6 +350,13 @@ class dln_sb;
   // frames whose preamble ends tracking: the output resumes at a P2 symbol of a later frame, and the
   // symbols from that frame on until then are not drops
   int restart_frame[$];
+  // several received symbols that the output may be share a symbol index (one symbol per frame with
+  // drops): each output symbol is buffered whole and matched to the candidate its cells are nearest
+  bit match_by_content;
+  bit [31:0] held_data[$];
+  bit [13:0] held_user[$];
+  bit held_last[$];
+  dln_sym forced;
 
   function new(dln_tx t, dln_driver d);
     tx = t;
@@ -381,9 +388,30 @@ class dln_sb;
     return -1;
   endfunction
 
+  function dln_sym nearest(int idx, int count);
+    dln_sym best = null;
+    real best_err = 0.0;
+    foreach (tx.syms[i]) begin
+      dln_sym s = tx.syms[i];
+      real e = 0.0;
+      if (s.l != idx || s.seq <= last_seq || s.end_rx > drv.sent || s.cd != count) continue;
+      if (drv.sent - s.end_rx > max_lag_symbols * (s.cfg.n + s.cfg.g) + 2048 + max_lag_extra) continue;
+      foreach (held_data[q]) begin
+        e += ($signed(held_data[q][11:0]) / 512.0 - s.v_re[q]) ** 2;
+        e += ($signed(held_data[q][23:12]) / 512.0 - s.v_im[q]) ** 2;
+      end
+      if (best == null || e < best_err) begin
+        best = s;
+        best_err = e;
+      end
+    end
+    return best;
+  endfunction
+
   // matching symbol of a first beat: the latest when resynchronizing, else the next one
   function dln_sym find(int idx);
     dln_sym best = null;
+    if (forced != null) return forced;
     foreach (tx.syms[i]) begin
       dln_sym s = tx.syms[i];
       if (s.l != idx || s.seq <= last_seq || s.end_rx > drv.sent) continue;
@@ -420,6 +448,23 @@ class dln_sb;
   endfunction
 
   function void beat(bit [31:0] data, bit [13:0] user, bit last);
+    if (match_by_content && forced == null) begin
+      held_data.push_back(data);
+      held_user.push_back(user);
+      held_last.push_back(last);
+      if (!last) return;
+      forced = held_user[0][12] ? nearest(held_user[0][11:0], held_data.size()) : null;
+      foreach (held_data[q]) beat_one(held_data[q], held_user[q], held_last[q]);
+      forced = null;
+      held_data.delete();
+      held_user.delete();
+      held_last.delete();
+      return;
+    end
+    beat_one(data, user, last);
+  endfunction
+
+  function void beat_one(bit [31:0] data, bit [13:0] user, bit last);
     int idx = user[11:0];
     bit first = user[12];
     bit p2f = user[13];

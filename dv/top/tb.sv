@@ -379,6 +379,12 @@ module tb;
           "acq": t_acq(CH_FLAT, 0, 1);
           "acq_twelve": t_acq(CH_TWELVE, 1, 0);
           "tables": t_tables();
+          "hold_size_8k_32k": t_hold_size(13, 15);
+          "hold_size_32k_8k": t_hold_size(15, 13);
+          "hold_bank_32k": t_hold_bank(15);
+          "hold_miss": t_hold_miss();
+          "hold_weak": t_hold_weak();
+          "hold_stall": t_hold_stall();
           default: $fatal(1, "unknown test %s", test);
         endcase
       end

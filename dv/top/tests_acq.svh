@@ -342,3 +342,175 @@
     table_read_back(A_SIGNATURES, sig_img, 32'hFF_FFFF, "signatures after the run");
     table_read_back(A_PREMAP, map_img, 32'hFFFF_FFFF, "preamble map after the run");
   endtask
+
+  // PREAMBLE-DECODE HOLD
+  // frame formats for sizes to 32K: Dx of 6 keeps C / Dx + 1 inside the grid store
+  function automatic dln_cfg hold_cfg(int lg);
+    dln_cfg c = flat_cfg(lg);
+    if (lg > 11) begin
+      c.dx = 6;
+      c.gi_frac = 128;
+      c.nsym = (lg > 13) ? 2 : 3;
+    end
+    return c;
+  endfunction
+
+  // a preamble that changes the FFT size in tracking; the symbols held behind it are discarded
+  task automatic t_hold_size(int lg_a, int lg_b);
+    dln_cfg a = hold_cfg(lg_a);
+    dln_cfg b = hold_cfg(lg_b);
+    dln_cfg list[$];
+    int change_frame = 8;
+    list = '{a, b};
+    env.setup(list, 1);
+    env.lock_lost_min = 1;
+    env.lock_lost_max = 1;
+    env.sb.restart_frame.push_back(change_frame);
+    env.tx.add_idle(700);
+    add_frames(a, change_frame);
+    add_frames(b, frames - 2);
+    env.tx.add_frame(b, -1, 1);
+    run_plan();
+    fork
+      begin
+        while (!(env.drv.sent >= frame_end_rx(change_frame - 1) + 20)) @(negedge clk);
+        env.fw.load_banked(b);
+      end
+    join_none
+    env.wait_done();
+    tb_check(env.sb.sizes_seen.exists(a.n), $sformatf("no %0d-point symbol output", a.n));
+    tb_check(env.sb.sizes_seen.exists(b.n), $sformatf("no %0d-point symbol output after the size change", b.n));
+  endtask
+
+  // DR-1 at 32K: banked registers change at a frame boundary with the last symbol in flight
+  task automatic t_hold_bank(int lg);
+    dln_cfg a = hold_cfg(lg);
+    dln_cfg b = hold_cfg(lg);
+    dln_cfg list[$];
+    int change_frame = frames - 3;
+    b.dx = 12;
+    b.dy = 2;
+    b.dp2 = 6;
+    b.qam16 = 0;
+    b.independent = 1;
+    list = '{a, b};
+    env.setup(list, 0);
+    env.tx.add_idle(700);
+    add_frames(a, change_frame);
+    add_frames(b, 3);
+    env.tx.add_frame(b, -1, 1);
+    run_plan();
+    fork
+      begin
+        while (!(env.drv.sent >= frame_end_rx(change_frame - 1) + 20)) @(negedge clk);
+        env.fw.load_banked(b);
+      end
+    join_none
+    env.wait_done();
+    tb_check(env.sb.symbols > 0 && env.tx.syms[env.sb.last_seq].cfg == b, "no symbol of the second register set output");
+  endtask
+
+  // DR-17: frame k is sent without its preamble; its frame start is confirmed at the end of the window,
+  // its symbols are output and the miss is counted
+  task automatic t_hold_miss();
+    dln_cfg c = flat_cfg(10);
+    dln_cfg list[$] = '{c};
+    int missing_frame = frames - 2;
+    c.gi_frac = 32;
+    c.nsym = 20;
+    env.setup(list, 1);
+    env.tx.add_idle(700);
+    add_frames(c, frames);
+    env.tx.add_frame(c, -1, 1);
+    for (int n = env.tx.frame_start[missing_frame]; n < env.tx.frame_start[missing_frame] + 2048; n++) begin
+      env.tx.s_re[n] = 0.0;
+      env.tx.s_im[n] = 0.0;
+    end
+    env.pre_absent[missing_frame] = 1;
+    run_plan();
+    env.wait_done();
+    tb_check(env.mon.in_track, "tracking did not last to the end");
+    foreach (env.tx.syms[i])
+      if (env.tx.syms[i].frame == missing_frame)
+        tb_check(env.tx.syms[i].seq <= env.sb.last_seq, $sformatf(
+                 "symbol l %0d of the frame without a preamble is after the last symbol output", env.tx.syms[i].l));
+  endtask
+
+  // DR-18: new banked values for frame k, whose preamble decodes weak; its frame start still adopts them
+  task automatic t_hold_weak();
+    dln_cfg a = flat_cfg(10);
+    dln_cfg b = flat_cfg(10);
+    dln_cfg list[$];
+    int change_frame = frames - 3;
+    bit [255:0] kept, sent;
+    list = '{a, b};
+    env.setup(list, 1);
+    env.weak_min = 1;
+    env.weak_max = 1;
+    env.tx.add_idle(700);
+    add_frames(a, change_frame);
+    // a signature far from every S2 loaded, so both distances cannot be within their thresholds
+    kept = env.tab.s2[b.s2_index];
+    for (int w = 0; w < 8; w++) sent[32*w+:32] = env.rng.bits32();
+    env.tab.s2[b.s2_index] = sent;
+    env.tx.add_frame(b);
+    env.tab.s2[b.s2_index] = kept;
+    add_frames(b, 3);
+    env.tx.add_frame(b, -1, 1);
+    foreach (env.tab.s2[j])
+      $display("weak: frame %0d carries an S2 at distance %0d from S2 %0d", change_frame, $countones(sent ^ env.tab.s2[j]), j);
+    run_plan();
+    fork
+      begin
+        while (!(env.drv.sent >= frame_end_rx(change_frame - 1) + 20)) @(negedge clk);
+        $display("weak: second register set written at input sample %0d", env.drv.sent);
+        env.fw.load_banked(b);
+      end
+    join_none
+    env.wait_done();
+    foreach (env.tx.syms[i])
+      if (env.tx.syms[i].frame == change_frame)
+        tb_check(env.tx.syms[i].seq <= env.sb.last_seq, $sformatf(
+                 "symbol l %0d of the frame with the weak preamble is after the last symbol output", env.tx.syms[i].l));
+  endtask
+
+  // DR-19: two symbols per frame at 1K and the shortest guard, the banked values changed for every frame,
+  // and output stalls that drop frames across two adoptions; every cell output must match its own frame.
+  // One symbol per frame gives the guard correlator no pair of symbol peaks, so acquisition stays in GUARD.
+  // Each output symbol is matched to a frame by its cells, since the symbol index repeats every frame.
+  task automatic t_hold_stall();
+    dln_cfg a = flat_cfg(10);
+    dln_cfg b = flat_cfg(10);
+    dln_cfg list[$];
+    int first_change = 20;
+    int total = 44;
+    a.gi_frac = 32;
+    b.gi_frac = 32;
+    a.nsym = 2;
+    b.nsym = 2;
+    b.qam16 = 0;
+    list = '{a, b};
+    env.setup(list, 1);
+    env.tx.add_idle(700);
+    for (int f = 0; f < total; f++) env.tx.add_frame((f >= first_change && f % 2 == 1) ? b : a, -1, f == total - 1);
+    env.sink.mode = 3;
+    env.sink.stall_cycles = 5 * 7 * a.l_frame;
+    env.sink.stall_gap = 8 * 7 * a.l_frame;
+    env.sink.stall_count = 2;
+    env.sb.max_lag_extra = env.sink.stall_cycles / 7;
+    env.sb.match_by_content = 1;
+    env.allow_drops = 1;
+    env.expect_drops = 1;
+    run_plan();
+    env.sink.next_stall = env.drv.t0 + 7 * longint'(env.tx.frame_start[first_change + 2]);
+    fork
+      begin
+        for (int f = first_change; f < total; f++) begin
+          while (!(env.drv.sent >= frame_end_rx(f - 1) + 20)) @(negedge clk);
+          env.fw.load_banked(env.tx.frame_cfg[f]);
+        end
+      end
+    join_none
+    env.wait_done();
+    tb_check(env.sink.stalls_done == 2, $sformatf("%0d of 2 stalls made", env.sink.stalls_done));
+  endtask
