@@ -946,6 +946,9 @@ class dln_env;
   int weak_min, weak_max;
   int busy_min, busy_max;
   int stats_from;  // input sample from which the counters count, the last rst_n
+  // symbols whose tlast may have entered the output buffer that a software reset cleared; whether
+  // CNT_SYM_OUT counted them is left open
+  int sym_out_slack;
   bit pre_absent[int];  // frames sent without their preamble
   real mer_margin;
   bit check_words;
@@ -980,6 +983,7 @@ class dln_env;
     busy_min = 0;
     busy_max = 0;
     stats_from = 0;
+    sym_out_slack = 0;
     mer_margin = 1.5;
     check_words = 1;
     irq_enable = 32'h3FF;
@@ -1148,6 +1152,7 @@ class dln_env;
     mon.track_break(drv.sent);
     stats_from = drv.sent;
     sink.tlast_taken = 0;
+    sym_out_slack = 0;
   endtask
 
   task start();
@@ -1303,7 +1308,8 @@ class dln_env;
     expected_frames(frames_lo, frames_hi, miss_lo, miss_hi);
     $display("counters: sym_out %0d frames %0d pre_miss %0d; testbench: %0d tlast beats, %0d to %0d frame starts in TRACK, %0d to %0d of them without a preamble",
              c_out, c_frames, c_miss, sink.tlast_taken, frames_lo, frames_hi, miss_lo, miss_hi);
-    tb_check(c_out == sink.tlast_taken, $sformatf("CNT_SYM_OUT %0d, %0d symbols ended with tlast", c_out, sink.tlast_taken));
+    tb_check(c_out >= sink.tlast_taken && c_out <= sink.tlast_taken + sym_out_slack, $sformatf(
+             "CNT_SYM_OUT %0d, %0d symbols ended with tlast (%0d more allowed)", c_out, sink.tlast_taken, sym_out_slack));
     tb_check(c_frames >= frames_lo && c_frames <= frames_hi, $sformatf("CNT_FRAMES %0d, expected %0d to %0d", c_frames,
                                                                        frames_lo, frames_hi));
     tb_check(c_miss >= miss_lo && c_miss <= miss_hi, $sformatf("CNT_PRE_MISS %0d, expected %0d to %0d", c_miss, miss_lo,

@@ -344,13 +344,16 @@
   endtask
 
   // PREAMBLE-DECODE HOLD
-  // frame formats for sizes to 32K: Dx of 6 keeps C / Dx + 1 inside the grid store
+  // frame formats for sizes to 32K: Dx of 6 keeps C / Dx + 1 inside the grid store, and a lower level
+  // keeps the pilot peaks of the large symbols inside the 12-bit input
   function automatic dln_cfg hold_cfg(int lg);
     dln_cfg c = flat_cfg(lg);
     if (lg > 11) begin
       c.dx = 6;
       c.gi_frac = 128;
       c.nsym = (lg > 13) ? 2 : 3;
+      c.level_rms = 200;
+      void'($value$plusargs("NSYM_LARGE=%d", c.nsym));
     end
     return c;
   endfunction
