@@ -86,8 +86,9 @@ Top-level tests
      - Each reset alone in mid-traffic with an access in the first cycle
        after it
 
-   * - ``top_acq_flat``
-     - Requirement 3(c): 500 preambles at 10 dB SNR on a flat channel, each
+   * - ``top_acq_flat_1``, ``top_acq_flat_2``
+     - Requirement 3(c): 500 preambles (two seeds of 250) at 10 dB SNR on a
+       flat channel, each
        after a software reset so that sig searches its full range, with S1,
        S2 and the FFT size drawn per preamble, integer offsets drawn over plus
        or minus 32 preamble carriers and fractional ones over plus or minus
@@ -95,9 +96,9 @@ Top-level tests
        reads SIG_RESULT, SIG_OFFSET, PRE_INDEX and PRE_FRAC. A preamble counts
        as decoded when S1, S2 and the size are the ones sent, PRE_INDEX is
        within 32 samples of its start, and the integer offset plus PRE_FRAC
-       is within half a carrier of the offset sent. At least 99 % must be
-       decoded
-   * - ``top_acq_twelve``
+       is within half a carrier of the offset sent. At least 99 % of each
+       seed's preambles must be decoded
+   * - ``top_acq_twelve_1``, ``top_acq_twelve_2``
      - The same run with the twelve-tap profile and every S2 on the 1K entry,
        printed without a bound
    * - ``top_tables``
@@ -173,4 +174,5 @@ These cases wait for parts that are not built yet.
   tracking (DR-17). With legal frames the previous decode ends before the
   next preamble is detected, so it cannot be made at the ports.
 
-``dv/tests_long.list`` repeats the preamble runs on further seeds.
+``dv/tests_long.list`` runs 500 preambles on a third seed in one run, on
+both channels.

@@ -570,6 +570,7 @@ class dln_sb;
     end
 
     where = $sformatf("frame %0d l %0d q %0d", cur.frame, cur.l, q);
+    if (q < cur.cd) where = {where, $sformatf(" (carrier %0d)", cur.dpos[cur.h[q]])};
     if (q >= cur.cd) begin
       tb_error($sformatf("%s: more cells than the symbol's %0d", where, cur.cd));
       field_errors++;

@@ -351,7 +351,7 @@
     if (lg > 11) begin
       c.dx = 6;
       c.gi_frac = 128;
-      c.nsym = (lg > 13) ? 2 : 3;
+      c.nsym = 3;
       c.level_rms = 200;
       void'($value$plusargs("NSYM_LARGE=%d", c.nsym));
     end
