@@ -34,8 +34,11 @@ Unit tests
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, rate estimates
    * - ``unit_fft``
-     - 64 to 8K points against NumPy, radix-2 pass, block floating point,
-       preamble transform, fill, swap and abort, the delay-line port
+     - 64 to 32K points against NumPy (16K and 32K on full-scale and
+       low-level random input, written at start-up by the vector script),
+       SQNR and the worst bin against the error's spread, radix-2 pass,
+       block floating point, preamble transform, fill, swap and abort, the
+       delay-line port
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load
@@ -68,6 +71,17 @@ Top-level tests
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
      - The chain end to end on a flat channel, every cell compared, MER
        within 0.5 dB of the reference receiver
+   * - ``top_e2e_4k`` to ``top_e2e_32k``, ``top_e2e_4k_small``,
+       ``top_e2e_8k_small``
+     - The chain at 4K to 32K on a flat channel, six frames, MER within
+       0.5 dB, every symbol from the end of its window to its last carrier
+       at fdi within one symbol period
+   * - ``top_e2e_8k_ext``, ``top_e2e_16k_ext``, ``top_e2e_32k_ext``
+     - Extended carriers with Ksp of 6 and an integer offset of nearly 32
+       preamble carriers, the edge of the preamble search
+   * - ``top_e2e_32k_gi128``
+     - 32K at the shortest guard, 1/128, where a symbol period is 231,168
+       cycles (requirement 3(d))
    * - ``top_random``
      - Random size, guard, pilot pattern, tables, offsets, channel and
        backpressure
@@ -85,14 +99,12 @@ Top-level tests
    * - ``top_hw_reset``, ``top_sw_reset``, ``top_disable``
      - Each reset alone in mid-traffic with an access in the first cycle
        after it
-
    * - ``top_acq_flat_1``, ``top_acq_flat_2``
      - Requirement 3(c): 500 preambles (two seeds of 250) at 10 dB SNR on a
-       flat channel, each
-       after a software reset so that sig searches its full range, with S1,
-       S2 and the FFT size drawn per preamble, integer offsets drawn over plus
-       or minus 32 preamble carriers and fractional ones over plus or minus
-       half a carrier. Firmware serves each DECODED or WEAK interrupt and
+       flat channel, each after a software reset so that sig searches its
+       full range, with S1, S2 and the FFT size drawn per preamble, integer
+       offsets drawn over plus or minus 32 preamble carriers and fractional
+       ones over plus or minus half a carrier. Firmware serves each DECODED or WEAK interrupt and
        reads SIG_RESULT, SIG_OFFSET, PRE_INDEX and PRE_FRAC. A preamble counts
        as decoded when S1, S2 and the size are the ones sent, PRE_INDEX is
        within 32 samples of its start, and the integer offset plus PRE_FRAC

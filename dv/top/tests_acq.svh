@@ -344,16 +344,14 @@
   endtask
 
   // PREAMBLE-DECODE HOLD
-  // frame formats for sizes to 32K: Dx of 6 keeps C / Dx + 1 inside the grid store, and a lower level
-  // keeps the pilot peaks of the large symbols inside the 12-bit input
+  // frame formats for sizes to 32K: Dx of 6 keeps C / Dx + 1 inside the grid store; two symbols per
+  // frame at 32K let the guard correlator adopt 1/16 for a guard of 1/32, so frames carry three
   function automatic dln_cfg hold_cfg(int lg);
     dln_cfg c = flat_cfg(lg);
     if (lg > 11) begin
       c.dx = 6;
       c.gi_frac = 128;
       c.nsym = 3;
-      c.level_rms = 200;
-      void'($value$plusargs("NSYM_LARGE=%d", c.nsym));
     end
     return c;
   endfunction
@@ -366,6 +364,7 @@
     int change_frame = 8;
     list = '{a, b};
     env.setup(list, 1);
+    long_prbs();
     env.lock_lost_min = 1;
     env.lock_lost_max = 1;
     env.sb.restart_frame.push_back(change_frame);
@@ -398,6 +397,7 @@
     b.independent = 1;
     list = '{a, b};
     env.setup(list, 0);
+    long_prbs();
     env.tx.add_idle(700);
     add_frames(a, change_frame);
     add_frames(b, 3);

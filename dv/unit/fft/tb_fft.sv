@@ -9,6 +9,7 @@ module tb_fft #(
   localparam int DL_LAT = 3;
   localparam int CAP_DEPTH = 256;
   localparam string CASE_DIR = "dv/tests/cases/fft/";
+  localparam string GENERATOR = "python3 dv/py/fft_vectors.py --large --out ";
   // The chain may lose 0.5 dB of MER at 30 dB SNR, so all implementation noise
   // stays 39 dB under the signal. Half of that noise power goes to the FFT.
   localparam real SQNR_MIN_DB = 42.0;
@@ -16,6 +17,9 @@ module tb_fft #(
   // Small inputs end at exponent 0, where the output grid itself limits the
   // SQNR. The bound is then the SQNR of ideal rounding to that grid, less a margin.
   localparam real GRID_MARGIN_DB = 4.0;
+  // A bin whose error stands far out of the error's spread is a bias or a bad
+  // twiddle, which the SQNR over all bins hides at 8K and above.
+  localparam real OUTLIER_SIGMA = 6.0;
   localparam longint WATCHDOG_CYCLES = 5_000_000;
   localparam int N = 32768;
   localparam int SYMBOL_CYCLES = 231168;  // 33,024 samples x 7 cycles, GI 1/128
@@ -65,6 +69,10 @@ module tb_fft #(
   logic [23:0] fft_rd_data;
   logic        work_done = 1'b0;
   logic        fft_drop;
+  logic [ 1:0] sync_open = 2'b00;
+  logic [ 1:0] sync_discard = 2'b00;
+  logic        fft_tag;
+  logic        fft_tag_bank;
 
   dln_fft #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
@@ -79,6 +87,8 @@ module tb_fft #(
       .sync_fill_data (sync_fill_data),
       .sync_fill_done (sync_fill_done),
       .sync_fill_desc (sync_fill_desc),
+      .sync_open      (sync_open),
+      .sync_discard   (sync_discard),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -101,7 +111,9 @@ module tb_fft #(
       .fft_rd_addr    (fft_rd_addr),
       .fft_rd_data    (fft_rd_data),
       .work_done      (work_done),
-      .fft_drop       (fft_drop)
+      .fft_drop       (fft_drop),
+      .fft_tag        (fft_tag),
+      .fft_tag_bank   (fft_tag_bank)
   );
 
   // CAPTURE BANK MODEL
@@ -123,6 +135,15 @@ module tb_fft #(
   int abort_count = 0;
   int drop_count = 0;
   int pre_done_count = 0;
+  int tag_count = 0;
+  logic last_tag_bank = 1'b0;
+  always @(posedge clk) begin
+    if (fft_tag) begin
+      tag_count <= tag_count + 1;
+      last_tag_bank <= fft_tag_bank;
+    end
+  end
+
   always @(posedge clk) begin
     if (fft_work_abort) abort_count <= abort_count + 1;
     if (fft_drop) drop_count <= drop_count + 1;
@@ -172,9 +193,22 @@ module tb_fft #(
   logic [23:0] pre_in_mem[1024];
   logic [63:0] pre_out_mem[1024];
 
-  task automatic load_case(input string name);
-    $readmemh({CASE_DIR, name, ".in.hex"}, in_mem);
-    $readmemh({CASE_DIR, name, ".out.hex"}, out_mem);
+  string large_dir = "build/cases/fft/";
+
+  task automatic load_case(input string name, input string dir = CASE_DIR);
+    int fd = $fopen({dir, name, ".out.hex"}, "r");
+    if (fd == 0) $fatal(1, "case %s not found in %s", name, dir);
+    $fclose(fd);
+    $readmemh({dir, name, ".in.hex"}, in_mem);
+    $readmemh({dir, name, ".out.hex"}, out_mem);
+  endtask
+
+  // 16K and 32K vectors are written at start-up from the committed generator
+  task automatic make_large_cases();
+    int status;
+    void'($value$plusargs("LARGE_CASES=%s", large_dir));
+    status = $system({GENERATOR, large_dir});
+    if (status != 0) $fatal(1, "vector generator failed with status %0d", status);
   endtask
 
   function automatic real mant(input logic [11:0] value);
@@ -192,6 +226,7 @@ module tb_fft #(
     real sqnr;
     real grid_sqnr;
     real bound;
+    real spread;
     for (int b = 0; b < n; b++) begin
       logic [23:0] got;
       logic [63:0] expected = preamble ? pre_out_mem[b] : out_mem[b];
@@ -217,8 +252,13 @@ module tb_fft #(
     sqnr = (err == 0.0) ? 200.0 : 10.0 * $log10(sig / err);
     grid_sqnr = (grid == 0.0) ? 200.0 : 10.0 * $log10(sig / grid);
     bound = (grid_sqnr - GRID_MARGIN_DB < sqnr_min) ? grid_sqnr - GRID_MARGIN_DB : sqnr_min;
-    $display("- case %s N=%0d exp=%2d worst error %6.2f LSB  SQNR %6.1f dB (min %4.1f)", name, n,
-             exponent, worst, sqnr, bound);
+    spread = $sqrt(err / (2.0 * n)) / scale;
+    $display("- case %s N=%0d exp=%2d worst error %6.2f LSB (%4.1f sigma)  SQNR %6.1f dB (min %4.1f)", name, n,
+             exponent, worst, (spread == 0.0) ? 0.0 : worst / spread, sqnr, bound);
+    if (worst > OUTLIER_SIGMA * spread + 1.0) begin
+      errors++;
+      $error("%s: worst error %0.2f LSB is %0.1f times the rms error", name, worst, worst / spread);
+    end
     if (sqnr < bound) begin
       errors++;
       $error("%s: SQNR %0.1f dB below %0.1f dB", name, sqnr, bound);
@@ -302,6 +342,7 @@ module tb_fft #(
     logic [31:0] desc = $urandom;
     desc[19:16] = 4'(log2);
     desc[24:20] = 5'd0;
+    desc[27] = 1'b0;
     return desc;
   endfunction
 
@@ -310,13 +351,13 @@ module tb_fft #(
   endfunction
 
   // one symbol from fill to checked spectrum
-  task automatic run_symbol(input string kind, input int log2);
+  task automatic run_symbol(input string kind, input int log2, input string dir = CASE_DIR);
     string name = $sformatf("%s_%0d", kind, 1 << log2);
     int n = 1 << log2;
     logic [31:0] desc = make_desc(log2);
     longint cycles;
     longint budget = longint'(passes(log2)) * (n / 4 + 40) + 40;
-    load_case(name);
+    load_case(name, dir);
     fill(n, desc, 1'b1, '0);
     wait_valid(cycles);
     if (fft_work_desc[19:0] !== desc[19:0] || fft_work_desc[31:25] !== desc[31:25]) begin
@@ -715,6 +756,101 @@ module tb_fft #(
     if (fft_work_valid) release_work();
   endtask
 
+  // HELD SYMBOLS
+  // A held symbol is transformed but not offered until its bank's frame
+  // leaves sync_open. It is then offered as filled, or with DISCARD set when
+  // the frame ended tracking, and a held symbol met by the next swap is
+  // dropped without an abort.
+  task automatic expect_true(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic logic [31:0] held_desc(input int log2, input logic bank);
+    logic [31:0] desc = make_desc(log2);
+    desc[15] = bank;
+    desc[25] = 1'b0;
+    desc[27] = 1'b1;
+    return desc;
+  endfunction
+
+  task automatic hold_tests();
+    logic [31:0] desc;
+    int tags, drops, aborts;
+    longint cycles;
+
+    // released with its bank
+    sync_open <= 2'b01;
+    desc = held_desc(8, 1'b0);
+    tags = tag_count;
+    load_case("random_256");
+    fill(256, desc, 1'b1, '0);
+    repeat (4 * (256 / 4 + 40) + 200) @(posedge clk);
+    expect_true(!fft_work_valid, "held symbol offered while its frame is open");
+    expect_true(tag_count == tags, "held symbol tagged while its frame is open");
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    expect_true(cycles < 8, $sformatf("held symbol offered %0d cycles after the verdict", cycles));
+    expect_true(!fft_work_desc[27] && !fft_work_desc[25], "released symbol keeps HOLD or has DISCARD");
+    expect_true(fft_work_desc[19:0] == desc[19:0], "released symbol's descriptor changed");
+    repeat (2) @(posedge clk);
+    expect_true(tag_count == tags + 1 && last_tag_bank == 1'b0, "release did not tag bank 0");
+    read_out(256, 1'b1);
+    check_spectrum("held_256", 256, int'(fft_work_desc[24:20]), 1'b0, SQNR_MIN_DB, 0.0);
+    release_work();
+
+    // released before the transform ends, offered when it ends
+    sync_open <= 2'b10;
+    desc = held_desc(11, 1'b1);
+    tags = tag_count;
+    load_case("random_2048");
+    fill(2048, desc, 1'b1, '0);
+    repeat (20) @(posedge clk);
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    expect_true(tag_count == tags + 1 && last_tag_bank == 1'b1, "early release did not tag bank 1");
+    read_out(2048, 1'b1);
+    check_spectrum("held_2048", 2048, int'(fft_work_desc[24:20]), 1'b0, SQNR_MIN_DB, 0.0);
+    release_work();
+
+    // discarded: offered with DISCARD, without a tag
+    sync_open <= 2'b10;
+    desc = held_desc(8, 1'b1);
+    tags = tag_count;
+    load_case("random_256");
+    fill(256, desc, 1'b1, '0);
+    repeat (600) @(posedge clk);
+    sync_open    <= 2'b00;
+    sync_discard <= 2'b10;
+    wait_valid(cycles);
+    expect_true(!fft_work_desc[27] && fft_work_desc[25], "discarded symbol not offered with DISCARD alone");
+    expect_true(tag_count == tags, "discarded symbol tagged");
+    release_work();
+    sync_discard <= 2'b00;
+
+    // a held symbol met by the next swap is dropped, neither aborted nor ended
+    sync_open <= 2'b01;
+    tags   = tag_count;
+    drops  = drop_count;
+    aborts = abort_count;
+    fill(256, held_desc(8, 1'b0), 1'b1, '0);
+    repeat (600) @(posedge clk);
+    desc = make_desc(8);
+    desc[25] = 1'b0;
+    fill(256, desc, 1'b1, '0);
+    repeat (3) @(posedge clk);
+    expect_true(drop_count == drops + 1, "held symbol not dropped at the swap");
+    expect_true(abort_count == aborts, "held symbol aborted at the swap");
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    expect_true(fft_work_desc[27] == 1'b0 && fft_work_desc[19:0] == desc[19:0],
+                "symbol after the dropped held one not offered as filled");
+    expect_true(tag_count == tags, "the dropped held symbol was tagged later");
+    release_work();
+  endtask
+
   // MAIN
   initial begin
     longint cycles;
@@ -741,9 +877,18 @@ module tb_fft #(
     for (int log2 = 6; log2 <= 11; log2++) run_symbol("random", log2);
     foreach (KINDS[k]) foreach (SIZES[s]) run_symbol(KINDS[k], SIZES[s]);
     run_symbol("random", 13);
+    if (FFT_MAX_LOG2 == 15) begin
+      make_large_cases();
+      for (int log2 = 14; log2 <= 15; log2++) begin
+        run_symbol("random", log2, large_dir);
+        run_symbol("low", log2, large_dir);
+      end
+    end
 
     $display("- swap, abort and drop");
     swap_tests();
+    $display("- held symbols");
+    hold_tests();
     $display("- preamble and symbol priority");
     priority_tests();
     if (FFT_MAX_LOG2 == 15) begin
