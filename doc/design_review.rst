@@ -164,7 +164,8 @@ Findings of the second review
        without a cell.
      - ``unit_fft`` (hold, release, discard and drop of a held symbol);
        ``unit_sync`` (``held_size_change``); ``top_size_change`` (1K to 2K in
-       tracking)
+       tracking); ``top_hold_size_8k_32k`` and ``top_hold_size_32k_8k``
+       (passes)
 
 Findings of the review of the preamble-decode hold
 --------------------------------------------------
@@ -189,7 +190,9 @@ Findings of the review of the preamble-decode hold
        decode of a capture outside the window ends no hold.
      - ``unit_sync`` (``held_1k``: a busy preamble, a missing preamble with
        its CNT_PRE_MISS event, and a missing decode each end the hold at the
-       specified sample)
+       specified sample); ``top_hold_miss`` (a frame sent without its
+       preamble is output and counted, passes). A busy preamble inside its
+       window cannot be made at the ports with legal frames
    * - DR-18
      - Firmware writes new banked registers for frame k with the cell count
        unchanged, and preamble k decodes weak. Nothing is adopted, so frame
@@ -199,7 +202,7 @@ Findings of the review of the preamble-decode hold
        confirms, not only at a strong decode.
      - ``unit_sync`` (one adoption per frame start, at a weak decode and at a
        missing preamble too, and every output window carries its frame's
-       bank); ``top_bank_switch``
+       bank); ``top_bank_switch``; ``top_hold_weak`` (passes)
    * - DR-19
      - 1K, one symbol per frame, registers changed every frame, output
        stalled. A later adoption writes the bank of a symbol that fdi has not
@@ -210,7 +213,9 @@ Findings of the review of the preamble-decode hold
        counted if the wait outlasts their swap.
      - ``unit_csr`` (symbols in use per bank); ``unit_sync`` (an adoption and
        its held symbols wait for a bank in use); ``top_backpressure_drop``
-       (drops under a stall with both banks in use)
+       (drops under a stall with both banks in use); ``top_hold_stall`` (two
+       symbols per frame, because one gives the guard correlator nothing to
+       measure; fails, see the known issues)
    * - DR-20
      - The single decode bound of 16,000 cycles from the capture is too long
        at 1K and is broken at 32K, where the preamble transform waits for the
