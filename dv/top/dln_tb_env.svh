@@ -54,6 +54,9 @@ localparam int A_CNT_MISMATCH = 'h250;
 localparam int A_CNT_DROP_SYM = 'h254;
 localparam int A_CNT_DROP_CELL = 'h258;
 localparam int A_CNT_LOCK_LOST = 'h25C;
+localparam int A_CNT_SYM_OUT = 'h260;
+localparam int A_CNT_FRAMES = 'h264;
+localparam int A_CNT_PRE_MISS = 'h268;
 localparam int A_CP_LIST = 'h2000;
 localparam int A_TR_LIST = 'h4000;
 localparam int A_SIGNATURES = 'h5000;
@@ -85,6 +88,7 @@ class dln_apb;
   virtual dln_tb_if vif;
   bit busy;
   bit in_reset;
+  int last_waits;  // wait states of the last transfer
 
   function new(virtual dln_tb_if v);
     vif = v;
@@ -138,6 +142,7 @@ class dln_apb;
     end
     rdata = vif.prdata;
     err = vif.pslverr;
+    last_waits = waits;
     if (addr < 'h2000)
       tb_check(waits == reg_waits, $sformatf("APB register 0x%04x took %0d wait states, expected %0d", addr,
                                              waits, reg_waits));
@@ -343,6 +348,16 @@ class dln_sb;
   bit after_soft_reset;
   int soft_allow;
   string first_failure;
+  // frames whose preamble ends tracking: the output resumes at a P2 symbol of a later frame, and the
+  // symbols from that frame on until then are not drops
+  int restart_frame[$];
+  // several received symbols that the output may be share a symbol index (one symbol per frame with
+  // drops): each output symbol is buffered whole and matched to the candidate its cells are nearest
+  bit match_by_content;
+  bit [31:0] held_data[$];
+  bit [13:0] held_user[$];
+  bit held_last[$];
+  dln_sym forced;
 
   function new(dln_tx t, dln_driver d);
     tx = t;
@@ -366,9 +381,39 @@ class dln_sb;
     if (first_failure == "") first_failure = msg;
   endfunction
 
+  // first frame of a restart between the last symbol output and the first cell of symbol index idx
+  function int restart_between(int idx);
+    int last_frame = (last_seq >= 0) ? tx.syms[last_seq].frame : -1;
+    if (idx != 0) return -1;
+    foreach (restart_frame[i])
+      if (restart_frame[i] > last_frame && tx.frame_start[restart_frame[i]] <= drv.sent) return restart_frame[i];
+    return -1;
+  endfunction
+
+  function dln_sym nearest(int idx, int count);
+    dln_sym best = null;
+    real best_err = 0.0;
+    foreach (tx.syms[i]) begin
+      dln_sym s = tx.syms[i];
+      real e = 0.0;
+      if (s.l != idx || s.seq <= last_seq || s.end_rx > drv.sent || s.cd != count) continue;
+      if (drv.sent - s.end_rx > max_lag_symbols * (s.cfg.n + s.cfg.g) + 2048 + max_lag_extra) continue;
+      foreach (held_data[q]) begin
+        e += ($signed(held_data[q][11:0]) / 512.0 - s.v_re[q]) ** 2;
+        e += ($signed(held_data[q][23:12]) / 512.0 - s.v_im[q]) ** 2;
+      end
+      if (best == null || e < best_err) begin
+        best = s;
+        best_err = e;
+      end
+    end
+    return best;
+  endfunction
+
   // matching symbol of a first beat: the latest when resynchronizing, else the next one
   function dln_sym find(int idx);
     dln_sym best = null;
+    if (forced != null) return forced;
     foreach (tx.syms[i]) begin
       dln_sym s = tx.syms[i];
       if (s.l != idx || s.seq <= last_seq || s.end_rx > drv.sent) continue;
@@ -385,6 +430,19 @@ class dln_sb;
     if (hard) begin
       in_sym = 0;
       cur = null;
+      // the counters start again from zero
+      missing_syms = 0;
+      missing_cells = 0;
+      opt_syms = 0;
+      opt_cells = 0;
+    end else if (accounting) begin
+      // whether a software reset counts the symbols it clears as dropped is left open: received
+      // symbols not yet output, and the one cut short, may each be counted
+      for (int s = last_seq + (in_sym ? 0 : 1); s < tx.syms.size(); s++) begin
+        if (s < 0 || tx.syms[s].end_rx > drv.sent) continue;
+        opt_syms++;
+        opt_cells += tx.syms[s].cd_prog;
+      end
     end
     resync = 1;
     after_soft_reset = !hard;
@@ -392,11 +450,29 @@ class dln_sb;
   endfunction
 
   function void beat(bit [31:0] data, bit [13:0] user, bit last);
+    if (match_by_content && forced == null) begin
+      held_data.push_back(data);
+      held_user.push_back(user);
+      held_last.push_back(last);
+      if (!last) return;
+      forced = held_user[0][12] ? nearest(held_user[0][11:0], held_data.size()) : null;
+      foreach (held_data[q]) beat_one(held_data[q], held_user[q], held_last[q]);
+      forced = null;
+      held_data.delete();
+      held_user.delete();
+      held_last.delete();
+      return;
+    end
+    beat_one(data, user, last);
+  endfunction
+
+  function void beat_one(bit [31:0] data, bit [13:0] user, bit last);
     int idx = user[11:0];
     bit first = user[12];
     bit p2f = user[13];
     real yi, yq, er, ei, e2, me2, tol, d2;
     int csi, csi_exp;
+    int restart_at;
     string where;
 
     if (after_soft_reset) begin
@@ -416,7 +492,7 @@ class dln_sb;
 
     // After a loss of lock the core skips the frames of the new acquisition,
     // so the first P2 symbol after it is matched like the start of the output.
-    if (first && lock_lost && idx == 0) begin
+    if (first && lock_lost && idx == 0 && restart_frame.size() == 0) begin
       lock_lost = 0;
       resync = 1;
     end
@@ -428,6 +504,8 @@ class dln_sb;
         note_failure($sformatf("symbol frame %0d l %0d ended after %0d of %0d cells", cur.frame, cur.l, q, cur.cd));
         field_errors++;
       end
+      restart_at = resync ? -1 : restart_between(idx);
+      if (restart_at >= 0) resync = 1;
       cur = find(idx);
       if (cur == null) begin
         tb_error($sformatf("first cell of symbol index %0d (P2 %0d) at input sample %0d matches no received symbol",
@@ -437,6 +515,15 @@ class dln_sb;
         in_sym = 0;
         orphan_beats = last ? 0 : 1;
         return;
+      end
+      if (restart_at >= 0 && accounting) begin
+        for (int s = last_seq + 1; s < cur.seq; s++) begin
+          // symbols held behind the ending preamble are discarded, which is not a drop
+          if (tx.syms[s].forbid || tx.syms[s].frame >= restart_at) continue;
+          missing_syms++;
+          missing_cells += tx.syms[s].cd_prog;
+          if (missing_syms <= 10) $display("symbol frame %0d l %0d missing before the restart", tx.syms[s].frame, tx.syms[s].l);
+        end
       end
       if (!resync && accounting) begin
         for (int s = last_seq + 1; s < cur.seq; s++) begin
@@ -492,6 +579,7 @@ class dln_sb;
     end
 
     where = $sformatf("frame %0d l %0d q %0d", cur.frame, cur.l, q);
+    if (q < cur.cd) where = {where, $sformatf(" (carrier %0d)", cur.dpos[cur.h[q]])};
     if (q >= cur.cd) begin
       tb_error($sformatf("%s: more cells than the symbol's %0d", where, cur.cd));
       field_errors++;
@@ -597,6 +685,7 @@ class dln_sink;
   bit prev_last;
   longint last_beat_cycle;
   bit suspend;  // while rst_n is low
+  int tlast_taken;  // since the last rst_n, for CNT_SYM_OUT
 
   function new(virtual dln_tb_if v, dln_rng r, dln_sb s);
     vif = v;
@@ -666,6 +755,7 @@ class dln_sink;
         prev_last = vif.tlast;
         if (taken) begin
           last_beat_cycle = vif.cycle;
+          if (vif.tlast === 1'b1) tlast_taken++;
           sb.beat(vif.tdata, vif.tuser, vif.tlast);
         end
       end else prev_pending = 0;
@@ -695,6 +785,10 @@ class dln_monitor;
   dln_cfg base;
   bit words_on_track;
   virtual dln_tb_if vif;
+  // entries into and exits from TRACK, each between the input samples of two polls
+  int track_in_lo[$], track_in_hi[$], track_out_lo[$], track_out_hi[$];
+  bit in_track;
+  int poll_sent;
 
   function new(virtual dln_tb_if v, dln_apb a, dln_tx t, dln_driver d);
     vif = v;
@@ -738,6 +832,17 @@ class dln_monitor;
     bit [2:0] known = v[17:15];
     int nsym = v[31:20];
     bit ok;
+    if (st == ST_TRACK && !in_track) begin
+      track_in_lo.push_back(poll_sent);
+      track_in_hi.push_back(drv.sent);
+      in_track = 1;
+    end
+    if (st != ST_TRACK && in_track) begin
+      track_out_lo.push_back(poll_sent);
+      track_out_hi.push_back(drv.sent);
+      in_track = 0;
+    end
+    poll_sent = drv.sent;
     if (st != prev_state) begin
       history = {history, $sformatf(" %0d@%0d", st, vif.cycle)};
       if ((prev_state == ST_OFFSET || prev_state == ST_TRACK) && st == ST_GUARD && sb != null)
@@ -763,6 +868,16 @@ class dln_monitor;
     if (known[0] && !prev_known[0] && st != ST_GUARD) check_once(0, "size adopted outside GUARD");
     prev_state = st;
     prev_known = known;
+  endfunction
+
+  // a reset ends TRACK at a known input sample
+  function void track_break(int at);
+    if (in_track) begin
+      track_out_lo.push_back(at);
+      track_out_hi.push_back(at);
+      in_track = 0;
+    end
+    poll_sent = at;
   endfunction
 
   // a decoded preamble's index against the preambles sent
@@ -841,6 +956,13 @@ class dln_env;
   int lock_lost_min, lock_lost_max;
   int decode_err_min, decode_err_max;
   int mismatch_min, mismatch_max;
+  int weak_min, weak_max;
+  int busy_min, busy_max;
+  int stats_from;  // input sample from which the counters count, the last rst_n
+  // symbols whose tlast may have entered the output buffer that a software reset cleared; whether
+  // CNT_SYM_OUT counted them is left open
+  int sym_out_slack;
+  bit pre_absent[int];  // frames sent without their preamble
   real mer_margin;
   bit check_words;
   int unsigned irq_enable;
@@ -870,6 +992,12 @@ class dln_env;
     decode_err_max = 0;
     mismatch_min = 0;
     mismatch_max = 0;
+    weak_min = 0;
+    weak_max = 0;
+    busy_min = 0;
+    busy_max = 0;
+    stats_from = 0;
+    sym_out_slack = 0;
     mer_margin = 1.5;
     check_words = 1;
     irq_enable = 32'h3FF;
@@ -1035,6 +1163,10 @@ class dln_env;
     vif.rst_n = 1;
     apb.in_reset = 0;
     apb.busy = 0;
+    mon.track_break(drv.sent);
+    stats_from = drv.sent;
+    sink.tlast_taken = 0;
+    sym_out_slack = 0;
   endtask
 
   task start();
@@ -1115,6 +1247,40 @@ class dln_env;
     end
   endtask
 
+  // Frame starts in TRACK, and those of frames sent without a preamble. The core's frame-start event
+  // for a preamble sent at input sample p lies between p and the end of its window, at most
+  // FRAME_EVENT_SPAN later, so a start that close to an entry into or exit from TRACK may count or not.
+  localparam int FRAME_EVENT_SPAN = 6000;
+
+  function void expected_frames(output int lo, output int hi, output int miss_lo, output int miss_hi);
+    int span = (base.fft_log2 > 13) ? 2 * FRAME_EVENT_SPAN : FRAME_EVENT_SPAN;
+    lo = 0;
+    hi = 0;
+    miss_lo = 0;
+    miss_hi = 0;
+    foreach (mon.frame_rx_start[f]) begin
+      int p = mon.frame_rx_start[f];
+      bit surely = 0, maybe = 0;
+      if (p < stats_from || p >= drv.sent) continue;
+      foreach (mon.track_in_lo[i]) begin
+        int out_lo = (i < mon.track_out_lo.size()) ? mon.track_out_lo[i] : 32'h7FFF_FFFF;
+        int out_hi = (i < mon.track_out_hi.size()) ? mon.track_out_hi[i] : 32'h7FFF_FFFF;
+        if (mon.track_in_hi[i] < p && out_lo > p + span) surely = 1;
+        else if (mon.track_in_lo[i] <= p + span && out_hi >= p) maybe = 1;
+      end
+      if (surely || maybe) begin
+        hi++;
+        if (pre_absent.exists(f)) miss_hi++;
+      end
+      if (surely) begin
+        lo++;
+        if (pre_absent.exists(f)) miss_lo++;
+      end
+    end
+    // the start expected after the last frame falls at the end of the input
+    if (mon.in_track) hi++;
+  endfunction
+
   function bit seen_guard(int glen);
     foreach (tx.frame_cfg[i]) if (tx.frame_cfg[i].g == glen) return 1;
     return 0;
@@ -1123,6 +1289,8 @@ class dln_env;
   task final_checks();
     int unsigned st, irq_st, cfg_err, c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll;
     int unsigned freq, rate, trk_off, sig_res, sig_off, glen;
+    int unsigned c_out, c_frames, c_miss;
+    int frames_lo, frames_hi, miss_lo, miss_hi;
     real mer_dut, mer_model, mer_dm, exp_freq, exp_rate, carrier_word;
     mon.enabled = 0;
     sb.close();
@@ -1137,6 +1305,9 @@ class dln_env;
     apb.read(A_CNT_DROP_SYM, c_dsym);
     apb.read(A_CNT_DROP_CELL, c_dcell);
     apb.read(A_CNT_LOCK_LOST, c_ll);
+    apb.read(A_CNT_SYM_OUT, c_out);
+    apb.read(A_CNT_FRAMES, c_frames);
+    apb.read(A_CNT_PRE_MISS, c_miss);
     apb.read(A_FREQ_WORD, freq);
     apb.read(A_RATE_WORD, rate);
     apb.read(A_TRK_OFFSET, trk_off);
@@ -1148,6 +1319,19 @@ class dln_env;
 
     $display("counters: in_ovf %0d pre_busy %0d weak %0d decode_err %0d mismatch %0d drop_sym %0d drop_cell %0d lock_lost %0d",
              c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll);
+    expected_frames(frames_lo, frames_hi, miss_lo, miss_hi);
+    $display("counters: sym_out %0d frames %0d pre_miss %0d; testbench: %0d tlast beats, %0d to %0d frame starts in TRACK, %0d to %0d of them without a preamble",
+             c_out, c_frames, c_miss, sink.tlast_taken, frames_lo, frames_hi, miss_lo, miss_hi);
+    tb_check(c_out >= sink.tlast_taken && c_out <= sink.tlast_taken + sym_out_slack, $sformatf(
+             "CNT_SYM_OUT %0d, %0d symbols ended with tlast (%0d more allowed)", c_out, sink.tlast_taken, sym_out_slack));
+    tb_check(c_frames >= frames_lo && c_frames <= frames_hi, $sformatf("CNT_FRAMES %0d, expected %0d to %0d", c_frames,
+                                                                       frames_lo, frames_hi));
+    tb_check(c_miss >= miss_lo && c_miss <= miss_hi, $sformatf("CNT_PRE_MISS %0d, expected %0d to %0d", c_miss, miss_lo,
+                                                               miss_hi));
+    tb_check(c_weak >= weak_min && c_weak <= weak_max, $sformatf("CNT_WEAK %0d, expected %0d to %0d", c_weak, weak_min,
+                                                                 weak_max));
+    tb_check(c_busy >= busy_min && c_busy <= busy_max, $sformatf("CNT_PRE_BUSY %0d, expected %0d to %0d", c_busy,
+                                                                 busy_min, busy_max));
     if (st[16]) tb_check(seen_guard(glen), $sformatf("GUARD_LEN %0d matches no frame sent", glen));
     $display("status: GUARD_LEN %0d STATE 0x%08x IRQ_STATUS 0x%03x CFG_ERR 0x%02x SIG_RESULT 0x%08x SIG_OFFSET 0x%08x FREQ_WORD 0x%08x RATE_WORD 0x%08x TRK_OFFSET 0x%02x",
              glen, st, irq_st, cfg_err, sig_res, sig_off, freq, rate, trk_off);

@@ -223,7 +223,7 @@ module tb;
     env.setup(list, 1);
     env.lock_lost_min = 1;
     env.lock_lost_max = 1;
-    env.sb.accounting = 0;
+    env.sb.restart_frame.push_back(change_frame);
     env.tx.add_idle(700);
     add_frames(a, change_frame);
     add_frames(b, frames - 2);
@@ -276,7 +276,6 @@ module tb;
     int unsigned v;
     bit err;
     env.setup(list, 1);
-    env.sb.accounting = 0;
     env.tx.add_idle(700);
     add_frames(c, frames + 7);
     env.tx.add_frame(c, -1, 1);
@@ -318,7 +317,6 @@ module tb;
     int unsigned v, status_before;
     bit err;
     env.setup(list, 1);
-    env.sb.accounting = 0;
     env.lock_lost_max = 1;
     env.tx.add_idle(700);
     add_frames(c, frames + 7);
@@ -330,6 +328,8 @@ module tb;
     env.apb.acquire();
     env.apb.transfer(1, A_CTRL, disable_core ? 32'h0 : 32'h3, 4'hF, v, err);
     env.sb.restart(0);
+    env.mon.track_break(env.drv.sent);
+    env.sym_out_slack += ((BUILD_LOG2 > 13) ? 1024 : 512) / c.cd_p2 + 1;
     env.apb.transfer(0, A_STATE, 0, 0, v, err, 1);
     env.apb.busy = 0;
     tb_check(!err && v[2:0] == (disable_core ? ST_IDLE : ST_SEARCH) && v[4] == 0 && v[17:15] == 0, $sformatf(
@@ -431,6 +431,8 @@ module tb;
   endtask
 `include "tests_full.svh"
 
+`include "tests_acq.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -481,6 +483,15 @@ module tb;
           "dr2_small_16k": t_full_dr2_small(14);
           "dr2_small_32k": t_full_dr2_small(15);
           "round_32k": t_full_round();
+          "acq": t_acq(CH_FLAT, 0, 1);
+          "acq_twelve": t_acq(CH_TWELVE, 1, 0);
+          "tables": t_tables();
+          "hold_size_8k_32k": t_hold_size(13, 15);
+          "hold_size_32k_8k": t_hold_size(15, 13);
+          "hold_bank_32k": t_hold_bank(15);
+          "hold_miss": t_hold_miss();
+          "hold_weak": t_hold_weak();
+          "hold_stall": t_hold_stall();
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
