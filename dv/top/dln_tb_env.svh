@@ -18,6 +18,7 @@ localparam int A_NP2 = 'h06C;
 localparam int A_SYNC = 'h070;
 localparam int A_TRACK = 'h074;
 localparam int A_TRK = 'h078;
+localparam int A_MER_CTRL = 'h07C;
 localparam int A_PILOT = 'h100;
 localparam int A_CARRIERS = 'h104;
 localparam int A_SPOFF = 'h108;
@@ -46,6 +47,8 @@ localparam int A_SIG_OFFSET = 'h21C;
 localparam int A_GI_FRAC = 'h220;
 localparam int A_TRK_OFFSET = 'h224;
 localparam int A_PRE_INDEX = 'h228;
+localparam int A_MER = 'h22C;
+localparam int A_LOCK_CAUSE = 'h230;
 localparam int A_CNT_IN_OVF = 'h240;
 localparam int A_CNT_PRE_BUSY = 'h244;
 localparam int A_CNT_WEAK = 'h248;
@@ -54,6 +57,9 @@ localparam int A_CNT_MISMATCH = 'h250;
 localparam int A_CNT_DROP_SYM = 'h254;
 localparam int A_CNT_DROP_CELL = 'h258;
 localparam int A_CNT_LOCK_LOST = 'h25C;
+localparam int A_CNT_SYM_OUT = 'h260;
+localparam int A_CNT_FRAMES = 'h264;
+localparam int A_CNT_PRE_MISS = 'h268;
 localparam int A_CP_LIST = 'h2000;
 localparam int A_TR_LIST = 'h4000;
 localparam int A_SIGNATURES = 'h5000;
@@ -223,9 +229,10 @@ class dln_fw;
     wr(A_SIZE_MAP0, map0);
     wr(A_SIZE_MAP1, map1);
     wr(A_NP2, np2);
-    wr(A_SYNC, cfg.sync_lock_count | (8 << 8));
+    wr(A_SYNC, cfg.sync_lock_count | (8 << 8) | (cfg.backoff << 16));
     wr(A_TRACK, 32'h00020040);
-    wr(A_TRK, cfg.trk_range | (int'(cfg.trk_search) << 8));
+    wr(A_TRK, cfg.trk_range | (int'(cfg.trk_search) << 8) | cfg.trk_loops);
+    if (cfg.mer_ctrl != 0) wr(A_MER_CTRL, cfg.mer_ctrl);
   endtask
 
   task load_banked(dln_cfg cfg);
@@ -239,7 +246,7 @@ class dln_fw;
     wr(A_LFSR_LEN, cfg.tab.prbs_len | (cfg.pn_len << 8));
     wr(A_BOOST01, cfg.boost_val[0] | (cfg.boost_val[1] << 16));
     wr(A_BOOST23, cfg.boost_val[2] | (cfg.boost_val[3] << 16));
-    wr(A_CHEST, (cfg.csi_shift & 32'h3F) << 8);
+    wr(A_CHEST, cfg.reg_chest());
     wr(A_FDI, cfg.nr | (int'(cfg.independent) << 4));
     wr(A_FDI_TAPS, cfg.taps_even | (cfg.taps_odd << 16));
     wr(A_PERM_E0, cfg.reg_perm(cfg.perm_even, 0));
@@ -337,6 +344,12 @@ class dln_sb;
   int sym_errors;  // wrong cells of the current symbol
   int bad_symbols;
   real sum_v2, sum_e_dut, sum_e_model, sum_e_dm;
+  // per symbol, by sequence number: error sums and the input sample count at its tlast
+  real sym_v2, sym_e_dut, sym_e_model;
+  real done_v2[int], done_e_dut[int], done_e_model[int];
+  int done_sent[int];
+  int done_bad[int];  // wrong cells of each suspect symbol output
+  int suspect_good, suspect_bad, suspect_bad_syms;
   int sizes_seen[int];
   // a beat offered at a software reset may complete
   bit after_soft_reset;
@@ -453,6 +466,9 @@ class dln_sb;
       in_sym = 1;
       q = 0;
       sym_errors = 0;
+      sym_v2 = 0.0;
+      sym_e_dut = 0.0;
+      sym_e_model = 0.0;
       if (cur.forbid) begin
         tb_error($sformatf("symbol frame %0d l %0d follows the preamble that ended tracking and is output",
                            cur.frame, cur.l));
@@ -507,6 +523,25 @@ class dln_sb;
     me2 = (cur.m_re[q] - cur.v_re[q]) ** 2 + (cur.m_im[q] - cur.v_im[q]) ** 2;
     d2 = (yi - cur.m_re[q]) ** 2 + (yq - cur.m_im[q]) ** 2;
     tol = tol_sigma * $sqrt(cur.sig2[q]) + tol_model * $sqrt(me2) + tol_fixed;
+    sym_v2 += cur.v_re[q] ** 2 + cur.v_im[q] ** 2;
+    sym_e_dut += e2;
+    sym_e_model += me2;
+    if (cur.suspect) begin
+      // good only against the noise alone, never by the reference receiver's own error
+      if ($sqrt(e2) > tol_sigma * $sqrt(cur.sig2[q]) + tol_fixed) begin
+        suspect_bad++;
+        sym_errors++;
+      end else suspect_good++;
+      q++;
+      if (last || q == cur.cd) begin
+        if (sym_errors > 0) suspect_bad_syms++;
+        if (q == cur.cd) symbols++;
+        done_sent[cur.seq] = drv.sent;
+        done_bad[cur.seq] = sym_errors;
+        in_sym = 0;
+      end
+      return;
+    end
     sum_v2 += cur.v_re[q] ** 2 + cur.v_im[q] ** 2;
     sum_e_dut += e2;
     sum_e_model += me2;
@@ -544,6 +579,10 @@ class dln_sb;
       if (q == cur.cd) begin
         symbols++;
         sizes_seen[cur.cfg.n]++;
+        done_v2[cur.seq] = sym_v2;
+        done_e_dut[cur.seq] = sym_e_dut;
+        done_e_model[cur.seq] = sym_e_model;
+        done_sent[cur.seq] = drv.sent;
       end else note_failure($sformatf("%s: tlast before the last cell", where));
       in_sym = 0;
     end
@@ -684,6 +723,8 @@ class dln_monitor;
   int preambles_decoded;
   dln_cfg base;
   bit words_on_track;
+  int track_start_sent[$], track_end_sent[$];
+  int pre_error[$];  // each decoded preamble's index less the nearest preamble sent  // input sample counts at which TRACK was seen to start and end
   virtual dln_tb_if vif;
 
   function new(virtual dln_tb_if v, dln_apb a, dln_tx t, dln_driver d);
@@ -749,6 +790,8 @@ class dln_monitor;
       check_once(seen(lg, gi, nsym, known), $sformatf(
                "adopted size 2^%0d guard entry %0d count %0d (known %03b) matches no frame sent", lg, gi, nsym, known));
     if (known[0] && !prev_known[0] && st != ST_GUARD) check_once(0, "size adopted outside GUARD");
+    if (st == ST_TRACK && prev_state != ST_TRACK) track_start_sent.push_back(drv.sent);
+    if (st != ST_TRACK && prev_state == ST_TRACK) track_end_sent.push_back(drv.sent);
     prev_state = st;
     prev_known = known;
   endfunction
@@ -762,6 +805,7 @@ class dln_monitor;
       if ((d < 0 ? -d : d) < (best < 0 ? -best : best)) best = d;
     end
     preambles_decoded++;
+    if (index_valid) pre_error.push_back(best);
     $display("cycle %0d: preamble decoded, PRE_INDEX %0d (input sample %0d), %0d samples from the nearest preamble sent",
              vif.cycle, idx, pos, best);
     if (index_valid)
@@ -889,7 +933,7 @@ class dln_env;
       modulus = modulus / gcd(modulus, m) * m;
     end
     foreach (cfgs[i]) begin
-      cfgs[i].c = dln_cfg::carriers_for(cfgs[i].fft_log2, modulus);
+      cfgs[i].c = dln_cfg::carriers_for(cfgs[i].fft_log2, modulus, cfgs[i].extended);
       if (cfgs[i].c < c_min) c_min = cfgs[i].c;
       found = 0;
       foreach (dx_list[j]) if (dx_list[j] == cfgs[i].dx) found = 1;
@@ -932,7 +976,7 @@ class dln_env;
     ppm = base.ppm_tenths / 10.0;
     ch.resample(ppm, mp_re, mp_im, d_re, d_im);
     f = (base.cfo_int + base.cfo_frac_milli / 1000.0) / base.n;
-    dln_channel::rotate(f, d_re, d_im);
+    ch.rotate(f, d_re, d_im);
     len = (d_re.size() > mp_re.size()) ? d_re.size() : mp_re.size();
     ref_re = new[mp_re.size()];
     ref_im = new[mp_re.size()];

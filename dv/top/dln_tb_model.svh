@@ -19,6 +19,7 @@ localparam int GI_LIST[8] = '{128, 256, 512, 1024, 32, 608, 304, 0};
 localparam int CH_FLAT = 0;
 localparam int CH_LONG_ECHO = 1;
 localparam int CH_TWELVE = 2;
+localparam int CH_PLATEAU = 3;
 
 typedef int int_array_t[];
 
@@ -470,6 +471,14 @@ class dln_cfg;
   int sync_lock_count;
   int trk_range;
   bit trk_search;
+  // loop and channel-estimation settings, zero in the acquisition tests
+  bit extended;
+  bit chest_cubic;
+  int chest_filter;
+  int chest_shift;
+  int unsigned trk_loops;  // TRK bits 31:9
+  int unsigned mer_ctrl;
+  int backoff;
   bit is_cp_k[];
   bit is_tr_k[];
 
@@ -504,8 +513,9 @@ class dln_cfg;
   endfunction
 
   // carrier count with every data-symbol phase equal: C = 2 mod lcm of the Dx*Dy products
-  static function int carriers_for(int lg, int modulus);
+  static function int carriers_for(int lg, int modulus, bit ext = 0);
     int nominal = (lg == 10) ? 853 : (lg == 11) ? 1705 : (853 << (lg - 10)) - 3;
+    if (ext && lg >= 13) nominal = (lg == 13) ? 6913 : (lg == 14) ? 13921 : 27841;
     return nominal - ((nominal - 2) % modulus);
   endfunction
 
@@ -649,6 +659,9 @@ class dln_cfg;
   function int unsigned reg_cells();
     return (cd_data & 32'h7FFF) | ((cd_p2 & 32'h7FFF) << 16);
   endfunction
+  function int unsigned reg_chest();
+    return int'(chest_cubic) | ((chest_filter & 3) << 1) | ((chest_shift & 7) << 4) | ((csi_shift & 32'h3F) << 8);
+  endfunction
   function int unsigned reg_tables();
     return (tab.cp_k.size() & 32'hFFF) | ((tab.tr_k.size() & 32'h3FF) << 16);
   endfunction
@@ -681,6 +694,7 @@ class dln_sym;
   bit expect_drop;  // count mismatch, never output
   bit tail;  // output optional
   bit forbid;  // never output
+  bit suspect;  // may be output wrong before a loss of lock, never counted as good unless it is
   dln_cfg cfg;
   real scale;  // transmitter scale of the bins
   int start_tx;  // first useful sample, transmitter index
@@ -864,12 +878,27 @@ class dln_channel;
   int delay[$];
   real tap_re[$], tap_im[$];
   real power_sum;
+  // time variation: Doppler, carrier drift and jump, fade
+  real doppler;  // largest tap Doppler, cycles per transmitter sample
+  real tap_fd[$];
+  real drift;  // carrier drift, cycles per sample per sample
+  int jump_at;  // receiver sample of a carrier jump, -1 none
+  real jump;  // cycles per sample
+  int fade_at, fade_len;  // transmitter samples
+  real fade_depth;  // amplitude at the bottom of the fade
+  int step_at[$];  // receiver samples of carrier phase steps
+  real step_turns[$];
   localparam int HALF = 32;  // resampler half length
   localparam int PHASES = 1024;
   real sinc_tab[];
 
   function new(dln_rng r);
     rng = r;
+    doppler = 0.0;
+    drift = 0.0;
+    jump_at = -1;
+    jump = 0.0;
+    fade_len = 0;
     sinc_tab = new[2 * HALF * PHASES + 1];
     // Blackman-windowed sinc sampled at 1/PHASES
     for (int i = 0; i <= 2 * HALF * PHASES; i++) begin
@@ -894,7 +923,15 @@ class dln_channel;
       for (int i = 0; i < 6; i++) add_tap(d_long[i], p_long[i], (i == 0) ? 0.0 : rng.uniform());
     end else if (profile == CH_TWELVE) begin
       for (int i = 0; i < 12; i++) add_tap(d_twelve[i], p_twelve[i], rng.uniform());
+    end else if (profile == CH_PLATEAU) begin
+      // pre-echo 3 dB down, main path 12 samples later, 0 dB echo 5 samples after it
+      add_tap(0, 0.5, rng.uniform());
+      add_tap(12, 1.0, 0.0);
+      add_tap(17, 1.0, rng.uniform());
     end else add_tap(0, 1.0, 0.0);
+    // each tap moves at the largest Doppler times the cosine of its own angle
+    tap_fd.delete();
+    foreach (delay[i]) tap_fd.push_back((doppler == 0.0) ? 0.0 : doppler * $cos(2.0 * PI * rng.uniform()));
   endfunction
 
   function void add_tap(int d, real pw, real turns);
@@ -904,30 +941,61 @@ class dln_channel;
     power_sum += pw;
   endfunction
 
-  // channel response at frequency f in cycles per sample
-  function void response(real f, output real hr, output real hi);
+  // channel response at frequency f in cycles per sample, at transmitter sample t
+  function void response(real f, output real hr, output real hi, input real t = 0.0);
+    real tr, ti;
     hr = 0.0;
     hi = 0.0;
     foreach (delay[i]) begin
       real a = -2.0 * PI * f * delay[i];
-      hr += tap_re[i] * $cos(a) - tap_im[i] * $sin(a);
-      hi += tap_re[i] * $sin(a) + tap_im[i] * $cos(a);
+      tap_at(i, t, tr, ti);
+      hr += tr * $cos(a) - ti * $sin(a);
+      hi += tr * $sin(a) + ti * $cos(a);
     end
+  endfunction
+
+  function void tap_at(int i, real t, output real tr, output real ti);
+    real ph = tap_fd[i] * t;
+    real a = 2.0 * PI * (ph - $floor(ph));
+    if (tap_fd[i] == 0.0) begin
+      tr = tap_re[i];
+      ti = tap_im[i];
+    end else begin
+      tr = tap_re[i] * $cos(a) - tap_im[i] * $sin(a);
+      ti = tap_re[i] * $sin(a) + tap_im[i] * $cos(a);
+    end
+  endfunction
+
+  // raised-cosine dip of the signal amplitude
+  function real fade_gain(int n);
+    real x;
+    if (fade_len <= 0 || n < fade_at || n >= fade_at + fade_len) return 1.0;
+    x = real'(n - fade_at) / fade_len;
+    return 1.0 - (1.0 - fade_depth) * 0.5 * (1.0 - $cos(2.0 * PI * x));
   endfunction
 
   function void multipath(ref real in_re[$], ref real in_im[$], output real out_re[],
                           output real out_im[]);
     int len = in_re.size();
+    real tr[$], ti[$];
+    bit moving = 0;
     out_re = new[len];
     out_im = new[len];
+    foreach (delay[i]) begin
+      tr.push_back(tap_re[i]);
+      ti.push_back(tap_im[i]);
+      if (tap_fd[i] != 0.0) moving = 1;
+    end
     for (int n = 0; n < len; n++) begin
-      real ar = 0.0, ai = 0.0;
+      real ar = 0.0, ai = 0.0, g;
+      if (moving) foreach (delay[i]) tap_at(i, n, tr[i], ti[i]);
       foreach (delay[i]) if (n >= delay[i]) begin
-        ar += tap_re[i] * in_re[n-delay[i]] - tap_im[i] * in_im[n-delay[i]];
-        ai += tap_re[i] * in_im[n-delay[i]] + tap_im[i] * in_re[n-delay[i]];
+        ar += tr[i] * in_re[n-delay[i]] - ti[i] * in_im[n-delay[i]];
+        ai += tr[i] * in_im[n-delay[i]] + ti[i] * in_re[n-delay[i]];
       end
-      out_re[n] = ar;
-      out_im[n] = ai;
+      g = fade_gain(n);
+      out_re[n] = ar * g;
+      out_im[n] = ai * g;
     end
   endfunction
 
@@ -968,13 +1036,30 @@ class dln_channel;
     end
   endfunction
 
-  // spectrum moved up by f cycles per sample
-  static function void rotate(real f, ref real re[], ref real im[]);
+  // carrier offset at receiver sample n, cycles per sample
+  function real offset_at(real f, int n);
+    return f + drift * n + ((jump_at >= 0 && n >= jump_at) ? jump : 0.0);
+  endfunction
+
+  // spectrum moved up by f cycles per sample, with the drift and the jump
+  function void rotate(real f, ref real re[], ref real im[]);
     for (int n = 0; n < re.size(); n++) begin
       real ph = f * n;
-      real a = 2.0 * PI * (ph - $floor(ph));
-      real c = $cos(a), s = $sin(a);
-      real r = re[n] * c - im[n] * s;
+      real a, c, s, r;
+      ph = ph - $floor(ph);
+      if (drift != 0.0) begin
+        ph += 0.5 * drift * real'(n) * real'(n);
+        ph = ph - $floor(ph);
+      end
+      if (jump_at >= 0 && n >= jump_at) begin
+        ph += jump * (n - jump_at);
+        ph = ph - $floor(ph);
+      end
+      foreach (step_at[i]) if (n >= step_at[i]) ph += step_turns[i];
+      a = 2.0 * PI * ph;
+      c = $cos(a);
+      s = $sin(a);
+      r = re[n] * c - im[n] * s;
       im[n] = re[n] * s + im[n] * c;
       re[n] = r;
     end
@@ -984,8 +1069,8 @@ endclass
 // REFERENCE RECEIVER
 // Perfect timing, known parameters, LS on pilots, Dx-grid hold, linear interpolation
 class dln_rx;
-  real grid_re[], grid_im[];
-  bit grid_valid[];
+  real grid_re[], grid_im[];  // G_k on the Dx grid
+  bit usable[];  // per pilot phase
   real ls_err_max;  // largest pilot LS error against the true channel, relative
 
   // one frame's symbols in order; stream is the reference input (no offsets)
@@ -1000,6 +1085,11 @@ class dln_rx;
     int t, pnb, k, a, b;
     int unsigned prbs;
     real ref_v, fr, chr, chi, den;
+    real t_mid = sym.start_tx + cfg.n / 2;
+    bit anc[];
+    real er[], ei[];
+    bit filter;
+    int ph;
 
     wr = new[cfg.n];
     wi = new[cfg.n];
@@ -1025,65 +1115,95 @@ class dln_rx;
         lsr[k] = yr[cfg.k0+k] / ref_v;
         lsi[k] = yi[cfg.k0+k] / ref_v;
         is_pt[k] = 1;
-        ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi);
+        ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
         den = $sqrt((lsr[k] - gain * chr) ** 2 + (lsi[k] - gain * chi) ** 2) / gain;
         if (den > ls_err_max) ls_err_max = den;
       end
     end
 
-    // points: P2 pilots, or the held grid plus this symbol's own pilots
-    if (sym.l == 0 || grid_re.size() != cfg.c) begin
+    // anchors of the symbol and their values
+    if (grid_re.size() != cfg.c || usable.size() != cfg.dy) begin
       grid_re = new[cfg.c];
       grid_im = new[cfg.c];
-      grid_valid = new[cfg.c];
+      usable = new[cfg.dy];
     end
-    if (!sym.p2) begin
-      for (k = 0; k < cfg.c; k++) begin
-        if (is_pt[k] && cfg.on_grid(k)) begin
-          grid_re[k] = lsr[k];
-          grid_im[k] = lsi[k];
-          grid_valid[k] = 1;
+    anc = new[cfg.c];
+    er = new[cfg.c];
+    ei = new[cfg.c];
+    filter = (cfg.chest_filter == 1);
+    for (k = 0; k < cfg.c; k++) begin
+      t = cfg.ctype(sym.p2, sym.l, k);
+      ph = (((k + cfg.ksp) / cfg.dx) % cfg.dy);
+      if (t == CT_P2 || t == CT_EDGE || (t == CT_CP && (!cfg.chest_cubic || (!sym.p2 && cfg.on_grid(k))))) begin
+        anc[k] = 1;
+        er[k] = lsr[k];
+        ei[k] = lsi[k];
+      end else if (t == CT_SP) begin
+        anc[k] = 1;
+        if (filter && usable[ph]) begin
+          er[k] = grid_re[k] + (lsr[k] - grid_re[k]) / (2.0 ** cfg.chest_shift);
+          ei[k] = grid_im[k] + (lsi[k] - grid_im[k]) / (2.0 ** cfg.chest_shift);
+        end else begin
+          er[k] = lsr[k];
+          ei[k] = lsi[k];
         end
-      end
-      for (k = 0; k < cfg.c; k++) begin
-        if (!is_pt[k] && cfg.on_grid(k) && grid_valid[k]) begin
-          lsr[k] = grid_re[k];
-          lsi[k] = grid_im[k];
-          is_pt[k] = 1;
-        end
+      end else if (!sym.p2 && cfg.on_grid(k) && !is_pt[k] && usable[ph]) begin
+        anc[k] = 1;
+        er[k] = grid_re[k];
+        ei[k] = grid_im[k];
       end
     end
     pts.delete();
-    for (k = 0; k < cfg.c; k++) if (is_pt[k]) pts.push_back(k);
+    for (k = 0; k < cfg.c; k++) if (anc[k]) pts.push_back(k);
 
-    // linear interpolation, flat outside the outer points
+    // frequency interpolation: Catmull-Rom on evenly spaced inner segments, linear elsewhere
     hr = new[cfg.c];
     hi = new[cfg.c];
     for (int i = 0; i + 1 < pts.size(); i++) begin
+      int d;
+      bit cubic;
       a = pts[i];
       b = pts[i+1];
+      d = b - a;
+      cubic = cfg.chest_cubic && d <= 31 && i >= 1 && i + 2 < pts.size() && pts[i-1] == a - d && pts[i+2] == b + d;
       for (k = a; k <= b; k++) begin
-        fr = real'(k - a) / (b - a);
-        hr[k] = lsr[a] * (1.0 - fr) + lsr[b] * fr;
-        hi[k] = lsi[a] * (1.0 - fr) + lsi[b] * fr;
+        fr = real'(k - a) / d;
+        if (cubic) begin
+          real c0 = (-fr * fr * fr + 2.0 * fr * fr - fr) / 2.0;
+          real c1 = (3.0 * fr * fr * fr - 5.0 * fr * fr + 2.0) / 2.0;
+          real c2 = (-3.0 * fr * fr * fr + 4.0 * fr * fr + fr) / 2.0;
+          real c3 = (fr * fr * fr - fr * fr) / 2.0;
+          hr[k] = c0 * er[a-d] + c1 * er[a] + c2 * er[b] + c3 * er[b+d];
+          hi[k] = c0 * ei[a-d] + c1 * ei[a] + c2 * ei[b] + c3 * ei[b+d];
+        end else begin
+          hr[k] = er[a] * (1.0 - fr) + er[b] * fr;
+          hi[k] = ei[a] * (1.0 - fr) + ei[b] * fr;
+        end
       end
     end
     for (k = 0; k < pts[0]; k++) begin
-      hr[k] = lsr[pts[0]];
-      hi[k] = lsi[pts[0]];
+      hr[k] = er[pts[0]];
+      hi[k] = ei[pts[0]];
     end
     for (k = pts[pts.size()-1]; k < cfg.c; k++) begin
-      hr[k] = lsr[pts[pts.size()-1]];
-      hi[k] = lsi[pts[pts.size()-1]];
+      hr[k] = er[pts[pts.size()-1]];
+      hi[k] = ei[pts[pts.size()-1]];
     end
 
-    // P2 sets the grid for the data symbols of the frame
+    // grid update: a P2 symbol sets every grid carrier, a data symbol its scattered pilots
     if (sym.p2) begin
       for (k = 0; k < cfg.c; k++) begin
         if (cfg.on_grid(k)) begin
           grid_re[k] = hr[k];
           grid_im[k] = hi[k];
-          grid_valid[k] = 1;
+        end
+      end
+      foreach (usable[i]) usable[i] = 1;
+    end else begin
+      for (k = 0; k < cfg.c; k++) begin
+        if (cfg.ctype(0, sym.l, k) == CT_SP) begin
+          grid_re[k] = er[k];
+          grid_im[k] = ei[k];
         end
       end
     end
@@ -1100,7 +1220,7 @@ class dln_rx;
       sym.m_re[q] = (yr[cfg.k0+k] * hr[k] + yi[cfg.k0+k] * hi[k]) / den;
       sym.m_im[q] = (yi[cfg.k0+k] * hr[k] - yr[cfg.k0+k] * hi[k]) / den;
       sym.h2[q] = den;
-      ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi);
+      ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
       den = gain * gain * (chr * chr + chi * chi);
       if (den < 1e-30) den = 1e-30;
       sym.sig2[q] = noise_bin / den;

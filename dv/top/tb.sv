@@ -104,6 +104,8 @@ module tb;
     env.bring_up();
   endtask
 
+`include "tests_loop.svh"
+
   // TESTS
   task automatic t_e2e(int lg);
     dln_cfg c = flat_cfg(lg);
@@ -366,6 +368,19 @@ module tb;
           "e2e_1k": t_e2e(10);
           "e2e_2k": t_e2e(11);
           "random": t_random();
+          "loop_ppm_p50": t_loop_ppm(500);
+          "loop_ppm_m50": t_loop_ppm(-500);
+          "loop_ramp": t_loop_ramp();
+          "loop_dr9": t_loop_dr9();
+          "loop_dr13": t_loop_dr13();
+          "loop_dr6": t_loop_dr6();
+          "chest": t_chest();
+          "stall_dr14": t_stall_dr14();
+          "overflow_inplace": t_overflow(0);
+          "overflow_indep": t_overflow(1);
+          "plateau": t_plateau(10);
+          "plateau_8k": t_plateau(13);
+          "plateau_32k": t_plateau(15);
           "drop": t_drop();
           "mismatch_extra": t_mismatch(1);
           "mismatch_short": t_mismatch(-1);
