@@ -170,6 +170,67 @@ module tb_model;
     tb_check(bad == 0, $sformatf("preamble decodes with %0d wrong bits", bad));
   endtask
 
+  // the four estimator combinations on one stream: exact without noise on a flat channel, cubic ahead of linear on
+  // the long echo, the time filter ahead of hold with noise
+  function automatic real chest_mer(dln_tx tx, dln_cfg c, real st_re[], real st_im[], real lvl, real sigma,
+                                    dln_channel ch, int combo);
+    dln_rx rx = new;
+    real sv = 0.0, se = 0.0;
+    c.chest_cubic = combo[0];
+    c.chest_filter = combo[1];
+    c.chest_shift = 2;
+    foreach (tx.syms[i]) begin
+      dln_sym sym = tx.syms[i];
+      rx.run_symbol(sym, st_re, st_im, c.n * lvl * sym.scale, c.n * 2.0 * sigma * sigma, ch);
+      for (int q = 0; q < sym.cd; q++) begin
+        sv += sym.v_re[q] ** 2 + sym.v_im[q] ** 2;
+        se += (sym.m_re[q] - sym.v_re[q]) ** 2 + (sym.m_im[q] - sym.v_im[q]) ** 2;
+      end
+    end
+    return 10.0 * $log10(sv / (se + 1e-300));
+  endfunction
+
+  task automatic check_chest(int s, int channel, int snr);
+    dln_rng rng = new(s);
+    dln_tx tx = new(rng);
+    dln_channel ch = new(rng);
+    dln_tables tab = new;
+    dln_cfg c = new;
+    int dxs[$];
+    real st_re[], st_im[], mer[4];
+    real sigma, lvl;
+    c.srandom(s);
+    c.channel.rand_mode(0);
+    c.channel = channel;
+    if (!c.randomize()) $fatal(1, "randomize failed");
+    c.nsym = 7;
+    c.c = dln_cfg::carriers_for(c.fft_log2, c.dx * c.dy);
+    dxs.push_back(c.dx);
+    tab.make(rng, c.c, c.ksp, dxs, c.dx * c.dy, c.dy, 1, c.c / 24, c.c / 64, 0);
+    c.tab = tab;
+    c.derive(rng);
+    tx.add_idle(100);
+    tx.add_frame(c);
+    tx.add_frame(c);
+    ch.set_profile(c.channel);
+    lvl = 350.0 / $sqrt(ch.power_sum);
+    ch.multipath(tx.s_re, tx.s_im, st_re, st_im);
+    sigma = (snr == 0) ? 0.0 : 350.0 / $sqrt(2.0 * (10.0 ** (snr / 10.0)));
+    foreach (st_re[i]) begin
+      st_re[i] = st_re[i] * lvl + sigma * rng.gauss();
+      st_im[i] = st_im[i] * lvl + sigma * rng.gauss();
+    end
+    for (int combo = 0; combo < 4; combo++) mer[combo] = chest_mer(tx, c, st_re, st_im, lvl, sigma, ch, combo);
+    $display("estimator %s, SNR %0d: MER linear hold %0.2f, cubic hold %0.2f, linear filter %0.2f, cubic filter %0.2f dB",
+             c.describe(), snr, mer[0], mer[1], mer[2], mer[3]);
+    if (snr == 0 && channel == CH_FLAT)
+      foreach (mer[i]) tb_check(mer[i] > 100.0, $sformatf("noiseless flat MER %0.1f dB with estimator %0d", mer[i], i));
+    else if (snr == 0)
+      tb_check(mer[1] > mer[0] + 3.0 && mer[3] > mer[2] + 3.0, "cubic interpolation not ahead of linear on the long echo");
+    else
+      tb_check(mer[2] > mer[0] && mer[3] > mer[1], "time filter not ahead of hold on a fixed noisy channel");
+  endtask
+
   // the resampler against an analytic tone
   task automatic check_resampler();
     dln_rng rng = new(7);
@@ -205,6 +266,9 @@ module tb_model;
     check_config(seed + 3, 1, CH_LONG_ECHO, 30, 1);
     check_config(seed + 4, 0, CH_TWELVE, 30, 1);
     check_config(seed + 5, 0, CH_LONG_ECHO, 30, 0);
+    check_chest(seed + 6, CH_FLAT, 0);
+    check_chest(seed + 7, CH_LONG_ECHO, 0);
+    check_chest(seed + 8, CH_FLAT, 25);
     check_scoreboard();
     if (export_dir != "") export_vectors();
     $display("tb_model: %0d checks, %0d errors", n_checks, n_errors);

@@ -201,7 +201,7 @@ endtask
 task automatic t_loop_dr9();
   dln_cfg c = loop_cfg(10);
   dln_cfg list[$] = '{c};
-  int from, to_sent, checked;
+  int from, to_sent, checked, changes;
   real cw, worst_f, worst_p;
   c.gi_frac = 256;
   c.cfo_frac_milli = 220;
@@ -255,7 +255,12 @@ task automatic t_loop_dr9();
     tb_check(span_p <= 0.01, $sformatf("DR-9: PHASE_WORD moves %0.4f turn around the preamble of frame %0d (phase step %0.2f turn)",
                                        span_p, f, env.ch.step_turns[f-1]));
   end
-  $display("DR-9: %0d preambles after settling, largest swing %0.4f carriers and %0.4f turn", checked, worst_f, worst_p);
+  // the loops run: the frequency word moves with the pairs inside the frames
+  changes = 0;
+  for (int i = 1; i < trace_sent.size(); i++) if (trace_sent[i] >= from && trace_sent[i] < to_sent && trace_freq[i] != trace_freq[i-1]) changes++;
+  $display("DR-9: %0d preambles after settling, largest swing %0.4f carriers and %0.4f turn, %0d word updates", checked,
+           worst_f, worst_p, changes);
+  tb_check(changes >= 3 * (c.nsym - c.np2 - 1), $sformatf("DR-9: FREQ_WORD changed %0d times after settling, the loops do not run", changes));
   tb_check(checked >= 2, $sformatf("DR-9: %0d preambles after the settling point, at least 2 needed", checked));
   check_symbol_mer(from, 0.5, 2 * c.nsym, "DR-9");
 endtask
