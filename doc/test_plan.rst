@@ -85,6 +85,67 @@ Top-level tests
    * - ``top_hw_reset``, ``top_sw_reset``, ``top_disable``
      - Each reset alone in mid-traffic with an access in the first cycle
        after it
+   * - ``top_loop_ppm_p50``, ``top_loop_ppm_m50``
+     - 8K with the loops on and the receiver clock 50 ppm fast or slow.
+       After the stated 60 pairs in TRACK the RMS errors of FREQ_WORD and
+       RATE_WORD stay within 0.002 carrier and 2 ppm, and every symbol's MER
+       is within 0.5 dB of the reference receiver on the same cells
+   * - ``top_loop_ramp``
+     - 8K with the carrier drifting 0.001 carrier per symbol from the start.
+       After settling FREQ_WORD lags the channel by less than 0.006 carrier
+       and every symbol meets the MER bound
+   * - ``top_loop_dr9``
+     - 1K, GI 1/16, loops on, with a carrier phase step of 0.3 to 0.45 turn
+       at every preamble (DR-9). FREQ_WORD and PHASE_WORD, read over APB
+       every 40 cycles, move by no more than 0.01 carrier or turn from a
+       symbol before each preamble to three after it, while the word keeps
+       moving with the pairs inside the frames
+   * - ``top_loop_dr13``
+     - 2K in TRACK with a fade to -40 dB over two symbols and a jump of 0.86
+       carrier at its bottom (DR-13). Tracking ends with LOCK_CAUSE 4 no later
+       than the guard after the fourth measured pair behind the jump and not
+       before the fade, no wrong symbol windowed after the loss is output,
+       and acquisition restarts and delivers correct cells. Cells between
+       the fade and the loss are counted as good only when they are within
+       the noise tolerance of the true cells
+   * - ``top_chest_8k_*`` (16 runs)
+     - 8K, GI 1/32, each of the four estimator combinations (linear or
+       cubic, hold or first-order filter) on the long-echo and the
+       twelve-tap profiles, fixed or slowly moving (every tap turning by at
+       most 1/500 turn per symbol period). MER within 0.5 dB of the
+       reference receiver running the same combination
+   * - ``top_stall_dr14``
+     - 8K, Dy = 4, loops on, ``tready`` low for 20 symbol periods while the
+       carrier drifts 2 Hz per symbol period (DR-14). Drops flagged and
+       counted against the scoreboard, every output cell compared, and the
+       first symbol output after the stall within the MER bound
+   * - ``top_overflow_inplace_2k``, ``top_overflow_indep_2k``,
+       ``top_overflow_inplace_8k``, ``top_overflow_indep_8k``
+     - Stalls of three symbol periods that overflow the output in each
+       de-interleaver mode at 2K and 8K. Every cell is compared, every drop
+       is counted, and MER stays within 0.5 dB of the reference receiver,
+       which takes the pilots of every symbol
+   * - ``top_plateau_1k``, ``top_plateau_8k``
+     - A pre-echo 3 dB down 12 samples ahead of the main path and a 0 dB
+       echo 5 samples after it, with a window backoff of 16. Each decoded
+       preamble lies between the pre-echo and the last echo, and the cells
+       meet the MER bound
+
+``make test-long`` runs the 32K cases of ``dv/tests_long.list`` outside CI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_loop_dr6_32k``
+     - 32K extended carriers, GI 1/128, +45 ppm (DR-6), with the same word
+       and per-symbol MER checks as the 8K clock tests
+   * - ``top_chest_32k_*`` (16 runs)
+     - The estimator combinations at 32K, GI 1/128, Dx = 6, on both
+       profiles, fixed or slowly moving
+   * - ``top_plateau_32k``
+     - The plateau echo at 32K
 
 ``make crosscheck`` exports the model's transforms and interleaver sequences
 and checks them against NumPy.
@@ -101,12 +162,5 @@ Planned cases
 
 These cases wait for parts that are not built yet.
 
-- Loss of lock on a low MER (DR-13): in tracking, offset the carrier by 0.86
-  carrier between two preambles; tracking must end and re-acquire.
-- Pilots during a stall (DR-14): hold ``tready`` low for many symbols while
-  the carrier drifts; the first cells after the stall must be within
-  tolerance.
-- Loop pairs across a preamble (DR-9) and the rate loop at 32K and 45 ppm
-  (DR-6).
 - MER at 8K and 32K on the three channels (requirement 3(b)) and 500
   preambles at 10 dB (requirement 3(c)) at the top level.

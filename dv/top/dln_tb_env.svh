@@ -723,8 +723,8 @@ class dln_monitor;
   int preambles_decoded;
   dln_cfg base;
   bit words_on_track;
-  int track_start_sent[$], track_end_sent[$];
-  int pre_error[$];  // each decoded preamble's index less the nearest preamble sent  // input sample counts at which TRACK was seen to start and end
+  int track_start_sent[$], track_end_sent[$];  // input sample counts at which TRACK was seen to start and end
+  int pre_error[$];  // each decoded preamble's index less the nearest preamble sent
   virtual dln_tb_if vif;
 
   function new(virtual dln_tb_if v, dln_apb a, dln_tx t, dln_driver d);

@@ -988,7 +988,14 @@ class dln_channel;
     end
     for (int n = 0; n < len; n++) begin
       real ar = 0.0, ai = 0.0, g;
-      if (moving) foreach (delay[i]) tap_at(i, n, tr[i], ti[i]);
+      if (moving) begin
+        foreach (delay[i]) begin
+          real xr, xi;
+          tap_at(i, n, xr, xi);
+          tr[i] = xr;
+          ti[i] = xi;
+        end
+      end
       foreach (delay[i]) if (n >= delay[i]) begin
         ar += tr[i] * in_re[n-delay[i]] - ti[i] * in_im[n-delay[i]];
         ai += tr[i] * in_im[n-delay[i]] + ti[i] * in_re[n-delay[i]];

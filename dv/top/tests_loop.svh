@@ -379,9 +379,10 @@ endtask
 // one of the four estimator combinations (+CHEST, bit 0 cubic, bit 1 time filter) on a multipath profile, fixed or
 // slowly moving
 task automatic t_chest();
-  dln_cfg c = loop_cfg(13);
+  dln_cfg c = flat_cfg(13);
   dln_cfg list[$];
   int combo = 0, moving = 0;
+  void'($value$plusargs("LG=%d", c.fft_log2));
   void'($value$plusargs("CHEST=%d", combo));
   void'($value$plusargs("MOVING=%d", moving));
   c.channel = CH_LONG_ECHO;
@@ -393,9 +394,9 @@ task automatic t_chest();
   c.chest_filter = combo[1];
   c.chest_shift = 2;
   list.push_back(c);
-  // slowly moving: every tap turns by at most 1/500 turn per symbol period
-  if (moving) env.ch.doppler = 1.0 / (500.0 * (c.n + (c.gi_frac * c.n) / 4096));
   env.setup(list, 1);
+  // slowly moving: every tap turns by at most 1/500 turn per symbol period
+  if (moving) env.ch.doppler = 1.0 / (500.0 * (c.n + c.g));
   env.mer_margin = 0.5;
   env.tx.add_idle(env.rng.range(300, 1500));
   add_frames(c, frames);
@@ -434,7 +435,10 @@ task automatic t_stall_dr14();
     poll_words(7 * c.n / 2);
     begin
       // the stall starts once the loops have settled
-      while (!(env.mon.track_start_sent.size() > 0 && env.drv.sent >= settle_point(LOOP_SETTLE_PAIRS))) @(negedge clk);
+      int settled;
+      while (env.mon.track_start_sent.size() == 0) @(negedge clk);
+      settled = settle_point(LOOP_SETTLE_PAIRS);
+      while (env.drv.sent < settled) @(negedge clk);
       env.sink.next_stall = tif.cycle;
       env.sink.stall_count = 1;
       $display("DR-14: stall of %0d cycles from input sample %0d", env.sink.stall_cycles, env.drv.sent);
