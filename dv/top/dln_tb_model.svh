@@ -1048,8 +1048,8 @@ class dln_channel;
     return f + drift * n + ((jump_at >= 0 && n >= jump_at) ? jump : 0.0);
   endfunction
 
-  // spectrum moved up by f cycles per sample, with the drift and the jump
-  function void rotate(real f, ref real re[], ref real im[]);
+  // spectrum moved up by f cycles per sample, with the drift, the jump and the steps; sign -1 moves it back
+  function void rotate(real f, ref real re[], ref real im[], input real sign = 1.0);
     for (int n = 0; n < re.size(); n++) begin
       real ph = f * n;
       real a, c, s, r;
@@ -1063,7 +1063,7 @@ class dln_channel;
         ph = ph - $floor(ph);
       end
       foreach (step_at[i]) if (n >= step_at[i]) ph += step_turns[i];
-      a = 2.0 * PI * ph;
+      a = 2.0 * PI * ph * sign;
       c = $cos(a);
       s = $sin(a);
       r = re[n] * c - im[n] * s;

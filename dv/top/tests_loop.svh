@@ -107,12 +107,15 @@ endfunction
 function automatic void check_symbol_mer(int from, real margin, int min_symbols, string what);
   int n = 0, bad = 0;
   real worst = 99.0;
+  bit show = $test$plusargs("SHOW_MER");
   foreach (env.sb.done_v2[seq]) begin
     dln_sym s = env.tx.syms[seq];
     real md, mm;
-    if (s.start_tx < from) continue;
     md = 10.0 * $log10(env.sb.done_v2[seq] / env.sb.done_e_dut[seq]);
     mm = 10.0 * $log10(env.sb.done_v2[seq] / env.sb.done_e_model[seq]);
+    if (show) $display("%s: symbol frame %0d l %0d at input sample %0d, MER %0.2f dB, reference %0.2f dB", what, s.frame, s.l,
+                       s.start_tx, md, mm);
+    if (s.start_tx < from) continue;
     n++;
     if (md - mm < worst) worst = md - mm;
     if (md < mm - margin) begin
@@ -129,12 +132,14 @@ function automatic void check_symbol_mer(int from, real margin, int min_symbols,
                                        min_symbols));
 endfunction
 
-// flat channel, 12 symbols a frame so that a frame holds 10 pairs
+// flat channel, 12 symbols a frame so that a frame holds 10 pairs, and a reference receiver that sees the
+// core's own noise
 function automatic dln_cfg loop_cfg(int lg);
   dln_cfg c = flat_cfg(lg);
   c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
   c.nsym = 12;
   void'($value$plusargs("LG=%d", c.fft_log2));
+  env.ref_from_input = 1;
   return c;
 endfunction
 
@@ -286,7 +291,7 @@ task automatic t_loop_dr13();
   env.lock_lost_min = 1;
   env.lock_lost_max = 1;
   env.tx.add_idle(env.rng.range(300, 1500));
-  add_frames(c, fade_frame + 9);
+  add_frames(c, fade_frame + 16);
   env.tx.add_frame(c, -1, 1);
   period = c.n + c.g;
   // fade over symbols 4 and 5 of the frame, down to -40 dB, the jump at its bottom
@@ -345,9 +350,11 @@ task automatic t_loop_dr13();
   foreach (env.sb.done_v2[seq]) if (seq > last_suspect) good_after++;
   tb_check(good_after >= 2 * c.nsym, $sformatf("DR-13: %0d symbols output after re-acquisition, at least %0d needed",
                                                good_after, 2 * c.nsym));
-  if (env.mon.track_start_sent.size() >= 2)
-    check_trace(settle_point(LOOP_SETTLE_PAIRS, env.mon.track_start_sent.size() - 1), env.drv.sent, LOOP_FREQ_RMS,
-                LOOP_RATE_RMS, 0.0, "DR-13 after re-acquisition");
+  if (env.mon.track_start_sent.size() >= 2) begin
+    int from = settle_point(LOOP_SETTLE_PAIRS, env.mon.track_start_sent.size() - 1);
+    check_trace(from, env.drv.sent, LOOP_FREQ_RMS, LOOP_RATE_RMS, 0.0, "DR-13 after re-acquisition");
+    check_symbol_mer(from, 0.5, 2 * c.nsym, "DR-13 after re-acquisition");
+  end
 endtask
 
 // DR-6
@@ -377,12 +384,11 @@ endtask
 
 // CHANNEL ESTIMATOR
 // one of the four estimator combinations (+CHEST, bit 0 cubic, bit 1 time filter) on a multipath profile, fixed or
-// slowly moving
+// slowly moving; the loops run, because the time filter holds the phase only with the common-phase path
 task automatic t_chest();
-  dln_cfg c = flat_cfg(13);
+  dln_cfg c = loop_cfg(13);
   dln_cfg list[$];
   int combo = 0, moving = 0;
-  void'($value$plusargs("LG=%d", c.fft_log2));
   void'($value$plusargs("CHEST=%d", combo));
   void'($value$plusargs("MOVING=%d", moving));
   c.channel = CH_LONG_ECHO;
