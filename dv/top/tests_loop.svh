@@ -455,7 +455,8 @@ task automatic t_stall_dr14();
     end
   join_none
   env.wait_done();
-  check_trace(settle_point(LOOP_SETTLE_PAIRS), track_until(), LOOP_FREQ_RMS, LOOP_RATE_RMS, LOOP_RAMP_LAG, "DR-14");
+  // 2 Hz per symbol period is 0.0018 carrier per symbol at 8K, beyond the drift for which a lag is stated
+  check_trace(settle_point(LOOP_SETTLE_PAIRS), track_until(), LOOP_FREQ_RMS, LOOP_RATE_RMS, 0.0, "DR-14");
   // the first symbol output whole after the stall
   first_after = -1;
   if (stall_end_sent >= 0)
