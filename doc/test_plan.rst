@@ -114,11 +114,15 @@ Top-level tests
        twelve-tap profiles, fixed or slowly moving (every tap turning by at
        most 1/500 turn per symbol period). MER within 0.5 dB of the
        reference receiver running the same combination
-   * - ``top_stall_dr14``
-     - 8K, Dy = 4, loops on, ``tready`` low for 20 symbol periods while the
-       carrier drifts 2 Hz per symbol period (DR-14). Drops flagged and
-       counted against the scoreboard, every output cell compared, and the
-       first symbol output after the stall within the MER bound
+   * - ``top_stall_dr14``, ``top_stall_dr14_2k``
+     - 8K (and 2K), Dy = 4, loops on, ``tready`` low for 20 symbol periods
+       while the carrier drifts 2 Hz per symbol period (DR-14). Drops are
+       flagged and counted against the scoreboard, every output cell is
+       compared, the words keep their RMS accuracy, and the first symbol
+       output that was windowed after the stall began is within the MER
+       bound. At 8K the drift is 0.0018 carrier per symbol, beyond the drift
+       for which the specification states a lag, so no lag bound is
+       checked
    * - ``top_overflow_inplace_2k``, ``top_overflow_indep_2k``,
        ``top_overflow_inplace_8k``, ``top_overflow_indep_8k``
      - Stalls of three symbol periods that overflow the output in each

@@ -418,7 +418,7 @@ endtask
 task automatic t_stall_dr14();
   dln_cfg c = loop_cfg(13);
   dln_cfg list[$] = '{c};
-  int period, stall_end_sent = -1, first_after;
+  int period, stall_start_sent = -1, stall_end_sent = -1, first_after;
   c.dy = 4;
   env.setup(list, 1);
   period = c.n + c.g;
@@ -447,6 +447,7 @@ task automatic t_stall_dr14();
       while (env.drv.sent < settled) @(negedge clk);
       env.sink.next_stall = tif.cycle;
       env.sink.stall_count = 1;
+      stall_start_sent = env.drv.sent;
       $display("DR-14: stall of %0d cycles from input sample %0d", env.sink.stall_cycles, env.drv.sent);
       while (env.sink.stall_left == 0) @(negedge clk);
       while (env.sink.stall_left > 0) @(negedge clk);
@@ -457,10 +458,12 @@ task automatic t_stall_dr14();
   env.wait_done();
   // 2 Hz per symbol period is 0.0018 carrier per symbol at 8K, beyond the drift for which a lag is stated
   check_trace(settle_point(LOOP_SETTLE_PAIRS), track_until(), LOOP_FREQ_RMS, LOOP_RATE_RMS, 0.0, "DR-14");
-  // the first symbol output whole after the stall
+  // the first symbol output whole that was windowed after the stall began, so that its estimates rest on the
+  // pilots of the dropped symbols
   first_after = -1;
   if (stall_end_sent >= 0)
-    foreach (env.sb.done_sent[seq]) if (first_after < 0 && env.sb.done_sent[seq] > stall_end_sent) first_after = seq;
+    foreach (env.sb.done_sent[seq])
+      if (first_after < 0 && env.tx.syms[seq].start_tx - env.tx.syms[seq].cfg.g >= stall_start_sent) first_after = seq;
   if (first_after < 0) tb_error("DR-14: no symbol output whole after the stall");
   else begin
     real md = 10.0 * $log10(env.sb.done_v2[first_after] / env.sb.done_e_dut[first_after]);
