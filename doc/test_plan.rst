@@ -85,13 +85,16 @@ Top-level tests
    * - ``top_hw_reset``, ``top_sw_reset``, ``top_disable``
      - Each reset alone in mid-traffic with an access in the first cycle
        after it
-   * - ``top_loop_ppm_p50``, ``top_loop_ppm_m50``
-     - 8K with the loops on and the receiver clock 50 ppm fast or slow.
+   * - ``top_loop_ppm_p50``, ``top_loop_ppm_m50``, and the same at 2K
+       (``_2k``)
+     - 8K (and 2K) with the loops on and the receiver clock 50 ppm fast or
+       slow.
        After the stated 60 pairs in TRACK the RMS errors of FREQ_WORD and
        RATE_WORD stay within 0.002 carrier and 2 ppm, and every symbol's MER
        is within 0.5 dB of the reference receiver on the same cells
-   * - ``top_loop_ramp``
-     - 8K with the carrier drifting 0.001 carrier per symbol from the start.
+   * - ``top_loop_ramp``, ``top_loop_ramp_2k``
+     - 8K (and 2K) with the carrier drifting 0.001 carrier per symbol from
+       the start.
        After settling FREQ_WORD lags the channel by less than 0.006 carrier
        and every symbol meets the MER bound
    * - ``top_loop_dr9``
