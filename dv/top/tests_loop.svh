@@ -164,6 +164,8 @@ task automatic t_loop_ppm(int ppm_tenths);
   c.ppm_tenths = ppm_tenths;
   c.cfo_frac_milli = 180;
   env.setup(list, 1);
+  // at 1K and 2K the rate word enters TRACK at 0 and the loop takes the whole offset
+  if (c.fft_log2 <= 11) env.mon.words_on_track = 0;
   env.mer_margin = 0.5;
   env.tx.add_idle(env.rng.range(300, 1500));
   add_frames(c, loop_frames(c));
