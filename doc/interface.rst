@@ -872,6 +872,9 @@ the unit testbenches use them.
    * - FFT word
      - ``{Q[11:0], I[11:0]}`` mantissa; value = mantissa x 2^exponent, with
        the exponent per symbol (5 bits) in the descriptor; unnormalized DFT
+   * - Delay-line read data
+     - The word of a delay-line read in its result cycle, and zero in every
+       other cycle. A software reset drops the reads in flight.
    * - Carrier stream
      - FFT word, type (data, scattered, continual, edge, P2, reserved), pilot
        reference bit, boost index, carrier ``k``, first, last, abort, descriptor

@@ -155,12 +155,17 @@ module tb_fft #(
         errors++;
         $error("delay line read: got %06x expected %06x", fft_dl_rdata, dl_hist_e[DL_LAT-1]);
       end
+    end else if (rst_n && fft_dl_rdata !== 24'd0) begin
+      errors++;
+      $error("delay line data %06x in a cycle without a read", fft_dl_rdata);
     end
     for (int i = DL_LAT - 1; i > 0; i--) begin
       dl_hist_v[i] = dl_hist_v[i-1];
       dl_hist_e[i] = dl_hist_e[i-1];
     end
     dl_hist_v[0] = gi_dl_en && !gi_dl_we;
+    // either reset drops the reads in flight
+    if (sw_rst || !rst_n) dl_hist_v = '0;
     dl_hist_e[0] = (dl_owned && dl_model.exists(int'(gi_dl_addr))) ? dl_model[int'(gi_dl_addr)] :
         24'd0;
     if (gi_dl_en && gi_dl_we && dl_owned) dl_model[int'(gi_dl_addr)] = gi_dl_wdata;
@@ -624,6 +629,24 @@ module tb_fft #(
     run_symbol("random", 9);
   endtask
 
+  // software reset after a delay-line read, with nothing else on the port
+  task automatic reset_after_read();
+    sync_tracking <= 1'b0;
+    repeat (4) @(posedge clk);
+    dl_model.delete();
+    dl_owned = 1'b1;
+    dl_write(21, 24'h5a5a5a);
+    dl_read(21);
+    repeat (DL_LAT + 2) @(posedge clk);
+    sw_rst <= 1'b1;
+    @(posedge clk);
+    sw_rst <= 1'b0;
+    repeat (DL_LAT + 2) @(posedge clk);
+    sync_tracking <= 1'b1;
+    dl_owned = 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
   // asynchronous reset during a readout, then delay-line accesses from the
   // first cycle after it ends
   task automatic hard_reset_in_traffic();
@@ -756,6 +779,8 @@ module tb_fft #(
     drain_test();
     $display("- software reset during a transform");
     reset_in_traffic();
+    $display("- software reset after a delay-line read");
+    reset_after_read();
     $display("- asynchronous reset during a readout");
     hard_reset_in_traffic();
 
