@@ -70,6 +70,7 @@ def main():
     parser.add_argument("--known", default="dv/mutants/known_survivors.list")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("only", nargs="*", help="row ids to run; all rows when none is given")
     args = parser.parse_args()
     for name in ("SIM_CMD", "SIM_ELAB_CMD"):
         if not os.environ.get(name):
@@ -78,6 +79,8 @@ def main():
     if args.units:
         units = set((ROOT / args.units).read_text().split())
         rows = [r for r in rows if r["unit"] in units]
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     known = {}
