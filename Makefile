@@ -6,7 +6,7 @@ BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
 export SIM_CMD SIM_ELAB_CMD
 
-.PHONY: all lint test crosscheck elab synth formal mutants mutants-ci clean
+.PHONY: all lint test crosscheck elab synth formal mutants mutants-ci mutants-equiv clean
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ mutants:
 
 mutants-ci:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --units dv/mutants/ci_units.list
+
+# equivalence proofs of the surviving rows that dv/mutants/equiv.list names
+mutants-equiv:
+	python3 dv/mutants/equiv.py --build $(BUILD)/mutants-equiv
 
 clean:
 	rm -rf $(BUILD)

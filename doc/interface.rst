@@ -802,7 +802,8 @@ working. An output beat already offered stays offered until taken.
 
 Clearing CTRL.ENABLE has the same effect on the data path as a software reset,
 from the access cycle of that write, and holds it there until ENABLE is set
-again.
+again. ENABLE is 0 after a reset, so the data path is held in this state from
+the first cycle after ``rst_n`` rises.
 
 Build limits
 ------------

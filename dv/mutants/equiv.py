@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+"""Proves mutant rows equivalent to the product: a miter of the unit module and its mutated copy."""
+import argparse
+import json
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+HERE = pathlib.Path(__file__).resolve().parent
+FF_TYPES = ("$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$aldff", "$aldffe",
+            "$dffsr", "$dffsre")
+
+
+# the model of the miter, as the formal flow builds it, with every undefined bit free
+MODEL_SCRIPT = """{read}
+prep -top miter
+async2sync
+setundef -anyseq
+hierarchy -smtcheck
+memory_nordff
+chformal -assume -early
+opt_clean
+formalff -setundef -clk2ff -ff2anyinit -hierarchy
+chformal -live -fair -cover -remove
+opt_clean
+flatten
+setundef -undriven -anyseq
+setattr -unset keep
+delete -output
+opt -full
+techmap
+opt -fast
+memory_map -formal
+formalff -clk2ff -ff2anyinit
+simplemap
+dffunmap
+setundef -anyseq
+aigmap
+opt_clean
+write_aiger -I -B -zinit {aig}
+"""
+
+
+def load_table(path):
+    lines = path.read_text().splitlines()
+    head = lines[0].split("\t")
+    return {row["id"]: row for row in (dict(zip(head, l.split("\t"))) for l in lines[1:] if l.strip())}
+
+
+def load_jobs(path):
+    jobs = {}
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            fields = line.split()
+            jobs[fields[0]] = {"expect": fields[1], "module": fields[2], "flist": fields[3],
+                               "assume": fields[4:]}
+    return jobs
+
+
+def read_flist(files):
+    return ["rtl/include"], files.split(",")
+
+
+# A cut RAM keeps its ports and leaves its read data free. The miter gives both copies the
+# same read data and asserts that both copies drive the same requests into it, so that a
+# proof with the cut also holds with the RAM.
+CUT_RAM = """module {name} #(
+    parameter integer WIDTH = 24,
+    parameter integer DEPTH = 256
+) (
+    input  wire                     clk,
+    input  wire                     en,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] addr,
+    input  wire [        WIDTH-1:0] wmask,
+    input  wire [        WIDTH-1:0] wdata,
+    output wire [        WIDTH-1:0] rdata
+);
+endmodule
+"""
+
+
+def mutate(text, row):
+    lines = text.splitlines(keepends=True)
+    drawn = int(row["line"]) - 1
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        sys.exit(f"{row['id']}: line gone")
+    number = min(matches, key=lambda i: abs(i - drawn))
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    return "".join(lines)
+
+
+def yosys(script, log):
+    proc = subprocess.run(["yosys", "-q", "-l", str(log), "-p", script], capture_output=True, text=True)
+    if proc.returncode != 0:
+        sys.exit(f"yosys failed, see {log}")
+
+
+def slang_read(incdirs, files, top):
+    inc = " ".join(f"-I {ROOT / d}" for d in incdirs)
+    return f"read_slang {inc} --top {top} " + " ".join(str(f) for f in files)
+
+
+def state_of(work, incdirs, files, module):
+    """Ports of the module and the names of its registers and memories, flattened."""
+    out = work / "gold.json"
+    yosys(f"{slang_read(incdirs, files, module)}; proc; flatten; memory_collect; opt_clean; "
+          f"write_json {out}", work / "state.log")
+    design = json.loads(out.read_text())["modules"][module]
+    ports = {name: (p["direction"], len(p["bits"])) for name, p in design["ports"].items()}
+    bit_names = {}
+    for name, net in design["netnames"].items():
+        if net.get("hide_name"):
+            continue
+        for bit in net["bits"]:
+            bit_names.setdefault(bit, set()).add(name)
+    regs, mems = set(), {}
+    for cell in design["cells"].values():
+        if cell["type"] in FF_TYPES:
+            for bit in cell["connections"]["Q"]:
+                names = bit_names.get(bit, set())
+                if not names:
+                    sys.exit(f"a register bit of {module} has no name")
+                regs.add(min(names, key=lambda n: (n.count("."), len(n), n)))
+        elif cell["type"] == "$mem_v2":
+            mems[cell["parameters"]["MEMID"].lstrip("\\")] = int(cell["parameters"]["SIZE"], 2)
+    return ports, sorted(regs), mems
+
+
+def hier(name):
+    # flattened names keep the instance path with dots; escape the leaf when needed
+    parts = name.split(".")
+    return ".".join(p if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_$]*(\[\d+\])*", p) else f"\\{p} "
+                    for p in parts)
+
+
+def write_miter(work, module, ports, regs, mems, environment):
+    """Both copies share every input; an environment file may drive an input as <port>_env."""
+    inputs = [(n, w) for n, (d, w) in ports.items() if d == "input"]
+    outputs = [(n, w) for n, (d, w) in ports.items() if d == "output"]
+    lines = ["module miter ("]
+    lines += [f"    input wire [{w - 1}:0] {n}," for n, w in inputs[:-1]]
+    lines += [f"    input wire [{inputs[-1][1] - 1}:0] {inputs[-1][0]}", ");", ""]
+    lines += ["  // both copies start in reset", "  reg init = 1'b1;",
+              "  always @(posedge clk) init <= 1'b0;", "  wire rst_n_env = rst_n && !init;"]
+    text = ""
+    for name in environment:
+        if name.startswith("cut="):
+            path = name[4:]
+            lines += ["", f"  // cut RAM {path}", "  always @* begin",
+                      f"    assume (gold.{path}.rdata == gate.{path}.rdata);",
+                      f"    assert (gold.{path}.en == gate.{path}.en);",
+                      f"    if (gold.{path}.en) begin",
+                      f"      assert (gold.{path}.we == gate.{path}.we);",
+                      f"      assert (gold.{path}.addr == gate.{path}.addr);",
+                      "    end",
+                      f"    if (gold.{path}.en && gold.{path}.we) begin",
+                      f"      assert (gold.{path}.wdata == gate.{path}.wdata);",
+                      f"      assert (gold.{path}.wmask == gate.{path}.wmask);",
+                      "    end", "  end"]
+            continue
+        snippet = (HERE / "equiv" / f"{name}.svh").read_text().rstrip()
+        text += snippet
+        lines += ["", snippet]
+    driven = {n: (f"{n}_env" if n == "rst_n" or f"{n}_env" in text else n) for n, _ in inputs}
+    lines.append("")
+    for inst in ("gold", "gate"):
+        for n, w in outputs:
+            lines.append(f"  wire [{w - 1}:0] {inst}_{n};")
+    for inst, name in (("gold", module), ("gate", module + "_gate")):
+        conns = [f"      .{n}({driven[n]})" for n, _ in inputs] + [f"      .{n}({inst}_{n})" for n, _ in outputs]
+        lines += [f"  {name} {inst} (", ",\n".join(conns), "  );"]
+    lines += ["", "  // the state that reset leaves alone starts equal in both copies", "  always @* begin",
+              "    if (init) begin"]
+    lines += [f"      assume (gold.{hier(r)} == gate.{hier(r)});" for r in regs]
+    lines += ["    end", "  end"]
+    for number, (mem, size) in enumerate(mems.items()):
+        lines += [f"  integer word_{number};", "  always @* begin", "    if (init) begin",
+                  f"      for (word_{number} = 0; word_{number} < {size}; word_{number} = word_{number} + 1)",
+                  f"        assume (gold.{hier(mem)}[word_{number}] == gate.{hier(mem)}[word_{number}]);",
+                  "    end", "  end"]
+    lines += ["", "  always @* begin"]
+    lines += [f"    assert (gold_{n} == gate_{n});" for n, _ in outputs]
+    lines += ["  end", "", "endmodule", ""]
+    (work / "miter.sv").write_text("\n".join(lines))
+
+
+def prove(row, job, build, timeout):
+    work = build / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "gate").mkdir(parents=True)
+    incdirs, files = read_flist(job["flist"])
+    cut = any(name.startswith("cut=") for name in job["assume"])
+    if cut:
+        files = [f for f in files if pathlib.Path(f).name not in ("dln_ram_sp.v", "dln_ram_flops.v")]
+        (work / "cut.v").write_text(CUT_RAM.format(name="dln_ram_sp"))
+        (work / "gate" / "cut.v").write_text(CUT_RAM.format(name="dln_ram_sp_gate"))
+    names = {"dln_ram_sp"} if cut else set()
+    for f in files:
+        names.update(re.findall(r"^\s*module\s+(\w+)", (ROOT / f).read_text(), re.M))
+    gate_files = []
+    for f in files:
+        text = (ROOT / f).read_text()
+        if f == row["file"]:
+            text = mutate(text, row)
+        for name in names:
+            text = re.sub(rf"\b{name}\b", name + "_gate", text)
+        target = work / "gate" / pathlib.Path(f).name
+        target.write_text(text)
+        gate_files.append(target)
+    gold_files = [ROOT / f for f in files] + ([work / "cut.v"] if cut else [])
+    if cut:
+        gate_files.append(work / "gate" / "cut.v")
+    ports, regs, mems = state_of(work, incdirs, gold_files, job["module"])
+    write_miter(work, job["module"], ports, regs, mems, job["assume"])
+    aig = work / "miter.aig"
+    read = slang_read(incdirs, gold_files + gate_files + [work / "miter.sv"], "miter")
+    (work / "miter.ys").write_text(MODEL_SCRIPT.format(read=read, aig=aig))
+    yosys(f"script {work / 'miter.ys'}", work / "model.log")
+    # dprove merges the registers that it proves equal by induction, then proves the rest
+    try:
+        proc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; fold; strash; print_stats; dprove -T {timeout}"],
+                              capture_output=True, text=True, timeout=timeout)
+        out = proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired as error:
+        out = (error.stdout or b"").decode() + "\nwall-clock time-out\n"
+    (work / "prove.log").write_text(out)
+    if "Networks are equivalent" in out:
+        status = "proved equivalent"
+    elif "networks are not equivalent" in out.lower():
+        status = "not equivalent"
+    else:
+        status = "undecided"
+    return status, len(regs), len(mems)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--jobs-file", default=str(HERE / "equiv.list"))
+    parser.add_argument("--build", default="build/mutants-equiv")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per row")
+    parser.add_argument("only", nargs="*")
+    args = parser.parse_args()
+    table = load_table(pathlib.Path(args.table))
+    jobs = load_jobs(pathlib.Path(args.jobs_file))
+    build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
+    failed = ran = 0
+    for mid, job in jobs.items():
+        if args.only and mid not in args.only:
+            continue
+        status, nregs, nmems = prove(table[mid], job, build, args.timeout)
+        wanted = "proved equivalent" if job["expect"] == "equivalent" else "not equivalent"
+        ran += 1
+        failed += status != wanted
+        print(f"{mid} {job['module']:15s} {nregs:4d} registers {nmems:3d} memories  {status}"
+              f"{'' if status == wanted else ', expected ' + wanted}", flush=True)
+    print(f"{ran - failed} as expected, {failed} not")
+    return 1 if failed or not ran else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
