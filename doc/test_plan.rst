@@ -35,7 +35,8 @@ Unit tests
        the size-change and timing-miss ends of tracking, rate estimates
    * - ``unit_fft``
      - 64 to 8K points against NumPy, radix-2 pass, block floating point,
-       preamble transform, fill, swap and abort, the delay-line port
+       preamble transform, fill, swap and abort, the delay-line port with its
+       data zero outside read results
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load

@@ -82,13 +82,13 @@ def main():
     for kind in ("control", "data"):
         keys = [f"{u}\t{p}\t{n}" for u, p, n, k in pool if k == kind]
         picked += [(kind, key) for key in shuf(keys, count // 2, seed + kind)]
-    rows = existing or ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
+    rows = existing or ["id\tunit\tfile\tline\tkind\told\tnew\ttest\tstatus"]
     next_id = max([int(r.split("\t")[0][1:]) for r in rows[1:]] + [0]) + 1
     for kind, key in picked:
         unit, path, number = key.split("\t")
         text = (ROOT / path).read_text().splitlines()[int(number) - 1]
         new = mutate(text)
-        rows.append(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{text.strip()}\t{new.strip()}\tunit_{unit}")
+        rows.append(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{text.strip()}\t{new.strip()}\tunit_{unit}\tnot run")
         next_id += 1
     TABLE.write_text("\n".join(rows) + "\n")
     print(f"{len(picked)} rows added to {TABLE.relative_to(ROOT)}")

@@ -84,6 +84,15 @@ endmodule
 """
 
 
+def stub_of(work, incdirs, path, module, name):
+    """A module with the ports of another and nothing inside, so that its outputs are free."""
+    out = work / f"{module}.json"
+    yosys(f"{slang_read(incdirs, [ROOT / path], module)}; write_json {out}", work / f"{module}.log")
+    ports = json.loads(out.read_text())["modules"][module]["ports"]
+    decl = [f"    {p['direction']} wire [{len(p['bits']) - 1}:0] {n}" for n, p in ports.items()]
+    return f"module {name} (\n" + ",\n".join(decl) + "\n);\nendmodule\n", ports
+
+
 def mutate(text, row):
     lines = text.splitlines(keepends=True)
     drawn = int(row["line"]) - 1
@@ -140,7 +149,7 @@ def hier(name):
                     for p in parts)
 
 
-def write_miter(work, module, ports, regs, mems, environment):
+def write_miter(work, module, ports, regs, mems, environment, cut_ports):
     """Both copies share every input; an environment file may drive an input as <port>_env."""
     inputs = [(n, w) for n, (d, w) in ports.items() if d == "input"]
     outputs = [(n, w) for n, (d, w) in ports.items() if d == "output"]
@@ -151,6 +160,14 @@ def write_miter(work, module, ports, regs, mems, environment):
               "  always @(posedge clk) init <= 1'b0;", "  wire rst_n_env = rst_n && !init;"]
     text = ""
     for name in environment:
+        if name.startswith("cut=") and ":" in name:
+            path, module = name[4:].split(":")
+            lines += ["", f"  // cut {module} {path}", "  always @* begin"]
+            for port, info in cut_ports[module].items():
+                kind = "assume" if info["direction"] == "output" else "assert"
+                lines.append(f"    {kind} (gold.{path}.{port} == gate.{path}.{port});")
+            lines.append("  end")
+            continue
         if name.startswith("cut="):
             path = name[4:]
             lines += ["", f"  // cut RAM {path}", "  always @* begin",
@@ -197,12 +214,24 @@ def prove(row, job, build, timeout):
         shutil.rmtree(work)
     (work / "gate").mkdir(parents=True)
     incdirs, files = read_flist(job["flist"])
-    cut = any(name.startswith("cut=") for name in job["assume"])
+    cut = any(name.startswith("cut=") and ":" not in name for name in job["assume"])
     if cut:
         files = [f for f in files if pathlib.Path(f).name not in ("dln_ram_sp.v", "dln_ram_flops.v")]
         (work / "cut.v").write_text(CUT_RAM.format(name="dln_ram_sp"))
         (work / "gate" / "cut.v").write_text(CUT_RAM.format(name="dln_ram_sp_gate"))
     names = {"dln_ram_sp"} if cut else set()
+    # a cut module keeps its ports; its outputs are shared and its inputs compared
+    cut_ports, stubs = {}, []
+    for name in job["assume"]:
+        if name.startswith("cut=") and ":" in name:
+            module = name.split(":")[1]
+            source = next(f for f in files if re.search(rf"^\s*module\s+{module}\b", (ROOT / f).read_text(), re.M))
+            files.remove(source)
+            for suffix in ("", "_gate"):
+                text, cut_ports[module] = stub_of(work, incdirs, source, module, module + suffix)
+                (work / (("gate/" if suffix else "") + f"{module}.v")).write_text(text)
+            stubs.append(module)
+            names.add(module)
     for f in files:
         names.update(re.findall(r"^\s*module\s+(\w+)", (ROOT / f).read_text(), re.M))
     gate_files = []
@@ -215,11 +244,13 @@ def prove(row, job, build, timeout):
         target = work / "gate" / pathlib.Path(f).name
         target.write_text(text)
         gate_files.append(target)
-    gold_files = [ROOT / f for f in files] + ([work / "cut.v"] if cut else [])
+    gold_files = [ROOT / f for f in files] + [work / f"{m}.v" for m in stubs]
+    gate_files += [work / "gate" / f"{m}.v" for m in stubs]
     if cut:
+        gold_files.append(work / "cut.v")
         gate_files.append(work / "gate" / "cut.v")
     ports, regs, mems = state_of(work, incdirs, gold_files, job["module"])
-    write_miter(work, job["module"], ports, regs, mems, job["assume"])
+    write_miter(work, job["module"], ports, regs, mems, job["assume"], cut_ports)
     aig = work / "miter.aig"
     read = slang_read(incdirs, gold_files + gate_files + [work / "miter.sv"], "miter")
     (work / "miter.ys").write_text(MODEL_SCRIPT.format(read=read, aig=aig))

@@ -9,6 +9,7 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+MAX_WAIVED = 2
 
 
 def load(path):
@@ -89,19 +90,24 @@ def main():
             if line.strip() and not line.startswith("#"):
                 name, _, reason = line.strip().partition(" ")
                 known[name] = reason
+    # a survivor is either proved equivalent (make mutants-equiv) or one of at most two waivers
+    waived = [r["id"] for r in load(ROOT / args.table) if r.get("status", "").startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"{len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} allowed")
     killed = other = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, build, args.timeout), rows))
     for row, result in zip(rows, results):
-        if result == "survived" and row["id"] in known:
-            result = "survived, listed as a known issue"
+        status = row.get("status", "")
+        if result == "survived" and row["id"] in known and status.split(":")[0] in ("equivalent", "waived"):
+            result = f"survived, {status.split(':')[0]}"
             listed += 1
         elif result == "killed":
             killed += 1
         else:
             other += 1
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']}  {result}")
-    print(f"survivors listed as known issues in the README: {listed}; other results: {other}")
+    print(f"survivors proved equivalent or waived: {listed}; other results: {other}")
     print(f"{killed} passed, {other + listed} failed")
     return 1 if other or not rows else 0
 

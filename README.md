@@ -77,6 +77,7 @@ make mutants-ci  # the mutant rows of the units whose own tests pass
 make synth       # resource count and synthesis of both builds (outside CI)
 make formal      # the proofs (outside CI)
 make mutants     # every mutant row
+make mutants-equiv  # equivalence proofs of the surviving mutant rows (outside CI)
 ```
 
 `.ci/run` runs lint, elab, test and mutants-ci. Failures listed in
@@ -127,14 +128,11 @@ without failing it):
 - `top_size_change`: for the same reason a symbol windowed at the old size
   after a size-changing preamble is output before tracking ends (DR-16).
 
-Surviving mutants: 10 of the 30 rows of `dv/mutants/mutants.tsv` survive
-their tests (M07, M08, M10, M11, M13, M17, M21, M23, M27, M28). The rule of
-at most two waived survivors is not met. Three (M21, M27, M28) were proved
-equivalent once, but the proof scripts are not in the repository yet; the
-proofs for M08, M10 and M23 did not finish; M07 and M13 are proposed waivers;
-M11 and M17 change behaviour that the specification does not pin down.
-`dv/mutants/known_survivors.list` gives each row's reason, and
-`make mutants-ci` reports them without failing.
+Surviving mutants: 9 of the 30 rows of `dv/mutants/mutants.tsv` survive
+their tests. Seven (M07, M08, M10, M21, M23, M27, M28) are proved equivalent
+by `make mutants-equiv`, three of them under a stated rule of the rest of the
+core, and two (M13, M17) are waived. The table's status column gives each
+row's outcome, and `dv/mutants/README.rst` the proofs and the waivers.
 
 Not built:
 
