@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Proves mutant rows equivalent to the product: a miter of the unit module and its mutated copy."""
 import argparse
+import concurrent.futures
 import json
 import pathlib
 import re
@@ -51,13 +52,13 @@ def load_table(path):
 
 
 def load_jobs(path):
-    jobs = {}
+    jobs = []
     for line in path.read_text().splitlines():
         line = line.split("#", 1)[0].strip()
         if line:
             fields = line.split()
-            jobs[fields[0]] = {"expect": fields[1], "module": fields[2], "flist": fields[3],
-                               "assume": fields[4:]}
+            jobs.append({"id": fields[0], "expect": fields[1], "module": fields[2], "flist": fields[3],
+                         "assume": fields[4:]})
     return jobs
 
 
@@ -119,7 +120,7 @@ def slang_read(incdirs, files, top):
 def state_of(work, incdirs, files, module):
     """Ports of the module and the names of its registers and memories, flattened."""
     out = work / "gold.json"
-    yosys(f"{slang_read(incdirs, files, module)}; proc; flatten; memory_collect; opt_clean; "
+    yosys(f"{slang_read(incdirs, files, module)}; proc; flatten; memory_collect; "
           f"write_json {out}", work / "state.log")
     design = json.loads(out.read_text())["modules"][module]
     ports = {name: (p["direction"], len(p["bits"])) for name, p in design["ports"].items()}
@@ -161,9 +162,9 @@ def write_miter(work, module, ports, regs, mems, environment, cut_ports):
     text = ""
     for name in environment:
         if name.startswith("cut=") and ":" in name:
-            path, module = name[4:].split(":")
-            lines += ["", f"  // cut {module} {path}", "  always @* begin"]
-            for port, info in cut_ports[module].items():
+            path, cut_module = name[4:].split(":")
+            lines += ["", f"  // cut {cut_module} {path}", "  always @* begin"]
+            for port, info in cut_ports[cut_module].items():
                 kind = "assume" if info["direction"] == "output" else "assert"
                 lines.append(f"    {kind} (gold.{path}.{port} == gate.{path}.{port});")
             lines.append("  end")
@@ -181,6 +182,20 @@ def write_miter(work, module, ports, regs, mems, environment, cut_ports):
                       f"      assert (gold.{path}.wdata == gate.{path}.wdata);",
                       f"      assert (gold.{path}.wmask == gate.{path}.wmask);",
                       "    end", "  end"]
+            continue
+        if name.split("=")[0] == "induction":
+            continue
+        if name.startswith("equal-except="):
+            # lemma, proved with the rest: the copies differ at most in the named registers
+            skip = set(name.split("=", 1)[1].split(","))
+            lines += ["", "  always @* begin", "    if (!init) begin"]
+            lines += [f"      assert (gold.{hier(r)} == gate.{hier(r)});" for r in regs if r not in skip]
+            lines += ["    end", "  end"]
+            for number, (mem, size) in enumerate(mems.items()):
+                lines += [f"  integer lemma_{number};", "  always @* begin", "    if (!init) begin",
+                          f"      for (lemma_{number} = 0; lemma_{number} < {size}; lemma_{number} = lemma_{number} + 1)",
+                          f"        assert (gold.{hier(mem)}[lemma_{number}] == gate.{hier(mem)}[lemma_{number}]);",
+                          "    end", "  end"]
             continue
         snippet = (HERE / "equiv" / f"{name}.svh").read_text().rstrip()
         text += snippet
@@ -208,8 +223,7 @@ def write_miter(work, module, ports, regs, mems, environment, cut_ports):
     (work / "miter.sv").write_text("\n".join(lines))
 
 
-def prove(row, job, build, timeout):
-    work = build / row["id"]
+def prove(row, job, work, timeout):
     if work.exists():
         shutil.rmtree(work)
     (work / "gate").mkdir(parents=True)
@@ -253,6 +267,9 @@ def prove(row, job, build, timeout):
     write_miter(work, job["module"], ports, regs, mems, job["assume"], cut_ports)
     aig = work / "miter.aig"
     read = slang_read(incdirs, gold_files + gate_files + [work / "miter.sv"], "miter")
+    depth = [int(n.split("=")[1]) if "=" in n else 3 for n in job["assume"] if n.split("=")[0] == "induction"]
+    if depth:
+        return induction(work, read, depth[0], timeout), len(regs), len(mems)
     (work / "miter.ys").write_text(MODEL_SCRIPT.format(read=read, aig=aig))
     yosys(f"script {work / 'miter.ys'}", work / "model.log")
     # dprove merges the registers that it proves equal by induction, then proves the rest
@@ -272,30 +289,52 @@ def prove(row, job, build, timeout):
     return status, len(regs), len(mems)
 
 
+def induction(work, read, depth, timeout):
+    """k-induction on the word-level model, for miters whose lemmas make them inductive."""
+    (work / "miter.sby").write_text(f"[options]\nmode prove\ndepth {depth}\n\n[engines]\nsmtbmc yices\n\n"
+                                    f"[script]\n{read}\nprep -top miter\nasync2sync\nsetundef -anyseq\n")
+    try:
+        proc = subprocess.run(["sby", "-f", "-d", str(work / "induction"), str(work / "miter.sby")],
+                              capture_output=True, text=True, timeout=timeout)
+        out = proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired as error:
+        out = (error.stdout or b"").decode() + "\nwall-clock time-out\n"
+    (work / "prove.log").write_text(out)
+    if "DONE (PASS" in out:
+        return "proved equivalent"
+    return "not equivalent" if "DONE (FAIL" in out else "undecided"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--jobs-file", default=str(HERE / "equiv.list"))
     parser.add_argument("--build", default="build/mutants-equiv")
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per row")
+    parser.add_argument("--timeout", type=int, default=2400, help="seconds per proof")
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     table = load_table(pathlib.Path(args.table))
     jobs = load_jobs(pathlib.Path(args.jobs_file))
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
-    failed = ran = 0
-    for mid, job in jobs.items():
-        if args.only and mid not in args.only:
-            continue
-        status, nregs, nmems = prove(table[mid], job, build, args.timeout)
+    chosen = [(number, job) for number, job in enumerate(jobs) if not args.only or job["id"] in args.only]
+
+    def run(item):
+        number, job = item
+        return prove(table[job["id"]], job, build / f"{number:02d}-{job['id']}", args.timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run, chosen))
+    failed = 0
+    for (number, job), (status, nregs, nmems) in zip(chosen, results):
         wanted = "proved equivalent" if job["expect"] == "equivalent" else "not equivalent"
-        ran += 1
+        prover = "induction" if any(n.split("=")[0] == "induction" for n in job["assume"]) else "dprove"
         failed += status != wanted
-        print(f"{mid} {job['module']:15s} {nregs:4d} registers {nmems:3d} memories  {status}"
-              f"{'' if status == wanted else ', expected ' + wanted}", flush=True)
-    print(f"{ran - failed} as expected, {failed} not")
-    return 1 if failed or not ran else 0
+        print(f"{job['id']} {job['module']:15s} {prover:9s} {nregs:4d} registers {nmems:3d} memories  {status}"
+              f"{'' if status == wanted else ', expected ' + wanted}")
+    print(f"{len(chosen) - failed} as expected, {failed} not")
+    return 1 if failed or not chosen else 0
 
 
 if __name__ == "__main__":
