@@ -282,7 +282,8 @@ initial values of INIT's reset and 4,095 symbols.
 
 Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
-precedes it: symbols, noise or silence. PRE_LEN must change only while the
+precedes it: symbols, noise or silence. The sample index wraps after 2^32
+samples, and detection does not depend on its value. PRE_LEN must change only while the
 core is disabled, and Lc and Lb must each be at least 64. The sample index of
 PRE_INDEX counts from 0 at the first input sample after a reset, a software
 reset or the setting of ENABLE.

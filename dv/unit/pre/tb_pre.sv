@@ -319,6 +319,8 @@ module tb_pre;
   endtask
 
   // SCENARIOS
+  bit wrap_index = 1'b0;
+
   task automatic run_file(input string path, input bit with_events, input int hard_reset_at);
     load(path);
     position   = 0;
@@ -366,6 +368,8 @@ module tb_pre;
         check_capture();
         if (captures == 1) fft_exchange();
         release_banks();
+        // the next preamble then starts 2,000 samples after this one in index
+        if (wrap_index && captures == 1) index_base += ev_start[1] - ev_start[0] - 2000;
       end
     end
     driving = 1'b0;
@@ -443,6 +447,20 @@ module tb_pre;
       end
       if (captures != ev_hits.size()) begin
         $error("%0d captures after silence for %0d preambles", captures, ev_hits.size());
+        errors++;
+      end
+    end
+
+    // The sample index wraps after 2^32 samples, so a preamble that long after the one
+    // before meets its indices again. Setting the index back after the first capture
+    // stands in for that silence.
+    captures = 0;
+    wrap_index = 1'b1;
+    run_file(silence[0], 1'b0, -1);
+    wrap_index = 1'b0;
+    foreach (ev_hits[e]) begin
+      if (ev_hits[e] != 1) begin
+        $error("preamble %0d after an index wrap reported %0d times", e, ev_hits[e]);
         errors++;
       end
     end
