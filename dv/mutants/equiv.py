@@ -120,7 +120,7 @@ def slang_read(incdirs, files, top):
 def state_of(work, incdirs, files, module):
     """Ports of the module and the names of its registers and memories, flattened."""
     out = work / "gold.json"
-    yosys(f"{slang_read(incdirs, files, module)}; proc; flatten; memory_collect; "
+    yosys(f"{slang_read(incdirs, files, module)}; proc; flatten; memory_collect; opt_clean; "
           f"write_json {out}", work / "state.log")
     design = json.loads(out.read_text())["modules"][module]
     ports = {name: (p["direction"], len(p["bits"])) for name, p in design["ports"].items()}
@@ -263,7 +263,14 @@ def prove(row, job, work, timeout):
     if cut:
         gold_files.append(work / "cut.v")
         gate_files.append(work / "gate" / "cut.v")
-    ports, regs, mems = state_of(work, incdirs, gold_files, job["module"])
+    # the state list reads the cuts as black boxes, so that what drives them stays
+    boxes = []
+    for stub in [f for f in gold_files if f.parent == work]:
+        box = work / f"box_{stub.name}"
+        box.write_text("(* blackbox *)\n" + stub.read_text())
+        boxes.append(box)
+    plain = [f for f in gold_files if f.parent != work]
+    ports, regs, mems = state_of(work, incdirs, plain + boxes, job["module"])
     write_miter(work, job["module"], ports, regs, mems, job["assume"], cut_ports)
     aig = work / "miter.aig"
     read = slang_read(incdirs, gold_files + gate_files + [work / "miter.sv"], "miter")

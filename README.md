@@ -128,10 +128,10 @@ without failing it):
 - `top_size_change`: for the same reason a symbol windowed at the old size
   after a size-changing preamble is output before tracking ends (DR-16).
 
-Surviving mutants: 9 of the 30 rows of `dv/mutants/mutants.tsv` survive
-their tests. Seven (M07, M08, M10, M21, M23, M27, M28) are proved equivalent
-by `make mutants-equiv`, three of them under a stated rule of the rest of the
-core, and two (M13, M17) are waived. The table's status column gives each
+Surviving mutants: 8 of the 30 rows of `dv/mutants/mutants.tsv` survive
+their tests. Six (M08, M10, M21, M23, M27, M28) are proved equivalent by
+`make mutants-equiv`, two of them under a stated rule of the rest of the core,
+and two (M13, M17) are waived. The table's status column gives each
 row's outcome, and `dv/mutants/README.rst` the proofs and the waivers.
 
 Not built:
