@@ -285,7 +285,8 @@ initial values of INIT's reset and 4,095 symbols.
 
 Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
-precedes it: symbols, noise or silence. PRE_LEN must change only while the
+precedes it: symbols, noise or silence. The sample index wraps after 2^32
+samples, and detection does not depend on its value. PRE_LEN must change only while the
 core is disabled, and Lc and Lb must each be at least 64. The sample index of
 PRE_INDEX counts from 0 at the first input sample after a reset, a software
 reset or the setting of ENABLE.
@@ -1257,7 +1258,8 @@ working. An output beat already offered stays offered until taken.
 
 Clearing CTRL.ENABLE has the same effect on the data path as a software reset,
 from the access cycle of that write, and holds it there until ENABLE is set
-again.
+again. ENABLE is 0 after a reset, so the data path is held in this state from
+the first cycle after ``rst_n`` rises.
 
 Build limits
 ------------
@@ -1311,6 +1313,9 @@ the unit testbenches use them.
    * - FFT word
      - ``{Q[11:0], I[11:0]}`` mantissa; value = mantissa x 2^exponent, with
        the exponent per symbol (5 bits) in the descriptor; unnormalized DFT
+   * - Delay-line read data
+     - The word of a delay-line read in its result cycle, and zero in every
+       other cycle. A software reset drops the reads in flight.
    * - Carrier stream
      - FFT word, type (data, scattered, continual, edge, P2, reserved), pilot
        reference bit, boost index, carrier ``k``, first, last, abort, descriptor

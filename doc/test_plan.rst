@@ -23,7 +23,7 @@ Unit tests
    * - ``unit_pre``
      - Detection index and coarse offset on noisy preambles, capture
        contents, busy captures, a plateau echo with one detection, resets in
-       mid-capture
+       mid-capture, a preamble after a wrap of the sample index
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
        weak decodes and ties, the 16,000-cycle bound, table access under load
@@ -38,7 +38,7 @@ Unit tests
        low-level random input, written at start-up by the vector script),
        SQNR and the worst bin against the error's spread, radix-2 pass,
        block floating point, preamble transform, fill, swap and abort, the
-       delay-line port
+       delay-line port with its data zero outside read results
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
