@@ -31,7 +31,7 @@ crosscheck:
 	rm -rf $(BUILD)/crosscheck
 	set -e; for seed in $(CROSSCHECK_SEEDS); do \
 	  mkdir -p $(BUILD)/crosscheck/$$seed; \
-	  $(subst {plusargs},+SEED=$$seed +EXPORT_DIR=$(BUILD)/crosscheck/$$seed,$(subst {seed},$$seed,$(subst {top},tb_model,$(subst {flist},dv/top/model.f,$(SIM_CMD))))) \
+	  $(subst {plusargs},+SEED=$$seed +SKIP_ESTIMATORS +EXPORT_DIR=$(BUILD)/crosscheck/$$seed,$(subst {seed},$$seed,$(subst {top},tb_model,$(subst {flist},dv/top/model.f,$(SIM_CMD))))) \
 	    > $(BUILD)/crosscheck/$$seed.log 2>&1 || { tail -5 $(BUILD)/crosscheck/$$seed.log; exit 1; }; \
 	done
 	python3 dv/py/crosscheck.py $(addprefix $(BUILD)/crosscheck/,$(CROSSCHECK_SEEDS))

@@ -266,9 +266,12 @@ module tb_model;
     check_config(seed + 3, 1, CH_LONG_ECHO, 30, 1);
     check_config(seed + 4, 0, CH_TWELVE, 30, 1);
     check_config(seed + 5, 0, CH_LONG_ECHO, 30, 0);
-    check_chest(seed + 6, CH_FLAT, 0);
-    check_chest(seed + 7, CH_LONG_ECHO, 0);
-    check_chest(seed + 8, CH_FLAT, 25);
+    // the vector export of the cross-check leaves the estimator comparison to top_model
+    if (!$test$plusargs("SKIP_ESTIMATORS")) begin
+      check_chest(seed + 6, CH_FLAT, 0);
+      check_chest(seed + 7, CH_LONG_ECHO, 0);
+      check_chest(seed + 8, CH_FLAT, 25);
+    end
     check_scoreboard();
     if (export_dir != "") export_vectors();
     $display("tb_model: %0d checks, %0d errors", n_checks, n_errors);
