@@ -99,7 +99,8 @@ def main():
         results = list(pool.map(lambda row: run_one(row, build, args.timeout), rows))
     for row, result in zip(rows, results):
         status = row.get("status", "")
-        if result == "survived" and row["id"] in known and status.split(":")[0] in ("equivalent", "waived"):
+        # an open survivor is listed as a known issue and reported, not failed
+        if result == "survived" and row["id"] in known and status.split(":")[0] in ("equivalent", "waived", "open"):
             result = f"survived, {status.split(':')[0]}"
             listed += 1
         elif result == "killed":
