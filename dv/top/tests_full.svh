@@ -121,6 +121,10 @@ task automatic t_full_mer(int lg, int channel);
   // G = 256 at 8K (1/32) and 32K (1/128), longer than both profiles
   dln_cfg c = full_cfg(lg, channel, (lg >= 15) ? FULL_GI_1_128 : FULL_GI_1_32);
   dln_cfg list[$] = '{c};
+  // Firmware backs the window off into the guard, as it would for echoes: the
+  // preamble timing lands up to about 20 samples late on these profiles, and
+  // 32 of the 256 guard samples keep the window clear of the next symbol.
+  c.backoff = 32;
   env.setup(list, 1);
   env.mer_margin = 0.5;
   env.min_cells = full_frame_cells(c);
