@@ -183,8 +183,6 @@ def write_miter(work, module, ports, regs, mems, environment, cut_ports):
                       f"      assert (gold.{path}.wmask == gate.{path}.wmask);",
                       "    end", "  end"]
             continue
-        if name.split("=")[0] == "induction":
-            continue
         if name.startswith("equal-except="):
             # lemma, proved with the rest: the copies differ at most in the named registers
             skip = set(name.split("=", 1)[1].split(","))
@@ -274,9 +272,6 @@ def prove(row, job, work, timeout):
     write_miter(work, job["module"], ports, regs, mems, job["assume"], cut_ports)
     aig = work / "miter.aig"
     read = slang_read(incdirs, gold_files + gate_files + [work / "miter.sv"], "miter")
-    depth = [int(n.split("=")[1]) if "=" in n else 3 for n in job["assume"] if n.split("=")[0] == "induction"]
-    if depth:
-        return induction(work, read, depth[0], timeout), len(regs), len(mems)
     (work / "miter.ys").write_text(MODEL_SCRIPT.format(read=read, aig=aig))
     yosys(f"script {work / 'miter.ys'}", work / "model.log")
     # dprove merges the registers that it proves equal by induction, then proves the rest
@@ -294,22 +289,6 @@ def prove(row, job, work, timeout):
     else:
         status = "undecided"
     return status, len(regs), len(mems)
-
-
-def induction(work, read, depth, timeout):
-    """k-induction on the word-level model, for miters whose lemmas make them inductive."""
-    (work / "miter.sby").write_text(f"[options]\nmode prove\ndepth {depth}\n\n[engines]\nsmtbmc yices\n\n"
-                                    f"[script]\n{read}\nprep -top miter\nasync2sync\nsetundef -anyseq\n")
-    try:
-        proc = subprocess.run(["sby", "-f", "-d", str(work / "induction"), str(work / "miter.sby")],
-                              capture_output=True, text=True, timeout=timeout)
-        out = proc.stdout + proc.stderr
-    except subprocess.TimeoutExpired as error:
-        out = (error.stdout or b"").decode() + "\nwall-clock time-out\n"
-    (work / "prove.log").write_text(out)
-    if "DONE (PASS" in out:
-        return "proved equivalent"
-    return "not equivalent" if "DONE (FAIL" in out else "undecided"
 
 
 def main():
@@ -336,9 +315,8 @@ def main():
     failed = 0
     for (number, job), (status, nregs, nmems) in zip(chosen, results):
         wanted = "proved equivalent" if job["expect"] == "equivalent" else "not equivalent"
-        prover = "induction" if any(n.split("=")[0] == "induction" for n in job["assume"]) else "dprove"
         failed += status != wanted
-        print(f"{job['id']} {job['module']:15s} {prover:9s} {nregs:4d} registers {nmems:3d} memories  {status}"
+        print(f"{job['id']} {job['module']:15s} {nregs:4d} registers {nmems:3d} memories  {status}"
               f"{'' if status == wanted else ', expected ' + wanted}")
     print(f"{len(chosen) - failed} as expected, {failed} not")
     return 1 if failed or not chosen else 0

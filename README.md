@@ -129,9 +129,10 @@ without failing it):
   after a size-changing preamble is output before tracking ends (DR-16).
 
 Surviving mutants: 8 of the 30 rows of `dv/mutants/mutants.tsv` survive
-their tests. Six (M08, M10, M21, M23, M27, M28) are proved equivalent by
+their tests. Five (M08, M21, M23, M27, M28) are proved equivalent by
 `make mutants-equiv`, two of them under a stated rule of the rest of the core,
-and two (M13, M17) are waived. The table's status column gives each
+and two (M13, M17) are waived. M10 is open: it should be equivalent, but its
+proof on dln_chest has not finished, so `make mutants-equiv` fails on it. The table's status column gives each
 row's outcome, and `dv/mutants/README.rst` the proofs and the waivers.
 
 Not built:
