@@ -352,23 +352,16 @@ interleaver mode, with the cross of size and channel.
 Planned cases
 -------------
 
-These cases wait for parts that are not built yet.
-
-- Loss of lock on a low MER (DR-13) at the top level: in tracking, offset
-  the carrier by 0.86 carrier between two preambles; tracking must end and
-  re-acquire.
-- Pilots during a stall (DR-14): hold ``tready`` low for many symbols while
-  the carrier drifts; no buffer may be taken back, the abandoned symbols
-  must be counted, and the first cells after the stall must be within
-  tolerance.
-- Loop pairs across a preamble (DR-9) and the rate loop at 32K and 45 ppm
-  (DR-6).
-- MER at 8K and 32K on the three channels (requirement 3(b)).
 - A preamble that finds the capture banks busy inside its window in
   tracking (DR-17). With legal frames the previous decode ends before the
-  next preamble is detected, so it cannot be made at the ports.
+  next preamble is detected, so it cannot be made at the ports; ``unit_sync``
+  covers it.
 
-``dv/tests_long.list`` runs 500 preambles on a third seed in one run, on
-both channels.
-- MER at 8K and 32K on the three channels (requirement 3(b)) and 500
-  preambles at 10 dB (requirement 3(c)) at the top level.
+Runs outside CI
+---------------
+
+``make test-long`` runs ``dv/tests_long.list``: the 16K and 32K runs, the
+slowly moving channels, the twelve-tap preamble runs and 500 preambles on a
+third seed in one run on both channels. ``make test`` runs the 1K and 2K
+tests in both simulators and the 4K and 8K runs in the simulator only, which
+is about three times faster than Verilator on them.

@@ -90,7 +90,8 @@ def main():
             if line.strip() and not line.startswith("#"):
                 name, _, reason = line.strip().partition(" ")
                 known[name] = reason
-    # a survivor is either proved equivalent (make mutants-equiv) or one of at most two waivers
+    # a survivor is proved equivalent (make mutants-equiv), one of at most two waivers, or open
+    # with its reason, which the README lists as a known issue
     waived = [r["id"] for r in load(ROOT / args.table) if r.get("status", "").startswith("waived")]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"{len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} allowed")
@@ -108,7 +109,7 @@ def main():
         else:
             other += 1
         print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']}  {result}")
-    print(f"survivors proved equivalent or waived: {listed}; other results: {other}")
+    print(f"survivors proved equivalent, waived or open: {listed}; other results: {other}")
     print(f"{killed} passed, {other + listed} failed")
     return 1 if other or not rows else 0
 
