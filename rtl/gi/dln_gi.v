@@ -68,6 +68,7 @@ module dln_gi #(
   localparam [HIST_W-1:0] GUARD_WEIGHT_MIN = 12'd2;
   localparam [GLEN_W-1:0] SHORT_WINDOW = 15'd32;
   localparam [11:0] NSYM_INIT = 12'd4095;
+  localparam [LEN_W-1:0] STEADY_MAX = 16'd1024;  // half the preamble
   localparam [3:0] LIST_LEN_MAX = LIST[3:0];
   localparam [3:0] RESET_LOG2 = 4'd11;
   localparam [SYM_W-1:0] PREAMBLE_LEN = 18'd2048;
@@ -220,12 +221,15 @@ module dln_gi #(
   wire too_close = prev_mid_valid_q && mid_distance[31];
   wire replace_head = too_close && (corr_peak_level > chain_level_q);
   wire distance_ok = (mid_distance[31:GLEN_W] == 0) && (mid_distance[GLEN_W-1:0] <= len_n[LEN_W-1:1]);
-  // a period far from the one before it, such as a spurious region next to a
-  // preamble, starts a new run
+  // A period far from the one before it, such as a spurious region next to a
+  // preamble, starts a new run. The limit stays below half the preamble, so
+  // that at 32K the period across a preamble never counts as regular.
   wire [GLEN_W-1:0] interval = mid_distance[GLEN_W-1:0];
   wire [GLEN_W-1:0] interval_change = (interval >= chain_interval_q) ? (interval - chain_interval_q) :
       (chain_interval_q - interval);
-  wire interval_steady = (chain_len_q == 3'd0) || ({1'b0, interval_change} <= (len_n >> 4));
+  wire [LEN_W-1:0] len_sixteenth = len_n >> 4;
+  wire [LEN_W-1:0] steady_limit = (len_sixteenth > STEADY_MAX) ? STEADY_MAX : len_sixteenth;
+  wire interval_steady = (chain_len_q == 3'd0) || ({1'b0, interval_change} <= steady_limit);
   wire chain_step = prev_mid_valid_q && distance_ok;
   wire [2:0] chain_next = !interval_steady ? 3'd1 : (chain_len_q == CHAIN[2:0]) ? CHAIN[2:0] :
       chain_len_q + 3'd1;
