@@ -548,9 +548,19 @@ shifts. We recommend Kpf = 2, Kif = 6, Kpr = 2, Kir = 6 and Kc = 3 (TRK =
        settled, at up to plus or minus 50 ppm and the drift above
 
 The acquisition residuals that the loops start from are the guard
-correlator's fractional error and the sample-clock estimate of sync. At 1K
-and 2K that estimate is 0, so the rate loop starts from the whole clock
-offset, and the first frame's cells may miss the MER figure.
+correlator's fractional error and the sample-clock estimate of sync. sync
+takes that estimate from the drift of the symbol peaks over the run of
+measurements that sets STATE.LOCK. The estimate is 0 when any of these holds:
+
+- the drift is below 4 samples,
+- the estimate is beyond about 122 ppm,
+- the advance of the peaks from one measurement of the run to the next varies
+  by more than 4 samples.
+
+The last rule keeps the peak jitter of a dispersive channel out of the rate
+word, because with four measurements at 32K that jitter alone reads as
+50 ppm or more. At 1K and 2K the estimate is 0, so the rate loop starts from
+the whole clock offset, and the first frame's cells may miss the MER figure.
 
 Pilot-based MER
 ~~~~~~~~~~~~~~~

@@ -77,6 +77,9 @@ module dln_sync #(
   localparam [3:0] MAX_LOG2 = FFT_MAX_LOG2[3:0];
   localparam [3:0] TOP_LOG2 = 4'd15;
   localparam [3:0] RATE_SETTLE = 4'd8;  // cycles for trk to add the rate before fe takes it
+  // Peaks whose advance varies by more than this in a lock run move more than
+  // the clock does, and the rate estimate from that run is given as 0.
+  localparam [SUM_W-1:0] SPREAD_MAX = 20'd4;
 
   // CONFIGURATION FIELDS
   wire [     31:0] cfg_np2 = cfg_acq[32*DLN_A_NP2+:32];
@@ -255,6 +258,10 @@ module dln_sync #(
   reg lk_start_q;
   reg [SUM_W-1:0] lk_drift_q;
   reg [31:0] lk_span_q;
+  reg [DIST_W-1:0] lk_last_dist_q;
+  reg [DIST_W-1:0] lk_last_corr_q;
+  reg [SUM_W-1:0] lk_advance_min_q;
+  reg [SUM_W-1:0] lk_advance_max_q;
 
   wire [7:0] lock_target = (cfg_lock_count == 8'd0) ? 8'd1 : cfg_lock_count;
   wire [DIST_W-2:0] tol_ext = {{(DIST_W - 9) {1'b0}}, cfg_sync_tol};
@@ -273,6 +280,14 @@ module dln_sync #(
   wire [SUM_W-1:0] corr_sum = {{(SUM_W - DIST_W) {dd_corr[DIST_W-1]}}, dd_corr};
   wire lk_reached = ({1'b0, lk_run_q} + 9'd1) >= {1'b0, lock_target};
   wire lk_event = dd_apply & dd_in_tol & lk_reached;
+  // peak advance over one symbol period, the clock's drift plus the jitter of two peaks
+  wire [SUM_W-1:0] last_dist_sum = {{(SUM_W - DIST_W) {lk_last_dist_q[DIST_W-1]}}, lk_last_dist_q};
+  wire [SUM_W-1:0] last_corr_sum = {{(SUM_W - DIST_W) {lk_last_corr_q[DIST_W-1]}}, lk_last_corr_q};
+  wire [SUM_W-1:0] lk_advance = last_corr_sum + dist_sum - last_dist_sum;
+  wire advance_below = $signed(lk_advance) < $signed(lk_advance_min_q);
+  wire advance_above = $signed(lk_advance) > $signed(lk_advance_max_q);
+  wire [SUM_W-1:0] advance_spread = lk_advance_max_q - lk_advance_min_q;
+  wire rate_resolved = advance_spread <= SPREAD_MAX;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,6 +298,10 @@ module dln_sync #(
       lk_start_q       <= 1'b0;
       lk_drift_q       <= {SUM_W{1'b0}};
       lk_span_q        <= 32'd0;
+      lk_last_dist_q   <= {DIST_W{1'b0}};
+      lk_last_corr_q   <= {DIST_W{1'b0}};
+      lk_advance_min_q <= {SUM_W{1'b0}};
+      lk_advance_max_q <= {SUM_W{1'b0}};
     end else if (sw_rst || !grd_run_q || trk_on_q) begin
       lk_run_q   <= 8'd0;
       lk_start_q <= 1'b0;
@@ -301,6 +320,19 @@ module dln_sync #(
             lk_sum_q         <= corr_sum;
           end else begin
             lk_sum_q <= lk_sum_q + corr_sum;
+          end
+          lk_last_dist_q <= dd_dist_q;
+          lk_last_corr_q <= dd_corr;
+          if (lk_run_q == 8'd1) begin
+            lk_advance_min_q <= lk_advance;
+            lk_advance_max_q <= lk_advance;
+          end else if (lk_run_q != 8'd0) begin
+            if (advance_below) begin
+              lk_advance_min_q <= lk_advance;
+            end
+            if (advance_above) begin
+              lk_advance_max_q <= lk_advance;
+            end
           end
           if (lk_run_q == 8'd0) begin
             lk_drift_q <= {SUM_W{1'b0}};
@@ -325,6 +357,7 @@ module dln_sync #(
       .rst_n(rst_n),
       .clear(sw_rst),
       .start(lk_start_q),
+      .resolved(rate_resolved),
       .drift(lk_drift_q),
       .span (lk_span_q),
       .done (rate_done),

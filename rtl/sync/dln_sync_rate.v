@@ -4,6 +4,7 @@ module dln_sync_rate (
     input  wire        rst_n,
     input  wire        clear,
     input  wire        start,
+    input  wire        resolved,  // peak jitter small enough for the drift
     input  wire [19:0] drift,  // samples, signed
     input  wire [31:0] span,   // samples
     output wire        done,
@@ -63,7 +64,7 @@ module dln_sync_rate (
     end else begin
       rate_done_q <= 1'b0;
       if (start) begin
-        if (span == 32'd0 || drift_mag < DRIFT_MIN) begin
+        if (span == 32'd0 || drift_mag < DRIFT_MIN || !resolved) begin
           rate_done_q <= 1'b1;
           rate_word_q <= {RATE_W{1'b0}};
         end else begin
