@@ -56,6 +56,7 @@ module dln_gi_corr #(
   localparam integer LEVEL_W = HALF_W + 2;
   localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd32;
   localparam [2:0] BELOW_LAST = 3'd3;  // four samples below close a region
+  localparam [14:0] LONG_WINDOW = 15'd32;
   localparam integer CNT_W = 18;
   localparam integer RING = 8;
   localparam integer RING_AW = 3;
@@ -502,10 +503,14 @@ module dln_gi_corr #(
   reg [15:0] peak_out_angle_q;
   reg [MAG_W-1:0] peak_out_level_q;
 
-  // a symbol peak also clears half the average half energy (0.81 with the gain)
+  // A symbol peak also clears half the average half energy (0.81 with the
+  // gain). From a window of 32 samples random data rarely crosses 0.61, and a
+  // channel whose echoes fill the guard keeps its peaks below 0.9, so only a
+  // shorter window needs the coherent sample.
   wire [LEVEL_W-1:0] accept_level = {2'b00, avg_half} - {5'b00000, avg_half[HALF_W-1:3]} -
       {6'b000000, avg_half[HALF_W-1:4]} + LEVEL_FLOOR;
-  wire peak_strong = peak_coherent_q && ({3'b000, peak_max_q} > accept_level);
+  wire window_long = (corr_window >= LONG_WINDOW);
+  wire peak_strong = (peak_coherent_q || window_long) && ({3'b000, peak_max_q} > accept_level);
   // the sample index wraps, so the middle is taken from the region length
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
