@@ -37,7 +37,7 @@ def ofdm_symbol(rng, size, guard, rms):
 
 
 def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, snr_db, script,
-              init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY):
+              init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY, count_periods=False):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
     assert (fractions[tx_entry] * size) % 4096 == 0
@@ -73,6 +73,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     known, cur_size, entry, nsym = 0, init_log2, init_entry, 4095
     count_armed = False
     whole_frame = False  # guard estimates cover one whole frame
+    periods = 0  # symbol periods inside frames since the size
     arm_position = 0
     for step in script:
         kind = step[0]
@@ -86,8 +87,12 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
                 if not (known & 1) or size_code != cur_size:
                     known, cur_size, entry, nsym = 1, size_code, init_entry, 4095
                     count_armed = False
+                    # the correlator restarts at the decode and misses the first symbol
+                    periods = max(0, symbols - 2)
                 elif not (known & 2):
-                    if whole_frame:
+                    enough = periods >= 2 if count_periods else whole_frame
+                    periods += symbols - 1
+                    if enough:
                         known |= 2
                         entry = tx_entry
                         count_armed = True
@@ -203,6 +208,17 @@ def main():
         ("decode", 2, True, True, None),
         ("decode", 3, True, True, 10),
     ], init_log2=10, init_entry=4, jitter=[(1, -1), (2, 2)])
+
+    # 32K frames of two symbols with the shortest guard: each frame gives one
+    # period, so the guard is taken at the third decode after the size, and
+    # the periods across the preambles must not enter the estimates
+    make_case(rng, "short_frames_32k", 15, t2_list, 0, 2, 5, 0.1, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+        ("decode", 4, True, True, None),
+    ], init_entry=2, count_periods=True)
 
 
 if __name__ == "__main__":

@@ -4,8 +4,8 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 6;
-  localparam integer MAX_SAMPLES = 200000;
+  localparam integer CASES = 7;
+  localparam integer MAX_SAMPLES = 450000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
   localparam integer CHECK_DELAY = 150;  // samples from an event to its state check
@@ -22,7 +22,8 @@ module tb_gi;
       "list2_quarter_2k",
       "list7_short_frames_1k",
       "shortest_guard_8_1k",
-      "shortest_guard_16_2k"
+      "shortest_guard_16_2k",
+      "short_frames_32k"
   };
 
   // CLOCK AND RESET
