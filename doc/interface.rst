@@ -554,13 +554,13 @@ measurements that sets STATE.LOCK. The estimate is 0 when any of these holds:
 
 - the drift is below 4 samples,
 - the estimate is beyond about 122 ppm,
-- the advance of the peaks from one measurement of the run to the next varies
-  by more than ``2^-14`` of the run's span in samples.
+- the advance of the peaks from one measurement of the run to the next, the
+  drift of one symbol period, varies by more than 4 samples over the run.
 
-Half that spread bounds the error that peak jitter leaves in the drift, so the
-last rule keeps an estimate only while that error stays below about 30 ppm.
-On a dispersive channel at 32K the jitter of four measurements alone reads as
-50 ppm or more, and the estimate is 0. At 1K and 2K the estimate is 0, so the rate loop starts from
+The last rule keeps the peak jitter of a dispersive channel out of the rate
+word, because at 32K the jitter of four measurements alone reads as 50 ppm or
+more. A run whose advances all lie within 4 samples leaves at most about
+2 samples of jitter in the drift. At 1K and 2K the estimate is 0, so the rate loop starts from
 the whole clock offset, and the first frame's cells may miss the MER figure.
 
 Pilot-based MER

@@ -77,9 +77,9 @@ module dln_sync #(
   localparam [3:0] MAX_LOG2 = FFT_MAX_LOG2[3:0];
   localparam [3:0] TOP_LOG2 = 4'd15;
   localparam [3:0] RATE_SETTLE = 4'd8;  // cycles for trk to add the rate before fe takes it
-  // Half the spread of the peak advances bounds the error of the drift, so a
-  // spread above 2^-14 of the span, 30 ppm for its half, gives a rate of 0.
-  localparam integer SPREAD_SHIFT = 14;
+  // Peaks whose advance varies by more than this within a lock run move more
+  // than the clock does, and the rate estimate from that run is given as 0.
+  localparam [SUM_W-1:0] SPREAD_MAX = 20'd4;
 
   // CONFIGURATION FIELDS
   wire [     31:0] cfg_np2 = cfg_acq[32*DLN_A_NP2+:32];
@@ -287,8 +287,7 @@ module dln_sync #(
   wire advance_below = $signed(lk_advance) < $signed(lk_advance_min_q);
   wire advance_above = $signed(lk_advance) > $signed(lk_advance_max_q);
   wire [SUM_W-1:0] advance_spread = lk_advance_max_q - lk_advance_min_q;
-  wire [31:0] spread_limit = lk_span_q >> SPREAD_SHIFT;
-  wire rate_resolved = ~advance_spread[SUM_W-1] & ({{(32 - SUM_W) {1'b0}}, advance_spread} <= spread_limit);
+  wire rate_resolved = advance_spread <= SPREAD_MAX;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
