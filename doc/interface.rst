@@ -559,9 +559,8 @@ measurements that sets STATE.LOCK. The estimate is 0 when any of these holds:
 
 The last rule keeps the peak jitter of a dispersive channel out of the rate
 word, because at 32K the jitter of four measurements alone reads as 50 ppm or
-more. A run whose advances all lie within 4 samples leaves at most about
-2 samples of jitter in the drift. At 1K and 2K the estimate is 0, so the rate loop starts from
-the whole clock offset, and the first frame's cells may miss the MER figure.
+more. At 1K and 2K the estimate is 0, so the rate loop starts from the whole
+clock offset, and the first frame's cells may miss the MER figure.
 
 Pilot-based MER
 ~~~~~~~~~~~~~~~
