@@ -29,10 +29,12 @@ Unit tests
        weak decodes and ties, the 16,000-cycle bound, table access under load
    * - ``unit_gi``
      - Guard detection for several list entries, symbol count with rounding,
-       adoption order and the reset rules
+       adoption order and the reset rules, 32K frames of two symbols whose
+       periods across the preambles stay out of the estimates
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
-       the size-change and timing-miss ends of tracking, rate estimates
+       the size-change and timing-miss ends of tracking, rate estimates,
+       and a rate of 0 from jittered peaks
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
