@@ -3,7 +3,7 @@ module tb_sync;
 
   localparam int FFT_MAX_LOG2 = 15;
   localparam int PRE_LEN = 2048;
-  localparam int WATCHDOG_CYCLES = 20_000_000;
+  localparam int WATCHDOG_CYCLES = 40_000_000;
 
   // acquisition register words used by sync
   localparam int A_NP2 = 11;
@@ -823,7 +823,11 @@ module tb_sync;
     check(rate_seen, $sformatf("%s: no rate estimate", sc.name));
     if (sc.jump != 0)
       check(jump_seen, $sformatf("%s: the arrival jump never showed in a window", sc.name));
-    if (sc.ppm != 0.0) begin
+    if (sc.gi_jitter > 1) begin
+      // peaks jittered by more than a sample leave the drift unresolved
+      check(rate_got == 0, $sformatf("%s: rate %0d from peaks jittered by %0d samples, expected 0",
+            sc.name, rate_got, sc.gi_jitter));
+    end else if (sc.ppm != 0.0) begin
       // the estimate resolves one sample over the measured span of symbols
       rate_expected = sc.ppm * 1.0e-6 * 4294967296.0;
       check((real'(rate_got) - rate_expected) < 0.25 * rate_abs(rate_expected
@@ -979,6 +983,29 @@ module tb_sync;
     s.lock_count = 60;
     s.sync_tol   = 12;
     s.frames     = 9;
+    run_scenario(s);
+
+    // an offset on peaks jittered by up to 3 samples gives no estimate, even
+    // from a run of 100 whose drift is over 13 samples
+    s            = base("clock_jitter");
+    s.ppm        = 60.0;
+    s.nsym       = 20;
+    s.lock_count = 100;
+    s.sync_tol   = 12;
+    s.gi_jitter  = 3;
+    s.frames     = 12;
+    run_scenario(s);
+
+    // 16K peaks jittered by up to 5 samples over a run of eight give no
+    // estimate
+    s            = base("jitter_16k");
+    s.log2       = 14;
+    s.guard      = 1024;
+    s.nsym       = 8;
+    s.lock_count = 8;
+    s.sync_tol   = 16;
+    s.gi_jitter  = 5;
+    s.frames     = 6;
     run_scenario(s);
 
     s            = base("clock_slow");
