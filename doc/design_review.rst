@@ -69,8 +69,7 @@ Findings of the first review
        window moves from the averaged preamble error.
      - ``unit_sync`` (rate estimates at 45 and -38 ppm, passes);
        ``unit_trk`` (four quarters, one pair at 1.49 samples of drift and
-       the closed rate loop at 32K and 45 ppm on taps, passes); no top-level
-       test yet
+       the closed rate loop at 32K and 45 ppm on taps, passes); ``top_loop_dr6_32k`` in ``make test-long`` (32K extended, GI 1/128, +45 ppm; fails, see the known issues)
    * - DR-7
      - 32K with a sink ready 40 % of cycles. A drop-on-full output buffer
        loses most of every symbol while the work buffer sits idle.
@@ -91,7 +90,7 @@ Findings of the first review
      - minor
      - Loops use only pairs of consecutive data symbols and skip a pair that
        spans a preamble.
-     - ``unit_trk`` (skipped pairs, passes); no top-level test yet
+     - ``unit_trk`` (skipped pairs, passes); ``top_loop_dr9`` (1K, GI 1/16, the words do not move across a preamble, passes)
    * - DR-10
      - The signature RAM has no macro shape, and the capture buffer is exact
        only with one sample per word.
@@ -137,7 +136,7 @@ Findings of the second review
      - major
      - Tracking ends when the pilot-based MER stays under a threshold for a
        number of measured pairs.
-     - ``unit_trk`` (the loss count, passes); no top-level test yet
+     - ``unit_trk`` (the loss count, passes); ``top_loop_dr13`` (a jump of 0.86 carrier in a fade; fails, see the known issues)
    * - DR-14
      - Long backpressure stalls the readout, so chest and trk see no pilots
        while the carrier drifts, and the first cells after the stall are
@@ -147,7 +146,7 @@ Findings of the second review
        fdi's input while its readout continues at full rate, so every symbol's
        pilots reach chest and trk. pmap finds the late readout from the fill
        of the other buffer, and fdi takes and discards the abandoned cells.
-     - ``unit_pmap`` and ``unit_fdi`` (pass); the top-level case is planned
+     - ``unit_pmap`` and ``unit_fdi`` (pass); ``top_stall_dr14`` and ``top_stall_dr14_2k`` (fail, see the known issues); ``top_overflow_*`` (both modes at 2K and 8K, pass)
    * - DR-15
      - A one-sample window move turns the outer carriers by up to 153
        degrees, and grid positions still hold estimates for the old window.
