@@ -820,6 +820,7 @@ class dln_monitor;
   int preambles_decoded;
   dln_cfg base;
   bit words_on_track;
+  bit rate_on_track;  // the sample-clock estimate is checked too
   int track_start_sent[$], track_end_sent[$];  // input sample counts at which TRACK was seen to start and end
   int pre_error[$];  // each decoded preamble's index less the nearest preamble sent
   virtual dln_tb_if vif;
@@ -948,8 +949,9 @@ class dln_monitor;
              st, $signed(freq), ($signed(freq) - exp_freq) / carrier_word, $signed(rate), ($signed(rate) - exp_rate) / 4294.967296);
     check_once(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
                "FREQ_WORD %0d at STATE %0d, channel offset %0.0f", $signed(freq), st, exp_freq));
-    check_once(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
-               "RATE_WORD %0d at STATE %0d, channel %0.0f", $signed(rate), st, exp_rate));
+    if (rate_on_track)
+      check_once(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
+                 "RATE_WORD %0d at STATE %0d, channel %0.0f", $signed(rate), st, exp_rate));
   endtask
 
   task run();
@@ -1008,6 +1010,7 @@ class dln_env;
   bit pre_absent[int];  // frames sent without their preamble
   real mer_margin;
   bit check_words;
+  int rate_from;  // input sample from which the final RATE_WORD check holds
   int unsigned irq_enable;
   bit done;
 
@@ -1095,6 +1098,8 @@ class dln_env;
     base = cfgs[0];
     mon.base = base;
     mon.words_on_track = 1;
+    mon.rate_on_track = 1;
+    rate_from = 0;
   endfunction
 
   // channel, quantized input and the reference receiver over the whole plan
@@ -1435,9 +1440,13 @@ class dln_env;
       tb_check(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
                "FREQ_WORD %0d, channel offset %0.0f (%0.3f carriers)", $signed(freq), exp_freq,
                ($signed(freq) - exp_freq) / carrier_word));
-      tb_check(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
-               "RATE_WORD %0d, channel %0.0f (%0.2f ppm apart)", $signed(rate), exp_rate,
-               ($signed(rate) - exp_rate) / 4294.967296));
+      if (drv.sent >= rate_from)
+        tb_check(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
+                 "RATE_WORD %0d, channel %0.0f (%0.2f ppm apart)", $signed(rate), exp_rate,
+                 ($signed(rate) - exp_rate) / 4294.967296));
+      else
+        $display("RATE_WORD %0d not checked: the rate loop settles from input sample %0d, the input ended at %0d",
+                 $signed(rate), rate_from, drv.sent);
     end
 
     // MER

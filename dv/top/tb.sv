@@ -126,17 +126,29 @@ module tb;
     c.max_log2 = BUILD_LOG2;
     void'($value$plusargs("MAX_LOG2=%d", c.max_log2));
     if (!c.randomize()) $fatal(1, "configuration randomization failed");
+    // firmware settings: the recommended loop gains and the MER loss of lock
+    c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
+    c.mer_ctrl = mer_loss_ctrl();
     list.push_back(c);
     env.setup(list, env.rng.range(0, 1));
     env.sink.mode = c.backpressure;
     env.sb.max_lag_extra = 1500 / 7 + 1;
     env.allow_drops = (c.backpressure == 2);
     env.mer_margin = 1.5;
+    // at 1K and 2K sync estimates no clock offset, so RATE_WORD holds only once the rate loop has settled
+    if (c.fft_log2 <= 11) env.mon.rate_on_track = 0;
     env.tx.add_idle(env.rng.range(300, 1500));
     add_frames(c, frames);
     env.tx.add_frame(c, -1, 1);
     run_plan();
+    if (c.fft_log2 <= 11)
+      fork
+        mark_first_frame("random");
+      join_none
     env.wait_done();
+    if (c.fft_log2 <= 11)
+      env.rate_from = (env.mon.track_start_sent.size() == 0) ? 1 << 30 :
+          settle_point(LOOP_SETTLE_PAIRS, env.mon.track_start_sent.size() - 1);
   endtask
 
   // DR-7: stalls of several symbol periods drop whole symbols

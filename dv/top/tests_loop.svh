@@ -156,6 +156,24 @@ task automatic loop_finish(real freq_max, string what);
   check_symbol_mer(from, 0.5, 2 * env.base.nsym, what);
 endtask
 
+// at 1K and 2K the rate loop starts from the whole clock offset and the first frame's cells may miss the MER
+// figure, so they are compared but not failed
+task automatic mark_first_frame(string what);
+  int first_frame = -1;
+  while (env.mon.track_start_sent.size() == 0) @(negedge clk);
+  foreach (env.tx.syms[i])
+    if (first_frame < 0 && env.tx.syms[i].l == 0 && env.tx.syms[i].start_tx > env.mon.track_start_sent[0])
+      first_frame = env.tx.syms[i].frame;
+  foreach (env.tx.syms[i]) if (env.tx.syms[i].frame == first_frame) env.tx.syms[i].suspect = 1;
+  $display("%s: frame %0d, the first output, compared without failing", what, first_frame);
+endtask
+
+// MER loss of lock at MER_LOSS_DB for MER_LOSS_COUNT measured pairs
+function automatic int unsigned mer_loss_ctrl();
+  int threshold = int'(65536.0 / (10.0 ** (MER_LOSS_DB / 10.0)));
+  return MER_AVERAGE_LOG2 | (threshold << 8) | (MER_LOSS_COUNT << 24);
+endfunction
+
 // SAMPLE CLOCK
 // a receiver clock ppm_tenths / 10 ppm off the transmitter's
 task automatic t_loop_ppm(int ppm_tenths);
@@ -173,16 +191,7 @@ task automatic t_loop_ppm(int ppm_tenths);
   run_plan();
   fork
     poll_words(7 * c.n / 2);
-    // at 1K and 2K the first frame's cells may miss the MER figure, so they are compared but not failed
-    if (c.fft_log2 <= 11) begin
-      int first_frame = -1;
-      while (env.mon.track_start_sent.size() == 0) @(negedge clk);
-      foreach (env.tx.syms[i])
-        if (first_frame < 0 && env.tx.syms[i].l == 0 && env.tx.syms[i].start_tx > env.mon.track_start_sent[0])
-          first_frame = env.tx.syms[i].frame;
-      foreach (env.tx.syms[i]) if (env.tx.syms[i].frame == first_frame) env.tx.syms[i].suspect = 1;
-      $display("%0.1f ppm: frame %0d, the first output, compared without failing", ppm_tenths / 10.0, first_frame);
-    end
+    if (c.fft_log2 <= 11) mark_first_frame($sformatf("%0.1f ppm", ppm_tenths / 10.0));
   join_none
   env.wait_done();
   loop_finish(0.0, $sformatf("%0.1f ppm", ppm_tenths / 10.0));
@@ -290,11 +299,9 @@ task automatic t_loop_dr13();
   int fade_frame = 8;
   int period, fade_sym, last_suspect, end_sent, deadline, suspects_out, bad_out, late_bad, good_after;
   int unsigned cause;
-  int threshold;
   c.gi_frac = 256;
   c.cfo_frac_milli = 100;
-  threshold = int'(65536.0 / (10.0 ** (MER_LOSS_DB / 10.0)));
-  c.mer_ctrl = MER_AVERAGE_LOG2 | (threshold << 8) | (MER_LOSS_COUNT << 24);
+  c.mer_ctrl = mer_loss_ctrl();
   env.setup(list, 1);
   env.mer_margin = 0.5;
   env.check_words = 0;
