@@ -1445,8 +1445,9 @@ class dln_env;
                  "RATE_WORD %0d, channel %0.0f (%0.2f ppm apart)", $signed(rate), exp_rate,
                  ($signed(rate) - exp_rate) / 4294.967296));
       else
-        $display("RATE_WORD %0d not checked: the rate loop settles from input sample %0d, the input ended at %0d",
-                 $signed(rate), rate_from, drv.sent);
+        $display("RATE_WORD %0d (%0.2f ppm apart) not checked: %s", $signed(rate), ($signed(rate) - exp_rate) / 4294.967296,
+                 (rate_from >= (1 << 30)) ? "the input ended before the settling pairs" :
+                 $sformatf("the loops settle from input sample %0d", rate_from));
     end
 
     // MER

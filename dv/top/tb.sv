@@ -146,9 +146,9 @@ module tb;
         mark_first_frame("random");
       join_none
     env.wait_done();
-    if (c.fft_log2 <= 11)
-      env.rate_from = (env.mon.track_start_sent.size() == 0) ? 1 << 30 :
-          settle_point(LOOP_SETTLE_PAIRS, env.mon.track_start_sent.size() - 1);
+    // RATE_WORD is promised only once the loops have settled in the last tracking
+    env.rate_from = (env.mon.track_start_sent.size() == 0) ? 1 << 30 :
+        settle_point(LOOP_SETTLE_PAIRS, env.mon.track_start_sent.size() - 1);
   endtask
 
   // DR-7: stalls of several symbol periods drop whole symbols
