@@ -63,9 +63,12 @@ def decode(y_shifted, pmap, scr, s1_table, s2_table, search_range):
     yi = y.real.astype(np.int64)
     yq = y.imag.astype(np.int64)
     raw = np.zeros(ACTIVE, dtype=np.int64)
-    raw[0] = 1 if yi[0] < 0 else 0
     diff = yi[1:] * yi[:-1] + yq[1:] * yq[:-1]
     raw[1:] = (diff < 0).astype(np.int64)
+    # s_0 from every cell turned back by its differential sign, not from the first cell alone
+    turn = np.concatenate([[0], np.cumsum(raw[1:]) % 2])
+    reference = int(np.sum(np.where(turn == 1, -yi, yi)))
+    raw[0] = 1 if reference < 0 else 0
     bits = raw ^ scr
     d1 = [int(np.sum(bits[0:64] != s) + np.sum(bits[320:384] != s)) for s in s1_table]
     d2 = [int(np.sum(bits[64:320] != s)) for s in s2_table]
@@ -73,7 +76,7 @@ def decode(y_shifted, pmap, scr, s1_table, s2_table, search_range):
 
 
 def make_case(rng, name, offset=0, search_range=32, snr_db=20.0, taps=None, tie=False,
-              foreign=False, size_entry=None, phase=None):
+              foreign=False, size_entry=None, phase=None, early=False):
     s1_table = rng.integers(0, 2, size=(8, 64))
     s2_table = rng.integers(0, 2, size=(16, 256))
     s1_index = int(rng.integers(0, 8))
@@ -83,7 +86,12 @@ def make_case(rng, name, offset=0, search_range=32, snr_db=20.0, taps=None, tie=
         s2_table[9] = s2_table[4]
         s1_index, s2_index = 6, 9
     pmap = np.zeros(BINS, dtype=np.int64)
-    pmap[rng.choice(np.arange(40, BINS - 40), ACTIVE, replace=False)] = 1
+    if early:
+        # the band of the register test, first cell on its lowest bin
+        pmap[192] = 1
+        pmap[rng.choice(np.arange(193, 832), ACTIVE - 1, replace=False)] = 1
+    else:
+        pmap[rng.choice(np.arange(40, BINS - 40), ACTIVE, replace=False)] = 1
     if taps is None:
         taps = int(rng.integers(1, 1 << 16))
     init = int(rng.integers(1, 1 << 16))
@@ -106,6 +114,10 @@ def make_case(rng, name, offset=0, search_range=32, snr_db=20.0, taps=None, tie=
     if phase is None:
         phase = rng.uniform(0, 2 * np.pi)
     time_a *= np.exp(1j * phase) * 400.0 / np.sqrt(np.mean(np.abs(time_a) ** 2))
+    if early:
+        # window one sample early: the last sample of part C (Lc = 512), then part A
+        lc = 512
+        time_a = np.concatenate([[time_a[lc - 1] * np.exp(2j * np.pi * (lc - 1) / BINS)], time_a[:-1]])
     noise_rms = 400.0 / 10 ** (snr_db / 20.0)
     time_a += noise_rms / np.sqrt(2) * (rng.standard_normal(BINS) + 1j * rng.standard_normal(BINS))
     samples = np.clip(np.round(time_a.real), -2048, 2047) + 1j * np.clip(np.round(time_a.imag), -2048, 2047)
@@ -121,6 +133,11 @@ def make_case(rng, name, offset=0, search_range=32, snr_db=20.0, taps=None, tie=
     y_shifted = np.fft.fftshift(mant)
 
     found, margin, e_s1, e_d1, e_s2, e_d2 = decode(y_shifted, pmap, scr, s1_table, s2_table, search_range)
+    if early:
+        # the first cell alone is turned by about 110 degrees and gives the wrong sign
+        first = y_shifted[np.flatnonzero(pmap)[0] + offset]
+        assert (first.real < 0) != bool(tx_bits[0]), name
+        assert e_d1 == 0 and e_d2 == 0, (name, e_d1, e_d2)
     if not foreign:
         assert found == offset and margin > 0.02, (name, found, margin)
         assert e_s1 == (2 if tie else s1_index) and e_s2 == (4 if tie else s2_index), name
@@ -172,6 +189,7 @@ def main():
     make_case(rng, "low_snr_plus19", offset=19, snr_db=-6.0)
     make_case(rng, "size_32k", offset=-25, size_entry=15)
     make_case(rng, "quarter_turn_phase", offset=1, phase=np.pi / 2 + 0.05)
+    make_case(rng, "early_window_edge_bin", offset=0, phase=0.0, early=True)
 
 
 if __name__ == "__main__":

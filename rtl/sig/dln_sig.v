@@ -82,6 +82,7 @@ module dln_sig #(
   localparam integer SIG_ADDR_W = 8;
   localparam integer TBL_AGE_LIMIT = 7;  // data-path cycles a waiting table access tolerates
   localparam integer SCR_W = 16;
+  localparam integer REF_W = 22;  // 384 real parts of 12 bits
   localparam signed [POS_W-1:0] PREROLL_START = 12'sd1 - OFFSETS[POS_W-1:0];
   localparam [SIG_ADDR_W-1:0] S2_BASE = S1_LEN[SIG_ADDR_W-1:0];  // word of the first S2 bit
   localparam [SIG_ADDR_W-1:0] S1_WRAP = S2_END[SIG_ADDR_W-1:0];  // second S1 copy restarts at word 0
@@ -191,6 +192,8 @@ module dln_sig #(
   reg stream_negative_s3;
   reg signed [23:0] mul_a_s3;
   reg signed [23:0] mul_b_s3;
+  reg signed [11:0] bin_i_s3;
+  reg signed [11:0] bin_i_s4;
   reg stream_valid_s4;
   reg stream_inside_s4;
   reg stream_bit_s4;
@@ -215,6 +218,9 @@ module dln_sig #(
 
   // DECODED BITS
   reg [ACTIVE-1:0] bits_q;
+  reg reference_sign_q;  // running product of the differential signs
+  reg first_negative_q;
+  reg signed [REF_W-1:0] reference_sum_q;
   reg [SCR_W-1:0] scrambler_q;
   reg [K_W:0] bit_count_q;
   wire bit_raw_s4 = stream_first_s4 ? stream_negative_s4 : sum_s4[24];
@@ -488,6 +494,7 @@ module dln_sig #(
     stream_bit_s3      <= stream_bit_s2;
     stream_first_s3    <= (active_count_q == 0);
     stream_negative_s3 <= bin_i_s2[11];
+    bin_i_s3           <= bin_i_s2;
     mul_a_s3           <= mul_a_left * mul_a_right;
     mul_b_s3           <= mul_b_left * mul_b_right;
 
@@ -495,6 +502,7 @@ module dln_sig #(
     stream_bit_s4      <= stream_bit_s3;
     stream_first_s4    <= stream_first_s3;
     stream_negative_s4 <= stream_negative_s3;
+    bin_i_s4           <= bin_i_s3;
     sum_s4             <= {mul_a_s3[23], mul_a_s3} + {mul_b_s3[23], mul_b_s3};
   end
 
@@ -553,11 +561,42 @@ module dln_sig #(
     end
   end
 
+  // FIRST CELL REFERENCE
+  // s_0 is the only bit carried by an absolute phase, and one sample of timing error
+  // turns a cell at the band edge by up to 180 degrees. The first cell's sign is
+  // therefore taken from all cells combined with their differential signs, which
+  // averages the timing ramp around the band centre.
+  wire reference_sign_s4 = stream_first_s4 ? 1'b0 : (reference_sign_q ^ sum_s4[24]);
+  wire signed [REF_W-1:0] reference_term_s4 = reference_sign_s4 ?
+      -{{(REF_W - 12) {bin_i_s4[11]}}, bin_i_s4} : {{(REF_W - 12) {bin_i_s4[11]}}, bin_i_s4};
+  wire decode_end = decode_mode && !stream_busy;
+  wire reference_flip = (bit_count_q == K_ACTIVE) && (first_negative_q ^ reference_sum_q[REF_W-1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_sign_q <= 1'b0;
+      first_negative_q <= 1'b0;
+      reference_sum_q  <= {REF_W{1'b0}};
+    end else if (sw_rst || (sig_state_q == ST_PICK)) begin
+      reference_sign_q <= 1'b0;
+      first_negative_q <= 1'b0;
+      reference_sum_q  <= {REF_W{1'b0}};
+    end else if (bit_take_s4) begin
+      reference_sign_q <= reference_sign_s4;
+      reference_sum_q  <= stream_first_s4 ? reference_term_s4 : (reference_sum_q + reference_term_s4);
+      if (stream_first_s4) begin
+        first_negative_q <= stream_negative_s4;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (bit_take_s4) begin
       bits_q <= {bit_raw_s4 ^ scrambler_q[0], bits_q[ACTIVE-1:1]};
     end else if (distance_issue) begin
       bits_q <= {1'b0, bits_q[ACTIVE-1:1]};
+    end else if (decode_end) begin
+      bits_q[0] <= bits_q[0] ^ reference_flip;
     end
   end
 

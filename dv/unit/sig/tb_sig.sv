@@ -8,7 +8,7 @@ module tb_sig;
   localparam integer BOUND_NARROW = 5500;  // and narrow range
   localparam integer ACK_BOUND = 14;
   localparam integer WATCHDOG = 2000000;
-  localparam integer CASES = 12;
+  localparam integer CASES = 13;
   localparam [15:0] SIG_BASE = 16'h5000;
   localparam [15:0] PMAP_BASE = 16'h5400;
 
@@ -24,7 +24,8 @@ module tb_sig;
       "unmapped_size",
       "low_snr_plus19",
       "size_32k",
-      "quarter_turn_phase"
+      "quarter_turn_phase",
+      "early_window_edge_bin"
   };
 
   // CLOCK AND RESET
@@ -159,6 +160,16 @@ module tb_sig;
     end
   end
 
+  // TABLE ACCESSES MEETING THE DISTANCE PASS
+  integer slots_taken = 0;
+  integer slots_waited = 0;
+  always @(posedge clk) begin
+    if (dut.distance_want && dut.tbl_ram_grant) slots_taken <= slots_taken + 1;
+    if (dut.distance_want && dut.tbl_pending && !dut.tbl_is_map && !dut.tbl_grant) begin
+      slots_waited <= slots_waited + 1;
+    end
+  end
+
   // WATCHDOG
   integer cycle = 0;
   always @(posedge clk) begin
@@ -223,6 +234,9 @@ module tb_sig;
         int k;
         k = $urandom_range(0, 255);
         table_access(1'b1, SIG_BASE + 16'(4 * k), {8'd0, sig_shadow[k]}, unused);
+      end else if (dut.distance_want && $urandom_range(0, 1) == 0) begin
+        // the word the distance pass reads now
+        table_check_read(SIG_BASE + 16'(4 * dut.distance_addr));
       end else if ($urandom_range(0, 3) == 0) begin
         table_check_read(PMAP_BASE + 16'(4 * $urandom_range(0, 31)));
       end else begin
@@ -479,6 +493,12 @@ module tb_sig;
     narrow_tests();
 
     $display("table accesses %0d, longest wait %0d cycles", table_accesses, tbl_wait_max);
+    $display("signature RAM accesses during distance passes: %0d granted, %0d waiting cycles",
+             slots_taken, slots_waited);
+    if (slots_taken < 10 || slots_waited < 10) begin
+      $error("table traffic met the distance pass too rarely");
+      errors++;
+    end
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
