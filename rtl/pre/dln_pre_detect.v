@@ -204,6 +204,10 @@ module dln_pre_detect #(
   // ignored for one preamble length from the maximum, which covers a plateau. A fall of
   // an eighth can end the search early in the ramp, where a branch's correlated part
   // starts against its uncorrelated sum and the magnitude dips.
+  // A quarter still does now and then, and the metric then climbs to the real peak
+  // inside the blocked length, often with no new edge. A metric over four times the
+  // reported maximum therefore starts a new search while blocked; a later echo of a
+  // preamble would need to be 6 dB stronger than the first path to do so.
   reg det_state_q;
   reg det_above_q;
   reg [METRIC_W-1:0] det_max_q;
@@ -211,10 +215,12 @@ module dln_pre_detect #(
   reg [ANGLE_W-1:0] det_max_angle_q;
   reg det_block_q;
   reg [31:0] det_block_index_q;
+  reg [METRIC_W-1:0] det_block_max_q;
 
   wire det_edge = det_above && !det_above_q;
   wire [31:0] det_since_block = step_index - det_block_index_q;
   wire det_blocked = det_block_q && (det_since_block < BLOCK_LEN);
+  wire det_stronger = det_blocked && det_above && ({2'b00, det_m} > {det_block_max_q, 2'b00});
   wire [31:0] det_since_max = step_index - det_max_index_q;
   wire det_fall = det_m < (det_max_q - (det_max_q >> 2));
   wire det_timeout = det_since_max >= {22'd0, cfg_timeout};
@@ -228,6 +234,7 @@ module dln_pre_detect #(
       det_max_angle_q   <= {ANGLE_W{1'b0}};
       det_block_q       <= 1'b0;
       det_block_index_q <= 32'd0;
+      det_block_max_q   <= {METRIC_W{1'b0}};
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -241,6 +248,7 @@ module dln_pre_detect #(
       det_max_angle_q   <= {ANGLE_W{1'b0}};
       det_block_q       <= 1'b0;
       det_block_index_q <= 32'd0;
+      det_block_max_q   <= {METRIC_W{1'b0}};
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -259,7 +267,7 @@ module dln_pre_detect #(
         end
         case (det_state_q)
           ST_IDLE: begin
-            if (det_edge && det_armed && !det_blocked) begin
+            if (det_armed && ((det_edge && !det_blocked) || det_stronger)) begin
               det_state_q     <= ST_SEARCH;
               det_max_q       <= det_m;
               det_max_index_q <= step_index;
@@ -275,6 +283,7 @@ module dln_pre_detect #(
               det_state_q <= ST_IDLE;
               det_block_q <= 1'b1;
               det_block_index_q <= det_max_index_q;
+              det_block_max_q <= det_max_q;
               peak <= 1'b1;
               peak_index <= det_max_index_q - PEAK_TO_START;
               peak_frac <= {
