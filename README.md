@@ -221,8 +221,6 @@ In `make test`:
 - `top_mer_8k_long_s2`: 8K long echo, seed 2: acquisition leaves FREQ_WORD
   0.0045 carrier off and the 3(b) runs keep the loops off, so the held pilots
   turn by 0.03 rad a symbol; core MER 20.29 dB against 21.29 dB
-- `regs_small`: simulator only: under table traffic a quiet preamble decodes
-  with S1 distance 1 instead of 0 (SIG_RESULT 0x1a3)
 
 In `make test-long`:
 
