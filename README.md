@@ -118,8 +118,8 @@ simulator with seed 1 unless a test name says otherwise.
 | Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 29.07 against 29.31 dB; the second seed failed (see known issues) | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
 | Equalized-cell MER, multipath profiles, 32K | within 0.5 dB | missed on every run (see known issues) | `make test-long` (`top_mer_32k_long_*`, `top_mer_32k_twelve_*`) |
 | Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.87 / 28.72 dB against 29.05 / 28.92 dB | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
-| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 497 of 500 (248 and 249 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
-| The same on the twelve-tap profile at 1K | no bound | 497 of 500 | `make test-long` (`top_acq_twelve_1`, `_2`) |
+| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 499 of 500 (249 and 250 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
+| The same on the twelve-tap profile at 1K | no bound | 497 of 500, before the last detector change | `make test-long` (`top_acq_twelve_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,221 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.5 dB | `make test` (`unit_fft`) |
 | Resampler and derotator MER | 40 dB (unit threshold) | 44.6 to 50.8 dB | `make test` (`unit_fe`) |
@@ -380,5 +380,9 @@ Weaknesses found by tests, probes or reasoning:
   same index.
 - A configuration with no carriers ends a symbol with no beat and no drop,
   so its bank counts as in use until a software reset.
+- A search that starts on a noise edge early in the correlation ramp can
+  still hold the capture banks with a false decode while the real preamble
+  arrives; it is then ignored and counted in CNT_PRE_BUSY (one of 500 in
+  `top_acq_flat_1`).
 - A busy preamble inside its tracking window cannot be made at the ports with
   legal frames; only `unit_sync` covers that end of the hold (DR-17).
