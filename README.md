@@ -221,6 +221,10 @@ In `make test`:
 - `top_mer_8k_long_s2`: 8K long echo, seed 2: acquisition leaves FREQ_WORD
   0.0045 carrier off and the 3(b) runs keep the loops off, so the held pilots
   turn by 0.03 rad a symbol; core MER 20.29 dB against 21.29 dB
+- `top_overflow_inplace_8k`: simulator, since the acquisition fixes: core
+  MER 28.56 dB against 29.09 dB with whole symbols dropped, 0.03 dB past the
+  margin; the symbols after a drop use grid positions that the dropped symbol
+  left unusable
 
 In `make test-long`:
 
