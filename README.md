@@ -223,8 +223,7 @@ In `make test`:
   turn by 0.03 rad a symbol; core MER 20.29 dB against 21.29 dB
 - `top_overflow_inplace_8k`: simulator, since the acquisition fixes: core
   MER 28.56 dB against 29.09 dB with whole symbols dropped, 0.03 dB past the
-  margin; the symbols after a drop use grid positions that the dropped symbol
-  left unusable
+  margin; the cause is not found
 
 In `make test-long`:
 
