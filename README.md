@@ -115,12 +115,15 @@ simulator with seed 1 unless a test name says otherwise.
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 18.92 against 19.18 dB; 20.29 against 21.29 dB (missed) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 16.11 against 16.19 dB; 19.28 against 19.68 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.16 / 28.81 dB against 29.35 / 29.01 dB | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 29.07 against 29.31 dB; the second seed failed (see known issues) | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
-| Equalized-cell MER, multipath profiles, 32K | within 0.5 dB | missed on every run (see known issues) | `make test-long` (`top_mer_32k_long_*`, `top_mer_32k_twelve_*`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 29.07 against 29.31 dB; 28.97 against 29.19 dB | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | no cell compared, lock only in the last frame (missed); 17.83 against 18.09 dB | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 23.94 against 24.15 dB; 23.04 against 23.20 dB | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
 | Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.87 / 28.72 dB against 29.05 / 28.92 dB | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 499 of 500 (249 and 250 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
 | The same on the twelve-tap profile at 1K | no bound | 497 of 500, before the last detector change | `make test-long` (`top_acq_twelve_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,221 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
+| 32K at GI 1/128, last input sample to `tlast`, drained mode, tready high | within one symbol period | 169,657 cycles (73.4 %), no drop, growth 8 cycles | `make test-long` (`top_rate_32k_drained`) |
+| 32K at GI 1/128, last input sample to `tlast` less one symbol period, in-place mode, tready high | within one symbol period | 124,159 cycles (53.7 %), no drop, growth 14 cycles | `make test-long` (`top_rate_32k_inplace`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.5 dB | `make test` (`unit_fft`) |
 | Resampler and derotator MER | 40 dB (unit threshold) | 44.6 to 50.8 dB | `make test` (`unit_fe`) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
@@ -135,8 +138,10 @@ at 30 dB SNR.
 
 Not measured in this release: line and branch coverage and `make pnr`, which
 is not written. `make formal` and `make mutants-equiv` were not rerun after
-the last RTL changes. Of `make test-long`, only the runs named in the table
-and the known issues were made on this tree.
+the last RTL changes. `make test-long` was run on this tree in the simulator
+only, except the twelve-tap preamble runs, the moving 8K channels and the
+full-size random seeds, whose last runs came before the final acquisition and
+detector changes.
 
 ## Known issues
 
@@ -221,45 +226,21 @@ In `make test`:
 - `top_mer_8k_long_s2`: 8K long echo, seed 2: acquisition leaves FREQ_WORD
   0.0045 carrier off and the 3(b) runs keep the loops off, so the held pilots
   turn by 0.03 rad a symbol; core MER 20.29 dB against 21.29 dB
-- `top_overflow_inplace_8k`: simulator, since the acquisition fixes: core
-  MER 28.56 dB against 29.09 dB with whole symbols dropped, 0.03 dB past the
+- `top_overflow_inplace_8k`: simulator, since the acquisition fixes: core MER
+  28.56 dB against 29.09 dB with whole symbols dropped, 0.03 dB past the
   margin; the cause is not found
 
 In `make test-long`:
 
-- `top_mer_32k_long_s1`: 32K long echo: the rate estimate is 0, but the symbol
-  peaks jitter by up to 15 samples against a lock tolerance of 8, so lock
-  comes only in the last frame and no cell is compared
-- `top_mer_32k_long_s2`: 32K long echo: guard, lock and a rate estimate of 0
-  are reached, output from frame 7; core MER 17.45 dB against 18.09 dB
-- `top_mer_32k_twelve_s1`: 32K twelve taps: guard, lock and a rate estimate of
-  0 are reached, output from frame 7; core MER 23.47 dB against 24.15 dB
-- `top_mer_32k_twelve_s2`: 32K GI 1/128 twelve taps: guard and lock are
-  reached, output from frame 6; core MER 22.37 dB against 23.20 dB
-- `top_rate_32k_inplace`: not rerun since the loops, the filter and the
-  acquisition fixes; earlier: the 3(d) bound is met, but CNT_SYM_OUT,
-  CNT_FRAMES and CNT_PRE_MISS (0x260 to 0x268) answer with pslverr, and MER is
-  22.68 dB against 29.31 dB (held pilots turn with no common-phase loop)
-- `top_rate_32k_drained`: not rerun since the loops, the filter and the
-  acquisition fixes; earlier: the 3(d) bound is met, but CNT_SYM_OUT,
-  CNT_FRAMES and CNT_PRE_MISS (0x260 to 0x268) answer with pslverr, and MER is
-  22.51 dB against 29.31 dB (held pilots turn with no common-phase loop)
-- `top_guard_32k_twelve`: 32K twelve taps, G = 1,024: guard, lock and a rate
-  estimate of 0 are reached; core MER 23.31 dB against 24.05 dB
-- `top_guard_32k_long`: 32K long echo, G = 2,432: guard and lock are reached,
-  MER 12.50 dB against 20.86 dB, first wrong cell frame 5 l 1 q 378
-- `top_round_32k`: 32K GI 1/128 long echo at 20 ppm: guard and lock are
-  reached, but the peak jitter leaves the rate estimate at 0, RATE_WORD is 20
-  ppm off at TRACK and the cells are wrong until the tracking loops land
-- `top_ext_32k`: not rerun since the loops, the filter and the acquisition
-  fixes; earlier: 32K extended carriers, offset +32.37 preamble carriers:
-  offset found, MER 25.76 dB against 29.20 dB
-- `top_ext_32k_low`: not rerun since the loops, the filter and the acquisition
-  fixes; earlier: 32K extended carriers, offset -32.00 preamble carriers:
-  offset found, MER 28.52 dB against 29.11 dB
-- `top_dr2_small_32k`: not rerun since the loops, the filter and the
-  acquisition fixes; earlier: DR-2 holds, but LOCK_CAUSE (0x230) answers with
-  pslverr
+- `top_mer_32k_long_s1`: 32K long echo, seed 1: the symbol peaks jitter by up
+  to 15 samples against a lock tolerance of 8, so lock comes only in the last
+  frame and no cell is compared
+- `top_guard_32k_twelve`: 32K twelve taps, G = 1,024: guard and lock are
+  reached with a rate estimate of 0; core MER 23.31 dB against 24.05 dB
+- `top_round_32k`: 32K GI 1/128 long echo at +20 ppm: the peak jitter leaves
+  the acquisition rate estimate at 0, the test wants RATE_WORD within 5 ppm
+  when TRACK starts, and the cells of frame 7 are wrong while the rate loop
+  pulls in
 - `top_random_full_s1`: simulator (4K twelve taps, -26.7 ppm): RATE_WORD 0
   when TRACK starts, wrong cells from frame 5 l 0 q 0; Verilator (32K flat,
   -6.1 ppm): RATE_WORD 0 when TRACK starts, wrong cells from frame 8 l 0 q
@@ -273,70 +254,17 @@ In `make test-long`:
 - `top_random_full_s13`: STATE stays GUARD and never locks in both simulators:
   32K flat, G 2,432, +20.0 ppm in the simulator's draw; 16K twelve taps, G
   128, +20.8 ppm in Verilator's
-- `top_loop_dr6_32k`: not rerun since the loops, the filter and the
-  acquisition fixes; earlier: at +45 ppm at 32K acquisition stays in GUARD and
-  never locks, and one decoded preamble index lies 20,836 samples from every
-  preamble sent; the tracking loops are not built (DR-6)
-- `top_chest_32k_long_linear_hold`: not rerun since the loops, the filter and
-  the acquisition fixes; earlier: at 32K, GI 1/128 on the long echo the symbol
-  timing locks late and the cells are wrong (MER 6.2 dB against 14.3 dB); the
-  tracking loops are not built
-- `top_chest_32k_long_cubic_hold`: not rerun since the loops, the filter and
-  the acquisition fixes; earlier: at 32K, GI 1/128 on the long echo the symbol
-  timing locks late and the cells are wrong (MER 6.2 dB against 14.3 dB); the
-  tracking loops are not built
-- `top_chest_32k_long_linear_filter`: not rerun since the loops, the filter
-  and the acquisition fixes; earlier: at 32K, GI 1/128 on the long echo the
-  symbol timing locks late and the cells are wrong (MER 6.2 dB against 14.3
-  dB); the tracking loops are not built
-- `top_chest_32k_long_cubic_filter`: not rerun since the loops, the filter and
-  the acquisition fixes; earlier: at 32K, GI 1/128 on the long echo the symbol
-  timing locks late and the cells are wrong (MER 6.2 dB against 14.3 dB); the
-  tracking loops are not built
-- `top_chest_32k_twelve_linear_hold`: not rerun since the loops, the filter
-  and the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-tap
-  channel the symbol timing never locks (STATE stays SYNC)
-- `top_chest_32k_twelve_cubic_hold`: not rerun since the loops, the filter and
-  the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-tap channel
-  the symbol timing never locks (STATE stays SYNC)
-- `top_chest_32k_twelve_linear_filter`: not rerun since the loops, the filter
-  and the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-tap
-  channel the symbol timing never locks (STATE stays SYNC)
-- `top_chest_32k_twelve_cubic_filter`: not rerun since the loops, the filter
-  and the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-tap
-  channel the symbol timing never locks (STATE stays SYNC)
-- `top_chest_32k_long_moving_linear_hold`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the moving
-  long echo TRACK starts late and the cells miss the tolerance, P2 symbols
-  most (about 19 % of their cells); the tracking loops are not built
-- `top_chest_32k_long_moving_cubic_hold`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the moving
-  long echo TRACK starts late and the cells miss the tolerance, P2 symbols
-  most (about 19 % of their cells); the tracking loops are not built
-- `top_chest_32k_long_moving_linear_filter`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the moving
-  long echo TRACK starts late and the cells miss the tolerance, P2 symbols
-  most (about 19 % of their cells); the tracking loops are not built
-- `top_chest_32k_long_moving_cubic_filter`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the moving
-  long echo TRACK starts late and the cells miss the tolerance, P2 symbols
-  most (about 19 % of their cells); the tracking loops are not built
-- `top_chest_32k_twelve_moving_linear_hold`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-
-  tap channel the symbol timing never locks (STATE stays SYNC)
-- `top_chest_32k_twelve_moving_cubic_hold`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-
-  tap channel the symbol timing never locks (STATE stays SYNC)
-- `top_chest_32k_twelve_moving_linear_filter`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-
-  tap channel the symbol timing never locks (STATE stays SYNC)
-- `top_chest_32k_twelve_moving_cubic_filter`: not rerun since the loops, the
-  filter and the acquisition fixes; earlier: at 32K, GI 1/128 on the twelve-
-  tap channel the symbol timing never locks (STATE stays SYNC)
-- `top_plateau_32k`: not rerun since the loops, the filter and the acquisition
-  fixes; earlier: at 32K on the plateau echo TRACK starts with RATE_WORD about
-  50 ppm off a channel without clock offset, the cells are wrong, and two
-  decoded preambles lie 24 and 31 samples after the pre-echo
+- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm: the run ends before 60
+  pairs have passed in TRACK, so no symbol is compared after the settling
+  point
+- `top_chest_32k_twelve_linear_hold`: 32K GI 1/128 twelve taps, Doppler-free,
+  simulator: core MER 20.95 dB against 21.67 dB, more than 0.5 dB short
+- `top_chest_32k_twelve_cubic_hold`: 32K GI 1/128 twelve taps, Doppler-free,
+  simulator: core MER 20.71 dB against 21.46 dB, more than 0.5 dB short
+- `top_chest_32k_twelve_linear_filter`: 32K GI 1/128 twelve taps, Doppler-
+  free, simulator: core MER 20.99 dB against 21.72 dB, more than 0.5 dB short
+- `top_chest_32k_twelve_cubic_filter`: 32K GI 1/128 twelve taps, Doppler-free,
+  simulator: core MER 20.79 dB against 21.55 dB, more than 0.5 dB short
 
 Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, five are
 proved equivalent by `make mutants-equiv` (M08, M21, M23, M27, M28), two are
