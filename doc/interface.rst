@@ -1266,6 +1266,12 @@ output buffer, and returns the state to SEARCH (or IDLE when ENABLE is 0). It
 keeps every register, counter, status bit and table. The APB port keeps
 working. An output beat already offered stays offered until taken.
 
+The symbols that a software reset clears are not drops: CNT_DROP_SYM,
+CNT_DROP_CELL and OUT_DROP do not count them. CNT_SYM_OUT counts ``tlast``
+beats taken at the port, so a symbol cleared before its last beat is not
+counted. Whether a frame start in TRACK whose preamble window is still open at
+the software reset counts in CNT_FRAMES is left open.
+
 Clearing CTRL.ENABLE has the same effect on the data path as a software reset,
 from the access cycle of that write, and holds it there until ENABLE is set
 again. ENABLE is 0 after a reset, so the data path is held in this state from
