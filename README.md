@@ -110,7 +110,7 @@ simulator with seed 1 unless a test name says otherwise.
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
 | Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 254,430 cells (estimate before layout) | `make synth` |
 | Clock, small build, slow corner | 64 MHz | met by 0.03 ns, 272,650 cells (estimate before layout) | `make synth` |
-| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.90 / 28.93 / 28.96 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.90 / 28.97 / 28.96 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 28.97 against 29.14 dB; 28.61 against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 18.92 against 19.18 dB; 20.29 against 21.29 dB (missed) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 16.11 against 16.19 dB; 19.28 against 19.68 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
