@@ -71,15 +71,11 @@ module dln_sync #(
   localparam integer PRE_LEN = DLN_PRE_LEN;
   localparam integer LEN_W = 18;  // symbol and frame step lengths
   localparam integer DIST_W = 18;  // saturated signed distances
-  localparam integer SUM_W = 20;
   localparam [2:0] KNOWN_ALL = 3'b111;
   localparam [3:0] MIN_LOG2 = DLN_FFT_MIN_LOG2[3:0];
   localparam [3:0] MAX_LOG2 = FFT_MAX_LOG2[3:0];
   localparam [3:0] TOP_LOG2 = 4'd15;
   localparam [3:0] RATE_SETTLE = 4'd8;  // cycles for trk to add the rate before fe takes it
-  // Peaks whose advance varies by more than this within a lock run move more
-  // than the clock does, and the rate estimate from that run is given as 0.
-  localparam [SUM_W-1:0] SPREAD_MAX = 20'd4;
 
   // CONFIGURATION FIELDS
   wire [     31:0] cfg_np2 = cfg_acq[32*DLN_A_NP2+:32];
@@ -200,11 +196,9 @@ module dln_sync #(
   reg dd_valid1_q;
   reg [31:0] dd_cur_q;
   reg [31:0] dd_prev_q;
-  reg [31:0] dd_index1_q;
   reg dd_valid2_q;
   reg signed [DIST_W-1:0] dd_dist_q;
   reg [DIST_W-2:0] dd_mag_q;
-  reg [31:0] dd_index2_q;
 
   wire [DIST_W-1:0] dd_dist_next;
   wire [DIST_W-2:0] dd_mag_next;
@@ -223,11 +217,9 @@ module dln_sync #(
       dd_valid1_q <= 1'b0;
       dd_cur_q    <= 32'd0;
       dd_prev_q   <= 32'd0;
-      dd_index1_q <= 32'd0;
       dd_valid2_q <= 1'b0;
       dd_dist_q   <= {DIST_W{1'b0}};
       dd_mag_q    <= {(DIST_W - 1) {1'b0}};
-      dd_index2_q <= 32'd0;
     end else if (sw_rst) begin
       dd_valid1_q <= 1'b0;
       dd_valid2_q <= 1'b0;
@@ -236,13 +228,11 @@ module dln_sync #(
       if (gi_peak) begin
         dd_cur_q    <= gi_peak_index - (grd_win_q + b_ext);
         dd_prev_q   <= gi_peak_index - grd_useful_prev_q;
-        dd_index1_q <= gi_peak_index;
       end
       dd_valid2_q <= dd_valid1_q & grd_run_q & ~trk_on_q;
       if (dd_valid1_q) begin
         dd_dist_q   <= dd_dist_next;
         dd_mag_q    <= dd_mag_next;
-        dd_index2_q <= dd_index1_q;
       end
     end
   end
@@ -252,16 +242,7 @@ module dln_sync #(
   // zero, to average the peak jitter; outside it the grid takes the whole
   // distance. Peaks beyond N/8 belong to no symbol of the grid.
   reg [7:0] lk_run_q;
-  reg [31:0] lk_first_index_q;
-  reg [DIST_W-1:0] lk_first_dist_q;
-  reg [SUM_W-1:0] lk_sum_q;
   reg lk_start_q;
-  reg [SUM_W-1:0] lk_drift_q;
-  reg [31:0] lk_span_q;
-  reg [DIST_W-1:0] lk_last_dist_q;
-  reg [DIST_W-1:0] lk_last_corr_q;
-  reg [SUM_W-1:0] lk_advance_min_q;
-  reg [SUM_W-1:0] lk_advance_max_q;
 
   wire [7:0] lock_target = (cfg_lock_count == 8'd0) ? 8'd1 : cfg_lock_count;
   wire [DIST_W-2:0] tol_ext = {{(DIST_W - 9) {1'b0}}, cfg_sync_tol};
@@ -275,33 +256,13 @@ module dln_sync #(
   wire [DIST_W-1:0] dd_corr = dd_in_tol ? dd_half : dd_dist_q;
   wire dd_apply = dd_capture & grd_run_q & ~trk_on_q;
   wire [31:0] corr_ext = dd_apply ? {{(32 - DIST_W) {dd_corr[DIST_W-1]}}, dd_corr} : 32'd0;
-  wire [SUM_W-1:0] dist_sum = {{(SUM_W - DIST_W) {dd_dist_q[DIST_W-1]}}, dd_dist_q};
-  wire [SUM_W-1:0] first_sum = {{(SUM_W - DIST_W) {lk_first_dist_q[DIST_W-1]}}, lk_first_dist_q};
-  wire [SUM_W-1:0] corr_sum = {{(SUM_W - DIST_W) {dd_corr[DIST_W-1]}}, dd_corr};
   wire lk_reached = ({1'b0, lk_run_q} + 9'd1) >= {1'b0, lock_target};
   wire lk_event = dd_apply & dd_in_tol & lk_reached;
-  // peak advance over one symbol period, the clock's drift plus the jitter of two peaks
-  wire [SUM_W-1:0] last_dist_sum = {{(SUM_W - DIST_W) {lk_last_dist_q[DIST_W-1]}}, lk_last_dist_q};
-  wire [SUM_W-1:0] last_corr_sum = {{(SUM_W - DIST_W) {lk_last_corr_q[DIST_W-1]}}, lk_last_corr_q};
-  wire [SUM_W-1:0] lk_advance = last_corr_sum + dist_sum - last_dist_sum;
-  wire advance_below = $signed(lk_advance) < $signed(lk_advance_min_q);
-  wire advance_above = $signed(lk_advance) > $signed(lk_advance_max_q);
-  wire [SUM_W-1:0] advance_spread = lk_advance_max_q - lk_advance_min_q;
-  wire rate_resolved = advance_spread <= SPREAD_MAX;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lk_run_q         <= 8'd0;
-      lk_first_index_q <= 32'd0;
-      lk_first_dist_q  <= {DIST_W{1'b0}};
-      lk_sum_q         <= {SUM_W{1'b0}};
-      lk_start_q       <= 1'b0;
-      lk_drift_q       <= {SUM_W{1'b0}};
-      lk_span_q        <= 32'd0;
-      lk_last_dist_q   <= {DIST_W{1'b0}};
-      lk_last_corr_q   <= {DIST_W{1'b0}};
-      lk_advance_min_q <= {SUM_W{1'b0}};
-      lk_advance_max_q <= {SUM_W{1'b0}};
+      lk_run_q   <= 8'd0;
+      lk_start_q <= 1'b0;
     end else if (sw_rst || !grd_run_q || trk_on_q) begin
       lk_run_q   <= 8'd0;
       lk_start_q <= 1'b0;
@@ -310,58 +271,36 @@ module dln_sync #(
       if (dd_apply) begin
         if (!dd_in_tol) begin
           lk_run_q <= 8'd0;
-        end else begin
-          if (lk_run_q != 8'hFF) begin
-            lk_run_q <= lk_run_q + 8'd1;
-          end
-          if (lk_run_q == 8'd0) begin
-            lk_first_index_q <= dd_index2_q;
-            lk_first_dist_q  <= dd_dist_q;
-            lk_sum_q         <= corr_sum;
-          end else begin
-            lk_sum_q <= lk_sum_q + corr_sum;
-          end
-          lk_last_dist_q <= dd_dist_q;
-          lk_last_corr_q <= dd_corr;
-          if (lk_run_q == 8'd1) begin
-            lk_advance_min_q <= lk_advance;
-            lk_advance_max_q <= lk_advance;
-          end else if (lk_run_q != 8'd0) begin
-            if (advance_below) begin
-              lk_advance_min_q <= lk_advance;
-            end
-            if (advance_above) begin
-              lk_advance_max_q <= lk_advance;
-            end
-          end
-          if (lk_run_q == 8'd0) begin
-            lk_drift_q <= {SUM_W{1'b0}};
-            lk_span_q  <= 32'd0;
-          end else begin
-            lk_drift_q <= lk_sum_q + dist_sum - first_sum;
-            lk_span_q  <= dd_index2_q - lk_first_index_q;
-          end
+        end else if (lk_run_q != 8'hFF) begin
+          lk_run_q <= lk_run_q + 8'd1;
         end
       end
     end
   end
 
   // RATE ESTIMATE
+  // The first accepted decode of an acquisition anchors the span, and the
+  // estimate at lock is the drift of the latest decode against whole frames.
+  reg         rate_anchored_q;
+  reg  [31:0] rate_anchor_q;
+  reg  [ 3:0] rate_anchor_log2_q;
   wire        rate_done;
   wire [23:0] rate_word;
   reg  [ 3:0] rate_age_q;
   reg         rate_ready_q;
+  wire [31:0] rate_span = acq_pre_index_q - rate_anchor_q;
 
   dln_sync_rate u_rate (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(sw_rst),
-      .start(lk_start_q),
-      .resolved(rate_resolved),
-      .drift(lk_drift_q),
-      .span (lk_span_q),
-      .done (rate_done),
-      .rate (rate_word)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (sw_rst),
+      .start   (lk_start_q),
+      .anchored(rate_anchored_q),
+      .span    (rate_span),
+      .step    (geo_step_q),
+      .nsym    (geo_nsym_q),
+      .done    (rate_done),
+      .rate    (rate_word)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -468,6 +407,23 @@ module dln_sync #(
       if (sig_done) begin
         sg_tracking_q <= trk_on_q;
       end
+    end
+  end
+
+  // RATE ANCHOR
+  wire anchor_take = sg_accept & ~trk_on_q & (~rate_anchored_q | (sg_log2_q != rate_anchor_log2_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_anchored_q    <= 1'b0;
+      rate_anchor_q      <= 32'd0;
+      rate_anchor_log2_q <= 4'd0;
+    end else if (sw_rst || trk_end_q) begin
+      rate_anchored_q <= 1'b0;
+    end else if (anchor_take) begin
+      rate_anchored_q    <= 1'b1;
+      rate_anchor_q      <= sg_index_q;
+      rate_anchor_log2_q <= sg_log2_q;
     end
   end
 

@@ -23,6 +23,7 @@ module tb_sync;
   localparam int PRE_LAT = 40;  // preamble peak after the preamble's end
   localparam int SIG_LAT = 300;  // decode after the peak
   localparam int GI_LAT = 12;  // symbol peak after the symbol's end
+  localparam longint RATE_SPAN_MIN = 262144;  // shortest span of preamble starts for a clock estimate
 
   typedef enum {
     END_NONE,
@@ -197,6 +198,12 @@ module tb_sync;
   logic [2:0] state_trace[$];
   real rate_expected;
   int rate_got;
+  // preamble starts of the acquisition decodes that the estimate is taken from
+  longint rate_anchor = -1;
+  int rate_anchor_log2 = 0;
+  longint rate_latest = -1;
+  longint lock_anchor = -1;
+  longint lock_latest = -1;
   int sync_peaks = 0;
   bit jump_seen = 0;
 
@@ -295,7 +302,14 @@ module tb_sync;
                                    input int lg);
     if (!is_strong || !is_mapped) return;
     decodes_accepted++;
-    if (!sync_tracking) decodes_acq++;
+    if (!sync_tracking) begin
+      decodes_acq++;
+      if (rate_anchor < 0 || lg != rate_anchor_log2) begin
+        rate_anchor = pre_reported(k);
+        rate_anchor_log2 = lg;
+      end
+      rate_latest = pre_reported(k);
+    end
     if (sc.ctl_frozen && sync_tracking) return;
     if (gi_known[0] == 1'b0 || lg != ctl_log2) begin
       ctl_log2 = lg;
@@ -567,6 +581,8 @@ module tb_sync;
       if (gi_peak && sync_state == ST_SYNC) sync_peaks++;
       if (sync_lock && !lock_seen) begin
         lock_seen = 1;
+        lock_anchor = rate_anchor;
+        lock_latest = rate_latest;
         if (!sc.search) out_armed = 1;
         // one peak may be taken to pull in an initial error beyond tolerance
         check(
@@ -575,7 +591,7 @@ module tb_sync;
             ));
       end
 
-      if (sync_rate_valid) begin
+      if (sync_rate_valid && !rate_seen) begin
         rate_seen = 1;
         rate_got  = int'($signed(sync_rate_est));
       end
@@ -616,6 +632,7 @@ module tb_sync;
       if (sync_lock_lost) begin
         lost_seen   = 1;
         lost_sample = last_sample;
+        rate_anchor = -1;
       end
     end
   end
@@ -762,6 +779,10 @@ module tb_sync;
     jump_seen = 0;
     lost_seen = 0;
     rate_seen = 0;
+    rate_anchor = -1;
+    rate_latest = -1;
+    lock_anchor = -1;
+    lock_latest = -1;
     lost_sample = -1;
     state_trace.delete();
   endtask
@@ -823,16 +844,14 @@ module tb_sync;
     check(rate_seen, $sformatf("%s: no rate estimate", sc.name));
     if (sc.jump != 0)
       check(jump_seen, $sformatf("%s: the arrival jump never showed in a window", sc.name));
-    if (sc.gi_jitter > 1) begin
-      // peaks jittered by more than a sample leave the drift unresolved
-      check(rate_got == 0, $sformatf("%s: rate %0d from peaks jittered by %0d samples, expected 0",
-            sc.name, rate_got, sc.gi_jitter));
-    end else if (sc.ppm != 0.0) begin
-      // the estimate resolves one sample over the measured span of symbols
+    check(rate_got == rate_rule(), $sformatf("%s: rate %0d, the rule gives %0d from starts %0d and %0d",
+          sc.name, rate_got, rate_rule(), lock_anchor, lock_latest));
+    if (lock_anchor >= 0 && lock_latest - lock_anchor >= RATE_SPAN_MIN && sc.pre_error_frames == 0) begin
+      // exact starts are rounded to the sample, so the two ends are off by a sample at most
       rate_expected = sc.ppm * 1.0e-6 * 4294967296.0;
-      check((real'(rate_got) - rate_expected) < 0.25 * rate_abs(rate_expected
-            ) && (rate_expected - real'(rate_got)) < 0.25 * rate_abs(rate_expected), $sformatf(
-            "%s: rate %0d, expected about %0.0f", sc.name, rate_got, rate_expected));
+      check(rate_abs(real'(rate_got) - rate_expected) <= 4294967296.0 / real'(lock_latest - lock_anchor) + 1.0,
+            $sformatf("%s: rate %0d, the clock is %0.0f, span %0d samples", sc.name, rate_got,
+            rate_expected, lock_latest - lock_anchor));
     end
     if (sc.ending == END_NONE) begin
       check(!lost_seen, $sformatf("%s: tracking ended without a cause", sc.name));
@@ -853,6 +872,22 @@ module tb_sync;
     $display("  %0d windows checked, %0d output, %0d held, %0d releases checked, largest settled error %0d, rate %0d, states %p",
              windows_checked, windows_output, holds_seen, releases_checked, max_err_settled, rate_got, state_trace);
   endtask
+
+  // acquisition sample-clock estimate as the specification gives it
+  function automatic int rate_rule();
+    longint span, frame, frames, drift, mag, word;
+    if (lock_anchor < 0 || lock_latest <= lock_anchor) return 0;
+    span   = lock_latest - lock_anchor;
+    if (span < RATE_SPAN_MIN) return 0;
+    frame  = longint'(sc.nsym) * ((longint'(1) << sc.log2) + sc.guard) + PRE_LEN;
+    frames = (span + frame / 2) / frame;
+    drift  = span - frames * frame;
+    mag    = (drift < 0) ? -drift : drift;
+    if (frames == 0 || frames > 255 || mag >= 65536) return 0;
+    word = (mag << 32) / span;
+    if (word >= (longint'(1) << 19)) return 0;
+    return int'((drift < 0) ? -word : word);
+  endfunction
 
   function automatic real rate_abs(input real value);
     return (value < 0.0) ? -value : value;
@@ -976,17 +1011,22 @@ module tb_sync;
     s.frames    = 8;
     run_scenario(s);
 
-    // sample-clock offset measured from the drift of the corrections
+    // an offset over a span of preamble starts below 2^18 samples gives no estimate
+    s        = base("clock_short");
+    s.ppm    = 30.0;
+    s.frames = 9;
+    run_scenario(s);
+
+    // sample-clock offset measured from the drift of the preamble starts
     s            = base("clock_fast");
     s.ppm        = 45.0;
-    s.nsym       = 20;
+    s.nsym       = 40;
     s.lock_count = 60;
     s.sync_tol   = 12;
     s.frames     = 9;
     run_scenario(s);
 
-    // an offset on peaks jittered by up to 3 samples gives no estimate, even
-    // from a run of 100 whose drift is over 13 samples
+    // the preamble starts give the offset whatever the jitter of the peaks
     s            = base("clock_jitter");
     s.ppm        = 60.0;
     s.nsym       = 20;
@@ -996,8 +1036,7 @@ module tb_sync;
     s.frames     = 12;
     run_scenario(s);
 
-    // 16K peaks jittered by up to 5 samples over a run of eight give no
-    // estimate
+    // 16K peaks jittered by up to 5 samples leave the estimate at 0
     s            = base("jitter_16k");
     s.log2       = 14;
     s.guard      = 1024;
@@ -1010,7 +1049,7 @@ module tb_sync;
 
     s            = base("clock_slow");
     s.ppm        = -38.0;
-    s.nsym       = 20;
+    s.nsym       = 40;
     s.lock_count = 60;
     s.sync_tol   = 12;
     s.frames     = 9;
