@@ -549,18 +549,47 @@ shifts. We recommend Kpf = 2, Kif = 6, Kpr = 2, Kir = 6 and Kc = 3 (TRK =
 
 The acquisition residuals that the loops start from are the guard
 correlator's fractional error and the sample-clock estimate of sync. sync
-takes that estimate from the drift of the symbol peaks over the run of
-measurements that sets STATE.LOCK. The estimate is 0 when any of these holds:
+takes that estimate from the preamble starts of two accepted decodes of the
+same acquisition, whole frames apart. The anchor ``P0`` is the preamble start
+of the first accepted decode after a reset, a software reset, an end of
+tracking or a decode of a new FFT size. The end ``P1`` is the preamble start
+of the last accepted decode before STATE.LOCK rises. Decodes in tracking do
+not move either. With ``N``, ``G`` and ``L`` the adopted size, guard and
+symbol count at lock, we use these quantities:
 
-- the drift is below 4 samples,
-- the estimate is beyond about 122 ppm,
-- the advance of the peaks from one measurement of the run to the next, the
-  drift of one symbol period, varies by more than 4 samples over the run.
+.. list-table::
+   :header-rows: 1
 
-The last rule keeps the peak jitter of a dispersive channel out of the rate
-word, because at 32K the jitter of four measurements alone reads as 50 ppm or
-more. At 1K and 2K the estimate is 0, so the rate loop starts from the whole
-clock offset, and the first frame's cells may miss the MER figure.
+   * - Quantity
+     - Value
+   * - Span ``S``
+     - ``P1 - P0`` modulo 2^32, in samples
+   * - Frame length ``F``
+     - ``L * (N + G) + 2048``
+   * - Frames ``K``
+     - ``floor((S + floor(F / 2)) / F)``, the span rounded to whole frames
+   * - Drift ``D``
+     - ``S - K * F``, signed
+   * - Estimate
+     - ``floor(|D| * 2^32 / S)`` with the sign of ``D``
+
+The estimate is 0 when any of these holds:
+
+- no anchor is held when STATE.LOCK rises, or ``S`` is below 2^18 samples,
+- ``K`` is 0 or more than 255, or ``|D|`` is 2^16 or more,
+- ``floor(|D| * 2^32 / S)`` is 2^19 or more (about 122 ppm).
+
+sync gives the estimate within 100 cycles of STATE.LOCK, and no window is
+filled before it. The preamble starts are whole samples, and on a static
+channel they jitter by about a sample (up to 4 on the twelve-tap channel
+at 4K and 8K), so the estimate is off by about two samples over ``S``. The
+2^18-sample floor holds that error below about 8 ppm. In practice the span
+at lock is three or four frames, so the estimate is nonzero at 32K, and at
+16K with long frames, and is 0 at 8K and below. There the rate loop starts
+from the whole clock offset, and the first frames' cells may miss the MER
+figure while it pulls in. A longer span would need more acquisition
+time: at 4K with frames of about 30,000 samples, a 5 ppm estimate on the
+twelve-tap channel needs about 20 frames of preamble starts.
 
 Pilot-based MER
 ~~~~~~~~~~~~~~~
