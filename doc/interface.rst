@@ -581,11 +581,14 @@ The estimate is 0 when any of these holds:
 
 sync gives the estimate within 100 cycles of STATE.LOCK, and no window is
 filled before it. The preamble starts are whole samples, and on a static
-channel they jitter by about a sample (up to 4 on the twelve-tap channel
-at 4K and 8K), so the estimate is off by about two samples over ``S``. The
-2^18-sample floor holds that error below about 8 ppm. In practice the span
-at lock is three or four frames, so the estimate is nonzero at 32K, and at
-16K with long frames, and is 0 at 8K and below. There the rate loop starts
+channel they jitter by about a sample on flat and long-echo channels and by
+up to 4 samples on the twelve-tap channel. The estimate is therefore off by
+about 2 samples over ``S``, and by up to 4 on the twelve-tap channel, which
+at the 2^18-sample floor is about 8 ppm and 15 ppm. With frames of a few
+symbols the span at lock is three or four frames, so the estimate is
+nonzero at 32K, and at 16K with long frames, and is 0 at 8K and below. A
+lower floor would let the twelve-tap jitter alone read as 28 ppm at 8K on a
+channel with no clock offset. Where the estimate is 0 the rate loop starts
 from the whole clock offset, and the first frames' cells may miss the MER
 figure while it pulls in. A longer span would need more acquisition
 time: at 4K with frames of about 30,000 samples, a 5 ppm estimate on the
