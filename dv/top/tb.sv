@@ -149,7 +149,42 @@ module tb;
     // RATE_WORD is promised only once the loops have settled in the last tracking
     env.rate_from = (env.mon.track_start_sent.size() == 0) ? 1 << 30 :
         settle_point(LOOP_SETTLE_PAIRS, env.mon.track_start_sent.size() - 1);
+    random_report(c);
   endtask
+
+  function automatic real db(real signal, real error);
+    return (error <= 0.0) ? 999.0 : 10.0 * $log10(signal / error);
+  endfunction
+
+  // Frame by frame MER of the P2 and data symbols and the clock drift over the lock run, for the failure cases
+  function automatic void random_report(dln_cfg c);
+    real v2[int][2], e_dut[int][2], e_model[int][2];
+    int count[int][2];
+    real drift = (c.ppm_tenths < 0 ? -c.ppm_tenths : c.ppm_tenths) * 1e-7 * (c.sync_lock_count - 1) * (c.n + c.g);
+    $display("random: clock drift over %0d lock measurements %0.2f samples; %s", c.sync_lock_count, drift,
+             (env.rate_from >= (1 << 30)) ? "the input ends before the loops settle" :
+             $sformatf("the loops settle from input sample %0d", env.rate_from));
+    foreach (env.sb.done_v2[seq]) begin
+      int f = env.tx.syms[seq].frame;
+      int p = env.tx.syms[seq].p2 ? 0 : 1;
+      if (!count.exists(f)) begin
+        for (int i = 0; i < 2; i++) begin
+          v2[f][i] = 0.0;
+          e_dut[f][i] = 0.0;
+          e_model[f][i] = 0.0;
+          count[f][i] = 0;
+        end
+      end
+      v2[f][p] += env.sb.done_v2[seq];
+      e_dut[f][p] += env.sb.done_e_dut[seq];
+      e_model[f][p] += env.sb.done_e_model[seq];
+      count[f][p]++;
+    end
+    foreach (count[f])
+      $display("random: frame %0d MER against the reference receiver: %0d P2 symbols %0.2f / %0.2f dB, %0d data symbols %0.2f / %0.2f dB",
+               f, count[f][0], db(v2[f][0], e_dut[f][0]), db(v2[f][0], e_model[f][0]), count[f][1],
+               db(v2[f][1], e_dut[f][1]), db(v2[f][1], e_model[f][1]));
+  endfunction
 
   // DR-7: stalls of several symbol periods drop whole symbols
   task automatic t_drop();
