@@ -129,6 +129,135 @@ Top-level tests
      - ``top_random`` on more seeds, up to 8K on each build (other seeds on
        the small build, because a cap of 8K draws the same plan on both)
 
+Random test
+-----------
+
+``top_random`` draws one configuration per seed (``dln_cfg`` in
+``dv/top/dln_tb_model.svh``), loads the tables it implies and sends an idle
+gap, ten frames and a tail frame through the drawn channel. Firmware sets the
+recommended loop gains with LOOP_ENABLE, the integer search over 8 carriers,
+SYNC.LOCK_COUNT 4 with a tolerance of 8 samples and no window backoff, and the
+MER loss of lock at 15 dB over 4 measured pairs. The size is drawn from 1K to
+the build's largest, or to ``+MAX_LOG2``. The two simulators' constraint
+solvers draw differently from one seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Draw
+     - Values
+     - Limit in the specification
+   * - FFT size
+     - 1K to the build's largest or ``+MAX_LOG2``
+     - 1K to FFT_MAX_LOG2
+   * - Guard
+     - 1/128, 1/32, 1/16, 1/8, 1/4, 19/256 and 19/128 of ``N``, all seven
+       in the loaded guard list
+     - List entries that give a whole ``G``
+   * - Pilots
+     - (Dx, Dy) of (3, 4), (3, 2), (6, 4), (6, 2), (12, 4), (12, 2) or
+       (24, 2), Dx at least 6 at 32K; Dp2 of 2, 3 or 6; Ksp 0 to 11
+     - Dx * Dy at most 64, ``C / Dx + 1`` within the grid store, anchors at
+       most 64 carriers apart
+   * - Frame
+     - 4 to 7 symbols up to 4K and 4 or 5 above, NP2 1 or 2
+     - ``L`` at most 4,095
+   * - Tables
+     - ``C / 24`` continual pilots off every grid, and in half the seeds one
+       more on each grid residue; ``C / 64`` reserved tones; PRBS of 9 to 16
+       bits, PN of 5 to 16
+     - 2,048 and 512 CP entries, 512 and 256 TR entries
+   * - Data cells
+     - At most ``C``
+     - ``C_max``
+   * - Carrier offset
+     - Integer part up to 20 preamble carriers either way, fraction up to
+       half a carrier of ``N``
+     - Preamble search over 32 preamble carriers (SIG)
+   * - Clock offset
+     - Up to 30 ppm either way
+     - 50 ppm
+   * - Channel
+     - Flat, long echo or twelve taps; a profile only where ``G`` covers its
+       last tap and with Dx of 3 or 6, the long echo from 2K up and with Dx
+       of 3 at 2K
+     - The test channels
+   * - SNR and level
+     - 26 to 35 dB, 250 to 450 LSB rms
+     - No limit; the MER figure is stated at 30 dB
+   * - Backpressure
+     - None, ``tready`` high in 75 % of cycles, or the same with stalls of
+       100 to 1,500 cycles
+     - Any length, with drops flagged and counted
+
+We checked every draw against the specification and found each inside what
+it says the core handles, so the generator is unchanged. A sink ready in 75 %
+of cycles takes cells faster on average than the carrier path delivers them,
+one item per 2 cycles, so the test allows no drop in that mode. The stall mode
+may drop symbols, and the drops are then checked against the counters.
+
+The checks and the specification's rules behind them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Specification
+     - Relation
+   * - STATE order, KNOWN and LOCK; adopted size, guard and count among the
+       frames sent
+     - Acquisition and tracking
+     - As stated
+   * - Every output cell within 6 noise sigma, plus three times the
+       reference receiver's error, plus 0.1 of the transmitted cell, except
+       in the first output frame at 1K and 2K
+     - At 1K and 2K the first frame's cells may miss the MER figure, and the
+       MER figure holds once settled
+     - Stricter at 4K and above before the loops settle (below)
+   * - CSI within 2 plus 25 % of the reference receiver's
+     - Cell output
+     - Testbench tolerance
+   * - Core MER over the compared cells at most 1.5 dB below the reference
+       receiver's
+     - Within 0.5 dB at 30 dB SNR once settled, that is after 60 pairs
+     - Applied before settling, with a wider margin
+   * - FREQ_WORD within 0.1 carrier of the channel at the entry into TRACK
+       and at the end
+     - No accuracy before settling, pull-in from 0.35 carrier
+     - Stricter
+   * - RATE_WORD within 5 ppm of the channel at the entry into TRACK, at 4K
+       and above
+     - The estimate is 0 when the drift over the lock run is below 4 samples
+     - Stricter, since it contradicts that rule
+   * - RATE_WORD within 5 ppm at the end, once 60 pairs have passed
+     - 2 ppm RMS on a flat channel at 30 dB SNR
+     - Looser on the flat channel, no figure on the profiles
+   * - PRE_INDEX within 32 samples of a preamble sent
+     - No figure
+     - Testbench tolerance
+   * - Counters and drops against the scoreboard
+     - Statistics, Errors
+     - As stated
+
+The lock run of 4 measurements spans three symbol periods, so at 50 ppm the
+peaks drift by 0.8 samples at 4K, 1.5 at 8K and 3.1 at 16K with GI 1/4, and
+at 32K the drift reaches 4 samples only from about 33 ppm (GI 1/4) or 40 ppm
+(GI 1/128). With the drawn offsets of at most 30 ppm the zero rule therefore
+sets the acquisition rate estimate to 0 in every draw, and the rate loop
+starts from the whole clock offset at every size, which the specification
+states only for 1K and 2K. TRACK starts in the fourth frame at the earliest,
+so the plan holds at most 35 pairs in TRACK, fewer than the 60 of the settling
+figure, and no output symbol of the test lies past the point where the MER
+figure applies. We keep these checks and list the failures they cause in
+``dv/known_failing.list``. For the failure cases the test prints the drift
+over the lock run and the MER of the P2 and of the data symbols of every
+output frame.
+
+``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
+build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
+also runs in Verilator. ``make test-long`` runs seeds 1, 6, 9 and 13 on the
+large build with the size left open.
+
 Full-size runs
 --------------
 
@@ -270,9 +399,7 @@ in CI's ten minutes:
 
 The six 32K MER runs of requirement 3(b) run in ``make test`` in the simulator
 only and in ``make test-long`` in Verilator, which takes two to three times as
-long on them. ``top_random`` draws the size from 1K to the build's largest, or
-to ``+MAX_LOG2``. The two simulators' constraint solvers draw differently from
-one seed, so the CI lines cap the size at 8K and the long list leaves it open.
+long on them.
    * - ``top_acq_flat_1``, ``top_acq_flat_2``
      - Requirement 3(c): 500 preambles (two seeds of 250) at 10 dB SNR on a
        flat channel, each after a software reset so that sig searches its
