@@ -125,6 +125,7 @@ module tb;
     c.srandom(seed);
     c.max_log2 = BUILD_LOG2;
     void'($value$plusargs("MAX_LOG2=%d", c.max_log2));
+    void'($value$plusargs("BACKOFF=%d", c.backoff));
     if (!c.randomize()) $fatal(1, "configuration randomization failed");
     // firmware settings: the recommended loop gains and the MER loss of lock
     c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
