@@ -235,6 +235,9 @@ The checks and the specification's rules behind them:
    * - PRE_INDEX within 32 samples of a preamble sent
      - No figure
      - Testbench tolerance
+   * - No loss of lock, with the MER loss set at 15 dB
+     - The MER reads low while the rate loop pulls in from a large residual
+     - Stricter while the rate loop pulls in, none seen so far
    * - Counters and drops against the scoreboard
      - Statistics, Errors
      - As stated
@@ -251,7 +254,14 @@ figure, and no output symbol of the test lies past the point where the MER
 figure applies. We keep these checks and list the failures they cause in
 ``dv/known_failing.list``. For the failure cases the test prints the drift
 over the lock run and the MER of the P2 and of the data symbols of every
-output frame.
+output frame, and ``+BACKOFF`` sets a window backoff without changing the
+draw.
+
+The specification does not say where the window sits on a dispersive channel
+without a backoff, while the reference receiver windows on the first path. On
+the profiles the test therefore compares the core with a receiver whose
+timing the specification does not promise, which is stricter than the
+specification states.
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
