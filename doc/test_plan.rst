@@ -155,6 +155,16 @@ The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing
 that the large build's grid store allows there.
 
+Firmware backs the window off by 32 samples into the guard (SYNC[31:16]), as
+it would on a channel with echoes. The preamble timing lands up to about 20
+samples late on the profiles, and without the backoff the window then takes
+the first samples of the next symbol's guard. With the backoff the window
+stays in the part of the guard that the longest echo (137 samples) leaves
+clean. The reference receiver places its window at the first useful sample
+less the same backoff, which is where the core places it with exact timing,
+so both estimate the same phase slope across the band. The estimator runs
+(``top_chest_*``) on the profiles use the same backoff.
+
 Symbol rate at 32K
 ~~~~~~~~~~~~~~~~~~
 
@@ -221,8 +231,9 @@ in CI's ten minutes:
      - 8K, GI 1/32, each of the four estimator combinations (linear or
        cubic, hold or first-order filter) on the long-echo and the
        twelve-tap profiles, fixed or slowly moving (every tap turning by at
-       most 1/500 turn per symbol period). MER within 0.5 dB of the
-       reference receiver running the same combination
+       most 1/500 turn per symbol period), with the window backoff of 32
+       samples of the MER runs. MER within 0.5 dB of the reference receiver
+       running the same combination
    * - ``top_stall_dr14``, ``top_stall_dr14_2k``
      - 8K (and 2K), Dy = 4, loops on, ``tready`` low for 20 symbol periods
        while the carrier drifts 2 Hz per symbol period (DR-14). Drops are

@@ -1098,7 +1098,7 @@ class dln_channel;
 endclass
 
 // REFERENCE RECEIVER
-// Perfect timing, known parameters, LS on pilots, Dx-grid hold, linear interpolation
+// Exact timing less the window backoff, known parameters, LS on pilots, the estimator that CHEST selects
 class dln_rx;
   real grid_re[], grid_im[];  // G_k on the Dx grid
   bit usable[];  // per pilot phase
@@ -1117,6 +1117,8 @@ class dln_rx;
     int unsigned prbs;
     real ref_v, fr, chr, chi, den;
     real t_mid = sym.start_tx + cfg.n / 2;
+    int first = sym.start_tx - cfg.backoff;
+    real slope;
     bit anc[];
     real er[], ei[];
     bit filter;
@@ -1124,10 +1126,12 @@ class dln_rx;
 
     wr = new[cfg.n];
     wi = new[cfg.n];
+    // The window starts SYNC's backoff into the guard, where the core places it with exact timing, so both
+    // see the same phase slope across the band.
     for (int m = 0; m < cfg.n; m++) begin
-      if (sym.start_tx + m < st_re.size()) begin
-        wr[m] = st_re[sym.start_tx+m];
-        wi[m] = st_im[sym.start_tx+m];
+      if (first + m >= 0 && first + m < st_re.size()) begin
+        wr[m] = st_re[first+m];
+        wi[m] = st_im[first+m];
       end
     end
     dln_fft::fft_bins(wr, wi, yr, yi);
@@ -1147,7 +1151,9 @@ class dln_rx;
         lsi[k] = yi[cfg.k0+k] / ref_v;
         is_pt[k] = 1;
         ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
-        den = $sqrt((lsr[k] - gain * chr) ** 2 + (lsi[k] - gain * chi) ** 2) / gain;
+        slope = -2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * cfg.backoff / cfg.n;
+        den = $sqrt((lsr[k] - gain * (chr * $cos(slope) - chi * $sin(slope))) ** 2 +
+                    (lsi[k] - gain * (chr * $sin(slope) + chi * $cos(slope))) ** 2) / gain;
         if (den > ls_err_max) ls_err_max = den;
       end
     end
@@ -1310,8 +1316,8 @@ class dln_export;
     wre = new[cfg.n];
     wim = new[cfg.n];
     for (int m = 0; m < cfg.n; m++) begin
-      wre[m] = st_re[sym.start_tx+m];
-      wim[m] = st_im[sym.start_tx+m];
+      wre[m] = st_re[sym.start_tx-cfg.backoff+m];
+      wim[m] = st_im[sym.start_tx-cfg.backoff+m];
     end
     write_cplx({dir, "/fft_in.txt"}, wre, wim);
     dln_fft::fft_bins(wre, wim, ore, oim);

@@ -418,6 +418,8 @@ task automatic t_chest();
   c.chest_cubic = combo[0];
   c.chest_filter = combo[1];
   c.chest_shift = 2;
+  // Firmware backs the window off into the guard on a channel with echoes, as in the 3(b) runs.
+  c.backoff = 32;
   list.push_back(c);
   env.setup(list, 1);
   // slowly moving: every tap turns by at most 1/500 turn per symbol period
