@@ -207,7 +207,13 @@ in CI's ten minutes:
        slow.
        After the stated 60 pairs in TRACK the RMS errors of FREQ_WORD and
        RATE_WORD stay within 0.002 carrier and 2 ppm, and every symbol's MER
-       is within 0.5 dB of the reference receiver on the same cells
+       is within 0.5 dB of the reference receiver on the same cells.
+       With LOCK_COUNT 4 the peaks drift by at most 1.9 samples over the
+       run that sets LOCK at 8K, so sync's rate estimate must be 0 there
+       as at 2K. RATE_WORD is then checked to be 0 when TRACK starts, and
+       the first output frame is compared without failing, as the
+       specification allows when the rate loop starts from the whole
+       offset
    * - ``top_loop_ramp``, ``top_loop_ramp_2k``
      - 8K (and 2K) with the carrier drifting 0.001 carrier per symbol from
        the start.
@@ -324,6 +330,11 @@ one seed, so the CI lines cap the size at 8K and the long list leaves it open.
        frame, and two stalls of five frames each. Every output symbol is
        matched by its cells to a frame and compared with that frame's
        values (DR-19)
+
+Every decoded preamble's PRE_INDEX must lie within 32 samples of a preamble
+sent. The sample index counts the front end's output samples, so with a rate
+word the monitor reads RATE_WORD at each poll and takes the input samples
+that the front end has skipped or repeated into account.
 
 Every top-level test ends by checking the counters against the testbench's
 own counts:

@@ -816,6 +816,10 @@ class dln_monitor;
   bit reported[string];
   int unsigned last_pre_index;
   int index_base;  // input sample at which the core was enabled
+  // The sample index counts front-end output samples, so a rate word turns it away from the input count.
+  real fe_lag;  // input samples less front-end samples since index_base
+  int fe_sent;  // input count at the last RATE_WORD reading
+  int unsigned fe_rate;
   bit index_valid;
   int preambles_decoded;
   dln_cfg base;
@@ -924,7 +928,7 @@ class dln_monitor;
   // a decoded preamble's index against the preambles sent
   function void note_preamble(int unsigned idx);
     int best = 1 << 30;
-    int pos = int'(idx) + index_base;
+    int pos = int'(idx) + index_base + int'(fe_lag);
     foreach (frame_rx_start[f]) begin
       int d = pos - frame_rx_start[f];
       if ((d < 0 ? -d : d) < (best < 0 ? -best : best)) best = d;
@@ -937,25 +941,52 @@ class dln_monitor;
       check_once(best >= -32 && best <= 32, $sformatf("PRE_INDEX %0d is %0d samples from every preamble sent", idx, best));
   endfunction
 
+  // front-end samples between two RATE_WORD readings, at the rate read first
+  function void fe_advance(int unsigned rate);
+    real r = $signed(fe_rate) / 4294967296.0;
+    fe_lag += (drv.sent - fe_sent) * r / (1.0 + r);
+    fe_sent = drv.sent;
+    fe_rate = rate;
+  endfunction
+
+  function void fe_restart();
+    fe_lag = 0.0;
+    fe_sent = drv.sent;
+    fe_rate = 0;
+  endfunction
+
+  // The drift of the symbol peaks over the run of LOCK_COUNT measurements that sets LOCK, one symbol period
+  // apart. Below 4 samples the acquisition rate estimate is 0; a sample of peak jitter either side leaves both.
+  function int rate_estimate_kind();
+    real period_drift = (base.n + base.g) * rabs(base.ppm_tenths / 10.0) * 1e-6;
+    if (base.sync_lock_count * period_drift + 1.0 < 4.0) return 0;
+    if ((base.sync_lock_count - 1) * period_drift - 1.0 >= 4.0 && base.channel == CH_FLAT) return 1;
+    return 2;
+  endfunction
+
   // offset words once tracking starts, against the channel
   task check_words(int st);
     int unsigned freq, rate;
     real carrier_word = 4294967296.0 / base.n;
     real exp_freq = (base.cfo_int + base.cfo_frac_milli / 1000.0) * carrier_word;
     real exp_rate = base.ppm_tenths / 10.0 * 4294.967296;
+    int kind = rate_estimate_kind();
     apb.read(A_FREQ_WORD, freq);
     apb.read(A_RATE_WORD, rate);
     $display("cycle %0d: STATE %0d, FREQ_WORD %0d (%0.3f carriers off the channel), RATE_WORD %0d (%0.2f ppm off)", vif.cycle,
              st, $signed(freq), ($signed(freq) - exp_freq) / carrier_word, $signed(rate), ($signed(rate) - exp_rate) / 4294.967296);
     check_once(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
                "FREQ_WORD %0d at STATE %0d, channel offset %0.0f", $signed(freq), st, exp_freq));
-    if (rate_on_track)
-      check_once(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
+    if (rate_on_track && kind == 0)
+      check_once(rate == 0, $sformatf("RATE_WORD %0d at STATE %0d, where the drift rule gives a zero estimate",
+                                      $signed(rate), st));
+    else if (rate_on_track)
+      check_once(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296 || (kind == 2 && rate == 0), $sformatf(
                  "RATE_WORD %0d at STATE %0d, channel %0.0f", $signed(rate), st, exp_rate));
   endtask
 
   task run();
-    int unsigned v, idx;
+    int unsigned v, idx, rate;
     int state_before;
     forever begin
       repeat (period) @(negedge vif.clk);
@@ -964,6 +995,10 @@ class dln_monitor;
       state_before = prev_state;
       if (!paused && !apb.in_reset) note(v);
       if (words_on_track && v[2:0] != state_before && v[2:0] == ST_TRACK) check_words(v[2:0]);
+      if (base != null && base.ppm_tenths != 0 && (v[2:0] >= ST_SYNC || fe_rate != 0) && !paused && !apb.in_reset) begin
+        apb.read(A_RATE_WORD, rate);
+        fe_advance(rate);
+      end
       if (!enabled || paused || apb.in_reset) continue;
       apb.read(A_PRE_INDEX, idx);
       if (!paused && !apb.in_reset && idx != last_pre_index) note_preamble(idx);
@@ -1256,6 +1291,7 @@ class dln_env;
     apb.write(A_IRQ_ENABLE, irq_enable);
     fw.enable(1);
     mon.index_base = drv.sent;
+    mon.fe_restart();
     mon.index_valid = 1;
     mon.last_pre_index = 0;
   endtask
