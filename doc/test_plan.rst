@@ -79,7 +79,7 @@ Top-level tests
        resets in mid-traffic
    * - ``top_model``
      - The reference model alone, with planted faults that the scoreboard
-       must catch
+       must catch, and the four estimator combinations (below)
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
      - The chain end to end on a flat channel, every cell compared, MER
        within 0.5 dB of the reference receiver
@@ -164,6 +164,21 @@ clean. The reference receiver places its window at the first useful sample
 less the same backoff, which is where the core places it with exact timing,
 so both estimate the same phase slope across the band. The estimator runs
 (``top_chest_*``) on the profiles use the same backoff.
+
+Model self-test
+~~~~~~~~~~~~~~~
+
+``top_model`` runs the reference receiver's four estimator combinations
+without the core. On a noiseless flat channel each must be exact. With noise
+on a fixed channel the time filter must beat hold. On the noiseless long echo
+cubic interpolation must beat linear by 3 dB, and this plan is fixed rather
+than drawn from the seed: 8K, G = 256, Dx = 3, Dy = 4, Dp2 = 3, the plan of
+the 8K MER runs. There the 137-sample echo turns by 0.05 cycle between
+anchors 3 carriers apart, so the error is the kernel's, of second order for
+linear and higher for cubic. A drawn plan can put the echo near the anchors'
+own limit (at 2K with Dp2 = 6 it turns by 0.4 cycle between P2 pilots),
+where neither kernel follows the channel and the comparison says nothing
+about the model.
 
 Symbol rate at 32K
 ~~~~~~~~~~~~~~~~~~

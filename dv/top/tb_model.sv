@@ -204,6 +204,15 @@ module tb_model;
     c.channel = channel;
     if (!c.randomize()) $fatal(1, "randomize failed");
     c.nsym = 7;
+    // The noiseless long echo runs on the 3(b) plan at 8K, where the longest echo turns by 0.05 cycle per
+    // anchor spacing and the kernel's order decides the error; a drawn plan can sit near the spacing's limit.
+    if (snr == 0 && channel == CH_LONG_ECHO) begin
+      c.fft_log2 = 13;
+      c.gi_frac = 128;
+      c.dx = 3;
+      c.dy = 4;
+      c.dp2 = 3;
+    end
     c.c = dln_cfg::carriers_for(c.fft_log2, c.dx * c.dy);
     dxs.push_back(c.dx);
     tab.make(rng, c.c, c.ksp, dxs, c.dx * c.dy, c.dy, 1, c.c / 24, c.c / 64, 0);
