@@ -956,11 +956,13 @@ class dln_monitor;
   endfunction
 
   // The drift of the symbol peaks over the run of LOCK_COUNT measurements that sets LOCK, one symbol period
-  // apart. Below 4 samples the acquisition rate estimate is 0; a sample of peak jitter either side leaves both.
+  // apart. Below 4 samples the acquisition rate estimate is 0 (kind 0), from 4 on it is the clock offset
+  // (kind 1). A sample of peak jitter either side, or the jitter of a dispersive channel, allows both (kind 2).
   function int rate_estimate_kind();
     real period_drift = (base.n + base.g) * rabs(base.ppm_tenths / 10.0) * 1e-6;
+    if (base.channel != CH_FLAT) return 2;
     if (base.sync_lock_count * period_drift + 1.0 < 4.0) return 0;
-    if ((base.sync_lock_count - 1) * period_drift - 1.0 >= 4.0 && base.channel == CH_FLAT) return 1;
+    if ((base.sync_lock_count - 1) * period_drift - 1.0 >= 4.0) return 1;
     return 2;
   endfunction
 
