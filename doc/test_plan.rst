@@ -79,7 +79,7 @@ Top-level tests
        resets in mid-traffic
    * - ``top_model``
      - The reference model alone, with planted faults that the scoreboard
-       must catch
+       must catch, and the four estimator combinations (below)
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
      - The chain end to end on a flat channel, every cell compared, MER
        within 0.5 dB of the reference receiver
@@ -294,6 +294,31 @@ The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing
 that the large build's grid store allows there.
 
+Firmware backs the window off by 32 samples into the guard (SYNC[31:16]), as
+it would on a channel with echoes. The preamble timing lands up to about 20
+samples late on the profiles, and without the backoff the window then takes
+the first samples of the next symbol's guard. With the backoff the window
+stays in the part of the guard that the longest echo (137 samples) leaves
+clean. The reference receiver places its window at the first useful sample
+less the same backoff, which is where the core places it with exact timing,
+so both estimate the same phase slope across the band. The estimator runs
+(``top_chest_*``) on the profiles use the same backoff.
+
+Model self-test
+~~~~~~~~~~~~~~~
+
+``top_model`` runs the reference receiver's four estimator combinations
+without the core. On a noiseless flat channel each must be exact. With noise
+on a fixed channel the time filter must beat hold. On the noiseless long echo
+cubic interpolation must beat linear by 3 dB, and this plan is fixed rather
+than drawn from the seed: 8K, G = 256, Dx = 3, Dy = 4, Dp2 = 3, the plan of
+the 8K MER runs. There the 137-sample echo turns by 0.05 cycle between
+anchors 3 carriers apart, so the error is the kernel's, of second order for
+linear and higher for cubic. A drawn plan can put the echo near the anchors'
+own limit (at 2K with Dp2 = 6 it turns by 0.4 cycle between P2 pilots),
+where neither kernel follows the channel and the comparison says nothing
+about the model.
+
 Symbol rate at 32K
 ~~~~~~~~~~~~~~~~~~
 
@@ -336,7 +361,13 @@ in CI's ten minutes:
        slow.
        After the stated 60 pairs in TRACK the RMS errors of FREQ_WORD and
        RATE_WORD stay within 0.002 carrier and 2 ppm, and every symbol's MER
-       is within 0.5 dB of the reference receiver on the same cells
+       is within 0.5 dB of the reference receiver on the same cells.
+       With LOCK_COUNT 4 the peaks drift by at most 1.9 samples over the
+       run that sets LOCK at 8K, so sync's rate estimate must be 0 there
+       as at 2K. RATE_WORD is then checked to be 0 when TRACK starts, and
+       the first output frame is compared without failing, as the
+       specification allows when the rate loop starts from the whole
+       offset
    * - ``top_loop_ramp``, ``top_loop_ramp_2k``
      - 8K (and 2K) with the carrier drifting 0.001 carrier per symbol from
        the start.
@@ -360,8 +391,9 @@ in CI's ten minutes:
      - 8K, GI 1/32, each of the four estimator combinations (linear or
        cubic, hold or first-order filter) on the long-echo and the
        twelve-tap profiles, fixed or slowly moving (every tap turning by at
-       most 1/500 turn per symbol period). MER within 0.5 dB of the
-       reference receiver running the same combination
+       most 1/500 turn per symbol period), with the window backoff of 32
+       samples of the MER runs. MER within 0.5 dB of the reference receiver
+       running the same combination
    * - ``top_stall_dr14``, ``top_stall_dr14_2k``
      - 8K (and 2K), Dy = 4, loops on, ``tready`` low for 20 symbol periods
        while the carrier drifts 2 Hz per symbol period (DR-14). Drops are
@@ -450,6 +482,11 @@ long on them.
        frame, and two stalls of five frames each. Every output symbol is
        matched by its cells to a frame and compared with that frame's
        values (DR-19)
+
+Every decoded preamble's PRE_INDEX must lie within 32 samples of a preamble
+sent. The sample index counts the front end's output samples, so with a rate
+word the monitor reads RATE_WORD at each poll and takes the input samples
+that the front end has skipped or repeated into account.
 
 Every top-level test ends by checking the counters against the testbench's
 own counts:
