@@ -62,6 +62,7 @@ module dln_gi_corr #(
   localparam integer RING_AW = 3;
   localparam integer FLUSH_W = 5;
   localparam [FLUSH_W-1:0] FLUSH_CYCLES = CORDIC_LAT[FLUSH_W-1:0] + 5'd2;
+  localparam [3:0] SMOOTH_LOG2 = 4'd14;  // smallest N whose samples are smoothed
 
   // slot positions within a sample
   localparam integer SL_RD_NEW = 1;  // read r[n-N]
@@ -101,6 +102,41 @@ module dln_gi_corr #(
   wire [CNT_W-1:0] cnt_warm = cnt_old_ok + cnt_new_ok;  // average energy settled
   wire [4:0] scale_shift = {1'b0, ceil_log2(corr_window)} + SCALE_EXTRA[4:0];
   wire [4:0] avg_shift = {1'b0, corr_log2} - 5'd1;  // time constant of half a symbol
+
+  // SMOOTHING FROM 16K
+  // Before the rate word is loaded the clock offset moves a sample and its copy
+  // N samples later by up to one sample at 32K, which takes a full-band
+  // correlation down to 0.2. A [1 2 1] / 4 filter narrows the band, so the
+  // correlation stays above 0.65 at one sample. Its delay of one sample is
+  // taken off the index.
+  wire smooth_on = (corr_log2 >= SMOOTH_LOG2);
+  reg signed [11:0] smooth_i1_q;
+  reg signed [11:0] smooth_q1_q;
+  reg signed [11:0] smooth_i2_q;
+  reg signed [11:0] smooth_q2_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [13:0] smooth_i_sum = {{2{fe_i[11]}}, fe_i} + {smooth_i1_q[11], smooth_i1_q, 1'b0} +
+      {{2{smooth_i2_q[11]}}, smooth_i2_q} + 14'sd2;
+  wire signed [13:0] smooth_q_sum = {{2{fe_q[11]}}, fe_q} + {smooth_q1_q[11], smooth_q1_q, 1'b0} +
+      {{2{smooth_q2_q[11]}}, smooth_q2_q} + 14'sd2;  // the two low bits are rounded off
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] in_i = smooth_on ? smooth_i_sum[13:2] : fe_i;
+  wire [11:0] in_q = smooth_on ? smooth_q_sum[13:2] : fe_q;
+  wire [31:0] in_index = smooth_on ? (fe_index - 32'd1) : fe_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smooth_i1_q <= 12'sd0;
+      smooth_q1_q <= 12'sd0;
+      smooth_i2_q <= 12'sd0;
+      smooth_q2_q <= 12'sd0;
+    end else if (fe_valid && corr_run) begin
+      smooth_i1_q <= fe_i;
+      smooth_q1_q <= fe_q;
+      smooth_i2_q <= smooth_i1_q;
+      smooth_q2_q <= smooth_q1_q;
+    end
+  end
 
   // SLOT SEQUENCE
   wire slot_start = fe_valid && corr_run;
@@ -148,7 +184,7 @@ module dln_gi_corr #(
   always @(posedge clk) begin
     if (slot_start) begin
       dl_addr_q  <= wr_ptr_q;
-      dl_wdata_q <= {fe_q, fe_i};
+      dl_wdata_q <= {in_q, in_i};
     end else if (slot_q[SL_RD_NEW]) begin
       dl_addr_q <= wr_ptr_q - len_n;
     end else if (slot_q[SL_RD_OLD]) begin
@@ -172,8 +208,8 @@ module dln_gi_corr #(
 
   always @(posedge clk) begin
     if (slot_start) begin
-      sample_i_s0 <= fe_i;
-      sample_q_s0 <= fe_q;
+      sample_i_s0 <= in_i;
+      sample_q_s0 <= in_q;
       new_ok_s0   <= !corr_clear && (fill_count_q >= cnt_new_ok);
       old_ok_s0   <= !corr_clear && (fill_count_q >= cnt_old_ok);
     end
@@ -450,7 +486,7 @@ module dln_gi_corr #(
 
   always @(posedge clk) begin
     if (slot_start) begin
-      ring_index_q[ring_wr_addr] <= fe_index;
+      ring_index_q[ring_wr_addr] <= in_index;
       ring_warm_q[ring_wr_addr]  <= !corr_clear && (fill_count_q >= cnt_warm);
     end
   end
@@ -489,6 +525,9 @@ module dln_gi_corr #(
   end
 
   // PRECISE MAXIMUM OVER EACH PLATEAU REGION
+  // A region opens only after a warm sample below the threshold. The sums
+  // warm up after every restart, and a plateau already under way would give
+  // a region cut short at its start, whose middle is hundreds of samples late.
   reg peak_above_q;
   reg [31:0] peak_rise_q;
   reg [31:0] peak_last_q;
@@ -497,6 +536,7 @@ module dln_gi_corr #(
   reg [ANGLE_W-1:0] peak_angle_q;
   reg [2:0] peak_below_q;
   reg peak_coherent_q;
+  reg peak_armed_q;  // a warm sample below the threshold has been seen
   reg peak_out_q;
   reg [31:0] peak_out_index_q;
   reg [31:0] peak_out_mid_q;
@@ -527,6 +567,7 @@ module dln_gi_corr #(
       peak_angle_q     <= {ANGLE_W{1'b0}};
       peak_below_q     <= 3'd0;
       peak_coherent_q  <= 1'b0;
+      peak_armed_q     <= 1'b0;
       peak_out_q       <= 1'b0;
       peak_out_index_q <= 32'd0;
       peak_out_mid_q   <= 32'd0;
@@ -534,12 +575,16 @@ module dln_gi_corr #(
       peak_out_level_q <= {MAG_W{1'b0}};
     end else if (corr_clear) begin
       peak_above_q <= 1'b0;
+      peak_armed_q <= 1'b0;
       peak_out_q   <= 1'b0;
     end else begin
       peak_out_q <= 1'b0;
+      if (out_valid && out_warm && !norm_above) begin
+        peak_armed_q <= 1'b1;
+      end
       if (out_valid && out_warm) begin
         if (!peak_above_q) begin
-          if (norm_above) begin
+          if (norm_above && peak_armed_q) begin
             peak_above_q     <= 1'b1;
             peak_rise_q      <= out_index;
             peak_last_q      <= out_index;
