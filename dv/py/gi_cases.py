@@ -36,8 +36,22 @@ def ofdm_symbol(rng, size, guard, rms):
     return np.concatenate([useful[size - guard:], useful])
 
 
+def resample(signal, stretch):
+    """Sample n of the result is the signal at n * stretch, by a 32-tap windowed sinc."""
+    taps = np.arange(-15, 17)
+    count = int((len(signal) - 17) / stretch)
+    times = np.arange(count) * stretch
+    whole = np.floor(times).astype(np.int64)
+    frac = times - whole
+    index = np.clip(whole[:, None] + taps[None, :], 0, len(signal) - 1)
+    offset = frac[:, None] - taps[None, :]
+    kernel = np.sinc(offset) * (0.5 + 0.5 * np.cos(np.pi * offset / 16.5))
+    return np.sum(signal[index] * kernel, axis=1)
+
+
 def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, snr_db, script,
-              init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY, count_periods=False):
+              init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY, count_periods=False,
+              ppm=0.0):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
     assert (fractions[tx_entry] * size) % 4096 == 0
@@ -59,6 +73,13 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     tail = 2 * PREAMBLE + decode_delay
     pieces.append(RMS / np.sqrt(2) * (rng.standard_normal(tail) + 1j * rng.standard_normal(tail)))
     signal = np.concatenate(pieces)
+
+    # receiver clock slower by ppm: every position is taken to the received samples
+    if ppm != 0.0:
+        stretch = 1.0 + ppm * 1e-6
+        signal = resample(signal, stretch)
+        pre_starts = [int(round(p / stretch)) for p in pre_starts]
+        useful_starts = [int(round(p / stretch)) for p in useful_starts]
 
     # carrier offset of epsilon carriers of this size, then noise
     n = np.arange(len(signal))
@@ -219,6 +240,19 @@ def main():
         ("decode", 3, True, True, None),
         ("decode", 4, True, True, None),
     ], init_entry=2, count_periods=True)
+
+    # 32K with the guard 19/256 of 2,432 samples, not a power of two, and the
+    # receiver clock 30 ppm slow: a sample and its copy N samples later are a
+    # whole sample apart, with no rate word loaded; the new window restarts the
+    # correlator, so the fractional offset needs the peaks of two more frames
+    make_case(rng, "clock_offset_32k", 15, t2_list, 3, 2, 6, -0.1, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+        ("decode", 4, True, True, None),
+        ("decode", 5, True, True, None),
+    ], init_entry=2, count_periods=True, ppm=30.0)
 
 
 if __name__ == "__main__":

@@ -4,7 +4,7 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 7;
+  localparam integer CASES = 8;
   localparam integer MAX_SAMPLES = 450000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
@@ -23,7 +23,8 @@ module tb_gi;
       "list7_short_frames_1k",
       "shortest_guard_8_1k",
       "shortest_guard_16_2k",
-      "short_frames_32k"
+      "short_frames_32k",
+      "clock_offset_32k"
   };
 
   // CLOCK AND RESET
