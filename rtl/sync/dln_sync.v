@@ -248,9 +248,12 @@ module dln_sync #(
   end
 
   // MEASUREMENT, CORRECTION AND LOCK
-  // Within tolerance the grid moves by half the distance, truncated toward
-  // zero, to average the peak jitter; outside it the grid takes the whole
-  // distance. Peaks beyond N/8 belong to no symbol of the grid.
+  // Within twice the tolerance the grid moves by half the distance, truncated
+  // toward zero, to average the peak jitter, and the measurement continues the
+  // lock run; outside it the grid takes the whole distance and the run
+  // restarts. Lock needs a measurement within the tolerance itself, so the
+  // halving has pulled the grid in. Peaks beyond N/8 belong to no symbol of
+  // the grid.
   reg [7:0] lk_run_q;
   reg [31:0] lk_first_index_q;
   reg [DIST_W-1:0] lk_first_dist_q;
@@ -266,7 +269,8 @@ module dln_sync #(
   wire [7:0] lock_target = (cfg_lock_count == 8'd0) ? 8'd1 : cfg_lock_count;
   wire [DIST_W-2:0] tol_ext = {{(DIST_W - 9) {1'b0}}, cfg_sync_tol};
   wire dd_capture = dd_valid2_q & ({1'b0, dd_mag_q} <= geo_capture_q[DIST_W-1:0]);
-  wire dd_in_tol = dd_mag_q <= tol_ext;
+  wire dd_in_tol = dd_mag_q <= {tol_ext[DIST_W-3:0], 1'b0};
+  wire dd_lock_tol = dd_mag_q <= tol_ext;
   wire [DIST_W-1:0] dd_half = ($signed(
       dd_dist_q
   ) + $signed(
@@ -279,7 +283,7 @@ module dln_sync #(
   wire [SUM_W-1:0] first_sum = {{(SUM_W - DIST_W) {lk_first_dist_q[DIST_W-1]}}, lk_first_dist_q};
   wire [SUM_W-1:0] corr_sum = {{(SUM_W - DIST_W) {dd_corr[DIST_W-1]}}, dd_corr};
   wire lk_reached = ({1'b0, lk_run_q} + 9'd1) >= {1'b0, lock_target};
-  wire lk_event = dd_apply & dd_in_tol & lk_reached;
+  wire lk_event = dd_apply & dd_lock_tol & lk_reached;
   // peak advance over one symbol period, the clock's drift plus the jitter of two peaks
   wire [SUM_W-1:0] last_dist_sum = {{(SUM_W - DIST_W) {lk_last_dist_q[DIST_W-1]}}, lk_last_dist_q};
   wire [SUM_W-1:0] last_corr_sum = {{(SUM_W - DIST_W) {lk_last_corr_q[DIST_W-1]}}, lk_last_corr_q};
