@@ -291,12 +291,32 @@ core is disabled, and Lc and Lb must each be at least 64. The sample index of
 PRE_INDEX counts from 0 at the first input sample after a reset, a software
 reset or the setting of ENABLE.
 
+The guard correlator runs with the current FFT size until tracking starts.
+Until the guard is adopted its window is the shortest listed guard, and every
+symbol gives a plateau whose distance from the previous one, less ``N``, is
+one guard estimate. A region of the correlator that is already above its
+threshold when the correlator starts, after a new size or a new window, gives
+no estimate. No rate word is loaded yet, so a clock offset moves a sample and
+its copy ``N`` samples later by up to one sample at 32K and 30 ppm. From 16K
+the correlator therefore takes its samples through a ``[1 2 1] / 4`` filter,
+which keeps the plateau above its threshold at that offset. The filter's delay
+of one sample is taken off every symbol peak index.
+
 In SYNC the symbol timing is corrected from the guard correlator's symbol
-peaks. After SYNC.LOCK_COUNT consecutive measurements within SYNC.TOLERANCE
-samples, STATE.LOCK is set, IRQ bit LOCK is set, and the state goes to OFFSET
-when TRK.SEARCH_ENABLE is 1 or to TRACK otherwise. The integer search takes at
-most two symbols, outputs no cells, and adds its result to the frequency word.
-Output starts with the first P2 symbol of the next frame.
+peaks. Each peak gives a measurement, the distance from the symbol start
+that the timing expects. A measurement within twice SYNC.TOLERANCE moves the
+timing by half the distance, truncated toward zero, and continues the run of
+measurements. A measurement beyond it moves the timing by the whole distance
+and starts the run again. When the run holds SYNC.LOCK_COUNT measurements and
+the last one is within SYNC.TOLERANCE itself, STATE.LOCK is set, IRQ bit LOCK
+is set, and the state goes to OFFSET when TRK.SEARCH_ENABLE is 1 or to TRACK
+otherwise. The halving averages the jitter of the peaks on a dispersive
+channel (up to about 15 samples at 32K on the long-echo profile), so the
+timing settles within the tolerance even when single peaks do not.
+
+The integer search takes at most two symbols, outputs no cells, and adds its
+result to the frequency word. Output starts with the first P2 symbol of the
+next frame.
 
 Preambles in tracking
 ~~~~~~~~~~~~~~~~~~~~~
