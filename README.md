@@ -116,7 +116,7 @@ simulator with seed 1 unless a test name says otherwise.
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 16.11 against 16.19 dB; 19.28 against 19.68 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.16 / 28.81 dB against 29.35 / 29.01 dB | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 29.07 against 29.31 dB; 28.97 against 29.19 dB | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | no cell compared, lock only in the last frame (missed); 17.83 against 18.09 dB | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 20.32 against 20.49 dB; 17.99 against 18.17 dB | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 23.94 against 24.15 dB; 23.04 against 23.20 dB | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
 | Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.87 / 28.72 dB against 29.05 / 28.92 dB | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 499 of 500 (249 and 250 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
@@ -167,8 +167,10 @@ In `make test`:
   starts, wrong cells from frame 5 l 1 q 6; simulator (2K long echo, +2.2
   ppm): CSI 6 against 11 at frame 6 l 0 q 36, MER 15.09 dB against 18.23 dB in
   every frame, P2 symbols worst
-- `top_guard_8k_twelve`: 8K twelve taps, G = 64: guard and lock are reached,
-  output from frame 9 of 11; core MER 14.53 dB against 16.21 dB
+- `top_guard_8k_twelve`: 8K twelve taps, G = 64, no backoff: guard and lock
+  are reached, output from frame 6 of 11; core MER 15.04 dB against 16.03 dB,
+  because the preamble timing lands 4 samples late and the window then takes 4
+  samples of the next symbol (a backoff of 12 gives 15.99 against 16.21 dB)
 - `top_dr2_small_16k`: small build given 16K frames: DR-2 holds, but
   LOCK_CAUSE reads 1 (timing miss) where 2 or 3 is expected, and after lock is
   regained a decode 17,198 samples from any preamble sent ends tracking again
@@ -186,9 +188,11 @@ In `make test`:
   14 dB short while the rate loop pulls in and later ones 1 to 1.5 dB;
   simulator (8K twelve taps, -25.0 ppm): RATE_WORD 0 when TRACK starts, CSI
   237 against 182 at frame 6 l 0 q 119
-- `top_random_small_s9`: 8K in both simulators, never locks: Verilator's draw
-  (twelve taps, G 64) stays in GUARD; in the simulator's (G = 1,216) the guard
-  is adopted as 1,024
+- `top_random_small_s9`: simulator (8K flat, G 1,216, -26.7 ppm): the guard is
+  adopted as 1,216 and lock is reached, but RATE_WORD is 0 when TRACK starts
+  (the drift over the lock run is below the 4-sample floor of the
+  specification) and the cells from frame 5 l 0 q 25 are wrong while the rate
+  loop pulls in
 - `top_hold_stall`: after a stall drops a frame's P2 symbol and the banked
   values change from the previous frame, the next data symbol comes out with
   most cells wrong and CSI 255; a few cells of data symbols are also wrong at
@@ -232,11 +236,10 @@ In `make test`:
 
 In `make test-long`:
 
-- `top_mer_32k_long_s1`: 32K long echo, seed 1: the symbol peaks jitter by up
-  to 15 samples against a lock tolerance of 8, so lock comes only in the last
-  frame and no cell is compared
-- `top_guard_32k_twelve`: 32K twelve taps, G = 1,024: guard and lock are
-  reached with a rate estimate of 0; core MER 23.31 dB against 24.05 dB
+- `top_guard_32k_twelve`: 32K twelve taps, G = 1,024, no backoff: guard and
+  lock are reached, output from frame 6 of 10; core MER 23.39 dB against 24.05
+  dB, the window placed late by the preamble timing as at 8K (a backoff of 32
+  gives 23.83 against 24.05 dB)
 - `top_round_32k`: 32K GI 1/128 long echo at +20 ppm: the peak jitter leaves
   the acquisition rate estimate at 0, the test wants RATE_WORD within 5 ppm
   when TRACK starts, and the cells of frame 7 are wrong while the rate loop
@@ -245,15 +248,22 @@ In `make test-long`:
   when TRACK starts, wrong cells from frame 5 l 0 q 0; Verilator (32K flat,
   -6.1 ppm): RATE_WORD 0 when TRACK starts, wrong cells from frame 8 l 0 q
   284, MER 16.25 dB against 27.40 dB
-- `top_random_full_s6`: 32K in both simulators, STATE stays GUARD and never
-  locks: long echo, G 2,432, -25.5 ppm in the simulator's draw; flat, G 256,
-  +22.6 ppm in Verilator's
-- `top_random_full_s9`: simulator (32K long echo, G 8,192, -29.5 ppm): STATE
-  stays GUARD and never locks; Verilator (4K twelve taps, G 608, -2.0 ppm):
-  wrong cells from frame 9 l 0 q 45, MER 16.97 dB against 24.02 dB
-- `top_random_full_s13`: STATE stays GUARD and never locks in both simulators:
-  32K flat, G 2,432, +20.0 ppm in the simulator's draw; 16K twelve taps, G
-  128, +20.8 ppm in Verilator's
+- `top_random_full_s6`: simulator (32K long echo, G 2,432, -25.5 ppm): guard
+  and lock are reached, RATE_WORD is 0 when TRACK starts (a drift of 2.7
+  samples over the lock run, below the 4-sample floor), cells from frame 5 l 0
+  q 1 are wrong and lock is lost; Verilator (32K flat, G 256, +22.6 ppm): lock
+  is reached with RATE_WORD -303,485 against 97,066, wrong cells from frame 5
+  l 0 q 0 and lock lost
+- `top_random_full_s9`: simulator (32K long echo, G 8,192, -29.5 ppm): guard
+  and count are adopted but STATE stays SYNC: with the adopted window of 8,192
+  samples the correlation peak stays below its threshold at this clock offset,
+  so no symbol peak reaches sync; Verilator (4K twelve taps, G 608, -2.0 ppm):
+  wrong cells from frame 6 l 0 q 286, MER 17.78 dB against 23.57 dB
+- `top_random_full_s13`: lock is reached in both simulators with RATE_WORD 0
+  when TRACK starts (drift below the 4-sample floor), then wrong cells and
+  lock lost: simulator 32K flat, G 2,432, +20.0 ppm, from frame 6 l 0 q 0;
+  Verilator 16K twelve taps, G 128, +20.8 ppm, from frame 6 l 0 q 0, MER 10.97
+  dB against 23.09 dB
 - `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm: the run ends before 60
   pairs have passed in TRACK, so no symbol is compared after the settling
   point
