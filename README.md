@@ -161,8 +161,8 @@ In `make test`:
   against 30.60 dB with no wrong cell; simulator (4K flat, +22.5 ppm):
   RATE_WORD 0 when TRACK starts, wrong cell frame 6 l 2 q 1289
 - `top_random_s4`: passes in Verilator (1K); the simulator's draw (4K, twelve
-  taps, G 608, -19.3 ppm) locks only in frame 9 with RATE_WORD 0, then CSI 30
-  against 47 at frame 9 l 0 q 119
+  taps, G 608, -19.3 ppm) has RATE_WORD 0 when TRACK starts, then CSI 25
+  against 17 at frame 5 l 0 q 173 while the rate loop pulls in
 - `top_random_s5`: Verilator (8K flat, +11.7 ppm): RATE_WORD 0 when TRACK
   starts, wrong cells from frame 5 l 1 q 6; simulator (2K long echo, +2.2
   ppm): CSI 6 against 11 at frame 6 l 0 q 36, MER 15.09 dB against 18.23 dB in
@@ -175,9 +175,9 @@ In `make test`:
   LOCK_CAUSE reads 1 (timing miss) where 2 or 3 is expected, and after lock is
   regained a decode 17,198 samples from any preamble sent ends tracking again
 - `top_random_small_s6`: 8K in both simulators: the simulator's draw (long
-  echo, -25.5 ppm) stays in SYNC and never locks; Verilator's (twelve taps,
-  +22.6 ppm) has RATE_WORD 0 when TRACK starts and wrong cells from frame 5 l
-  0 q 158
+  echo, -25.5 ppm) locks with RATE_WORD 0 when TRACK starts and has wrong
+  cells from frame 6 l 0 q 25; Verilator's (twelve taps, +22.6 ppm) has
+  RATE_WORD 0 when TRACK starts and wrong cells from frame 5 l 0 q 158
 - `top_random_small_s7`: Verilator (1K flat, -22.6 ppm, two pairs a frame):
   MER 22.96 dB against 25.20 dB with no wrong cell, the output frames after
   the first 1 to 4 dB short while the rate loop pulls in; simulator (2K twelve
