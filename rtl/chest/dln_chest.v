@@ -476,6 +476,8 @@ module dln_chest #(
       end
       if (fr_state_q == FR_DIV_PHASE && div_done && fr_p2_q) begin
         fr_phase_ok_q <= 32'hFFFF_FFFF;
+      end else if (fr_start && pm_desc[DLN_DESC_REINIT]) begin
+        fr_phase_ok_q <= 32'd0;
       end else if (f2_sp_first) begin
         fr_phase_ok_q[f2_phase_q] <= 1'b0;
       end else if (f2_sp_close) begin

@@ -52,6 +52,7 @@ localparam integer DLN_DESC_EXP_LSB = 20;  // set by dln_fft
 localparam integer DLN_DESC_DISCARD = 25;  // transform but output nothing
 localparam integer DLN_DESC_CPPAIR = 26;  // previous symbol of this frame carried pilots
 localparam integer DLN_DESC_HOLD = 27;  // readout waits for the verdict on its frame
+localparam integer DLN_DESC_REINIT = 28;  // a P2 symbol was dropped unread before this one
 
 // CARRIER STREAM (dln_pmap to dln_chest)
 localparam integer DLN_CT_W = 3;

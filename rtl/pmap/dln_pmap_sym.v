@@ -169,6 +169,11 @@ module dln_pmap_sym #(
   // the stream is left to fdi, which counts it as a mismatch.
   reg [DLN_DESC_W-1:0] drop_desc_q;  // descriptor before the swap
 
+  // GRID RE-INITIALIZATION
+  // A P2 symbol dropped before its readout started never reaches chest, so
+  // the next symbol on the stream tells chest that its grid is stale.
+  reg grid_stale_q;
+
   // BANK SELECT
   wire load_bank = fft_work_desc[DLN_DESC_BANK];
   wire [DLN_SYM_W-1:0] load_cfg = load_bank ? cfg_sym1 : cfg_sym0;
@@ -281,6 +286,21 @@ module dln_pmap_sym #(
   wire drop_count = fft_drop && (drop_own ?
                     (!drop_closed && !drop_excess && !sym_desc_q[DLN_DESC_DISCARD]) :
                     !drop_desc_q[DLN_DESC_DISCARD]);
+
+  wire p2_unread_drop = drop_count && !drop_own && drop_desc_q[DLN_DESC_P2];
+  wire stream_load = (sym_state_q == ST_ALIGN) && pipe_empty && !out_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_stale_q <= 1'b0;
+    end else if (sw_rst) begin
+      grid_stale_q <= 1'b0;
+    end else if (p2_unread_drop) begin
+      grid_stale_q <= 1'b1;
+    end else if (stream_load) begin
+      grid_stale_q <= 1'b0;
+    end
+  end
 
   // bank of a dropped symbol, and whether sync had released it
   always @(posedge clk or negedge rst_n) begin
@@ -469,8 +489,9 @@ module dln_pmap_sym #(
           car_data_count_q <= 15'd0;
           car_pushed_q     <= 1'b0;
           push_data_q      <= 16'd0;
-          if (pipe_empty && !out_valid) begin
+          if (stream_load) begin
             pm_desc <= sym_desc_q;
+            pm_desc[DLN_DESC_REINIT] <= grid_stale_q;
             if (abort_pending_q) begin
               abort_pending_q <= 1'b0;
               sym_state_q     <= ST_ABORT;

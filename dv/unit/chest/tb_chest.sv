@@ -223,6 +223,7 @@ module tb_chest;
     int nbeats;  // carriers sent before an abort, or C
     bit abort;
     bit unchecked;  // values outside the model's reach, framing still checked
+    bit reinit;  // a P2 symbol before it was dropped unread
     int ctype[$];
     bit ref_bit[$];
     int mant_i[$];
@@ -309,6 +310,9 @@ module tb_chest;
     tap_exp_t  te;
     exp_cells.delete();
     exp_taps.delete();
+
+    // the grid holds an earlier frame's estimates
+    if (s.reinit) foreach (phase_ok[p]) phase_ok[p] = 0;
 
     // anchors
     sp_usable = !s.p2 && phase_ok.exists(s.l % c.dy) && phase_ok[s.l%c.dy];
@@ -610,6 +614,7 @@ module tb_chest;
     desc[DLN_DESC_FIRST] = (s.l == 0);
     desc[DLN_DESC_BANK] = s.bank[0];
     desc[DLN_DESC_EXP_LSB+:5] = s.exp[4:0];
+    desc[DLN_DESC_REINIT] = s.reinit;
     pm_valid = 1'b1;
     pm_desc = desc;
     pm_abort = abort_beat;
@@ -635,6 +640,7 @@ module tb_chest;
   endtask
 
   bit unchecked_next = 0;
+  bit reinit_next = 0;
   int exp_plan[$];  // exponents of the next symbols, random when empty
 
   task automatic send_symbol(int l, bit p2, int bank, int abort_at);
@@ -647,6 +653,8 @@ module tb_chest;
     s.abort = (abort_at >= 0);
     s.nbeats = s.abort ? abort_at : cfg[bank].c;
     s.unchecked = unchecked_next;
+    s.reinit = reinit_next;
+    reinit_next = 0;
     make_symbol(s);
     e.sym = s;
     model_symbol(s);
@@ -772,6 +780,32 @@ module tb_chest;
     ready_pct = 100;
   endtask
 
+  // DROPPED P2 SYMBOL
+  // A frame on bank 0, then data symbols of the next frame on bank 1 whose
+  // P2 symbol never arrived, on a new channel and with another pilot offset.
+  // The first carries the re-initialization bit, so no grid entry of the
+  // earlier frame may be used, in hold and in the time filter.
+  task automatic dropped_p2_tests();
+    noise_sigma = 0.0;
+    for (int run = 0; run < 2; run++) begin
+      random_cfg(cfg[0]);
+      cfg[0].dx = 3;
+      cfg[0].dy = 4;
+      cfg[0].filter = run;
+      cfg[0].shift = 2;
+      cfg[1] = cfg[0];
+      cfg[1].ksp = cfg[0].ksp + 1 + $urandom_range(1, 0);
+      cfg_sym0 = pack_cfg(cfg[0]);
+      cfg_sym1 = pack_cfg(cfg[1]);
+      set_channel(1);
+      send_frame(5, 1, 0, 0);
+      set_channel(1);
+      reinit_next = 1;
+      for (int l = 1; l < 7; l++) send_symbol(l, 1'b0, 1, -1);
+      drain($sformatf("dropped P2, filter %0d", run));
+    end
+  endtask
+
   initial begin
     real mer_rtl, mer_model, model_err;
     rst_n = 1'b1;
@@ -885,6 +919,7 @@ module tb_chest;
     end
 
     estimator_tests();
+    dropped_p2_tests();
 
     // P2 spacing of 0 and no continual pilots: a gap wider than the queue
     noise_sigma = 0.0;

@@ -190,6 +190,7 @@ module tb_pmap;
   int             drop_cells_seen = 0;
   int             drops_expected = 0;
   int             drop_cells_expected = 0;
+  bit             reinit_next = 1'b0;  // a P2 symbol was dropped before its readout
 
   task automatic fail(input string msg);
     errors++;
@@ -626,6 +627,9 @@ module tb_pmap;
     expect_stream = (kind == K_NORMAL || kind == K_MISMATCH || kind == K_ABORT);
     e.beats = beats;
     e.desc = desc;
+    // pmap marks the first symbol it streams after a P2 symbol dropped unread
+    e.desc[DLN_DESC_REINIT] = reinit_next;
+    if (expect_stream) reinit_next = 1'b0;
     e.aborted = 1'b0;
     e.complete_ok = 1'b0;
     e.id = sym_id;
@@ -817,6 +821,7 @@ module tb_pmap;
     fft_drop = 1'b0;
     drops_expected++;
     drop_cells_expected += count + 5;
+    reinit_next = 1'b1;
 
     // C and D are taken back before their transforms end
     repeat (10) @(negedge clk);
@@ -959,6 +964,7 @@ module tb_pmap;
     end
     @(negedge clk);
     if (pm_valid) fail("stream still valid after the reset");
+    reinit_next = 1'b0;
   endtask
 
   // LATE READOUT
