@@ -213,7 +213,9 @@ Findings of the review of the preamble-decode hold
        in use waits, with the new frame's held symbols, which are dropped and
        counted if the wait outlasts their swap.
      - ``unit_csr`` (symbols in use per bank); ``unit_sync`` (an adoption and
-       its held symbols wait for a bank in use); ``top_backpressure_drop``
+       its held symbols wait for a bank in use); ``unit_pmap`` and
+       ``unit_chest`` (after a held P2 symbol is dropped, no phase of the
+       grid is used until a data symbol rewrites it); ``top_backpressure_drop``
        (drops under a stall with both banks in use); ``top_hold_stall`` (two
        symbols per frame, because one gives the guard correlator nothing to
        measure; fails, see the known issues)

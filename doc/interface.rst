@@ -727,6 +727,14 @@ exponent change re-initializes nothing, because
 ``G_k`` is a value in the units of ``H``. After a reset or a software reset no
 phase is usable until the next P2 symbol.
 
+A P2 symbol that is dropped before its readout starts (a held symbol still
+waiting at the swap, Held symbols above) never reaches channel estimation.
+The grid then still holds the estimates of an earlier frame, which may have
+used the other bank's pilot settings or a window placed elsewhere, so the
+next symbol that reaches channel estimation finds no phase usable. Each
+whole data symbol after it stores ``LS_k`` on its scattered pilots and makes
+their phase usable again, as after a symbol taken back.
+
 Between two consecutive anchors ``a1 < a2`` of the symbol, with
 ``D = a2 - a1``, a carrier ``k`` has ``t = (k - a1) / D`` and is interpolated
 linearly, ``H_k = E_a1 + t * (E_a2 - E_a1)``, unless CHEST.CUBIC is 1 and the

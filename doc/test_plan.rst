@@ -44,14 +44,17 @@ Unit tests
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
-       check at the fill sample the specification gives (DR-14)
+       check at the fill sample the specification gives (DR-14), and the
+       mark on the first symbol streamed after a P2 symbol dropped unread
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts; the time
        filter's step response with exponent changes under it, its
        re-initialization by P2 symbols and by symbols taken back, the
-       Catmull-Rom kernel and the band edges against double precision, and
-       all four estimator combinations at 30 dB SNR
+       Catmull-Rom kernel and the band edges against double precision, all
+       four estimator combinations at 30 dB SNR, and data symbols on a new
+       channel and pilot offset after a dropped P2 symbol, in hold and in
+       the time filter
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K; each
        loop's step for one pair against real arithmetic on the taps; skipped
