@@ -178,6 +178,9 @@ module dln_chest #(
   wire f2_sp = !fr_p2_q && f2_grid_q && (f2_type_q == DLN_CT_SP) && !f2_abort_q;
   wire f2_sp_first = f2_push && f2_sp && !fr_sp_seen_q;
   wire f2_sp_close = f2_push && f2_last_q && !f2_abort_q && fr_sp_seen_q;
+  // After a P2 symbol that never arrived or was taken back, the grid may still
+  // hold an earlier frame's estimates, so no phase is used until rewritten.
+  wire grid_stale = (fr_start && pm_desc[DLN_DESC_REINIT]) || (f2_push && f2_abort_q && fr_p2_q);
   // Cubic segments need evenly spaced anchors, so continual pilots off the
   // grid (and all of them in P2 symbols) are no anchors in cubic mode.
   wire f2_cp_skip = fr_cubic_q && (f2_type_q == DLN_CT_CP) && (fr_p2_q || !f2_grid_q);
@@ -476,7 +479,7 @@ module dln_chest #(
       end
       if (fr_state_q == FR_DIV_PHASE && div_done && fr_p2_q) begin
         fr_phase_ok_q <= 32'hFFFF_FFFF;
-      end else if (fr_start && pm_desc[DLN_DESC_REINIT]) begin
+      end else if (grid_stale) begin
         fr_phase_ok_q <= 32'd0;
       end else if (f2_sp_first) begin
         fr_phase_ok_q[f2_phase_q] <= 1'b0;

@@ -378,7 +378,7 @@ module tb_chest;
 
     // grid update
     if (s.p2) begin
-      for (int p = 0; p < c.dy; p++) phase_ok[p] = 1;
+      for (int p = 0; p < c.dy; p++) phase_ok[p] = !s.abort;
     end else begin
       bit sp_sent = 0;
       for (int k = 0; k < s.nbeats; k++) if (s.ctype[k] == DLN_CT_SP) sp_sent = 1;
@@ -784,7 +784,8 @@ module tb_chest;
   // A frame on bank 0, then data symbols of the next frame on bank 1 whose
   // P2 symbol never arrived, on a new channel and with another pilot offset.
   // The first carries the re-initialization bit, so no grid entry of the
-  // earlier frame may be used, in hold and in the time filter.
+  // earlier frame may be used, in hold and in the time filter. A P2 symbol
+  // taken back on a new channel leaves the grid unused in the same way.
   task automatic dropped_p2_tests();
     noise_sigma = 0.0;
     for (int run = 0; run < 2; run++) begin
@@ -803,6 +804,12 @@ module tb_chest;
       reinit_next = 1;
       for (int l = 1; l < 7; l++) send_symbol(l, 1'b0, 1, -1);
       drain($sformatf("dropped P2, filter %0d", run));
+
+      // a P2 symbol taken back in mid-stream on a new channel, then its data symbols
+      set_channel(1);
+      send_symbol(0, 1'b1, 0, $urandom_range(cfg[0].c / 2, 10));
+      for (int l = 1; l < 7; l++) send_symbol(l, 1'b0, 0, -1);
+      drain($sformatf("P2 taken back, filter %0d", run));
     end
   endtask
 
