@@ -214,8 +214,9 @@ Findings of the review of the preamble-decode hold
        counted if the wait outlasts their swap.
      - ``unit_csr`` (symbols in use per bank); ``unit_sync`` (an adoption and
        its held symbols wait for a bank in use); ``unit_pmap`` and
-       ``unit_chest`` (after a held P2 symbol is dropped, no phase of the
-       grid is used until a data symbol rewrites it); ``top_backpressure_drop``
+       ``unit_chest`` (after a held P2 symbol is dropped, or a P2 symbol is
+       taken back, no phase of the grid is used until a data symbol rewrites
+       it); ``top_backpressure_drop``
        (drops under a stall with both banks in use); ``top_hold_stall`` (two
        symbols per frame, because one gives the guard correlator nothing to
        measure; fails, see the known issues)

@@ -721,19 +721,19 @@ first P2 symbol, so it is always followed by this re-initialization. A data
 symbol that is taken back (its stream ends with an abort beat) after its
 first scattered pilot leaves its phase unusable, and the next whole data
 symbol of that phase stores ``LS_k`` there (the filter restarts) and makes the
-phase usable again. A P2 symbol that is taken back still makes every phase
-usable, and the grid carriers it did not reach keep their estimates. An
-exponent change re-initializes nothing, because
+phase usable again. An exponent change re-initializes nothing, because
 ``G_k`` is a value in the units of ``H``. After a reset or a software reset no
 phase is usable until the next P2 symbol.
 
 A P2 symbol that is dropped before its readout starts (a held symbol still
-waiting at the swap, Held symbols above) never reaches channel estimation.
-The grid then still holds the estimates of an earlier frame, which may have
-used the other bank's pilot settings or a window placed elsewhere, so the
-next symbol that reaches channel estimation finds no phase usable. Each
-whole data symbol after it stores ``LS_k`` on its scattered pilots and makes
-their phase usable again, as after a symbol taken back.
+waiting at the swap, Held symbols above) never reaches channel estimation,
+and one that is taken back leaves part of the grid unwritten. The grid then
+still holds the estimates of an earlier frame, which may have used the other
+bank's pilot settings or a window placed elsewhere. So after a P2 symbol
+taken back, and from the next symbol that reaches channel estimation after
+a P2 symbol dropped unread, no phase is usable. Each whole data symbol after
+it stores ``LS_k`` on its scattered pilots and makes their phase usable
+again, as after a data symbol taken back.
 
 Between two consecutive anchors ``a1 < a2`` of the symbol, with
 ``D = a2 - a1``, a carrier ``k`` has ``t = (k - a1) / D`` and is interpolated

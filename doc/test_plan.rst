@@ -53,8 +53,8 @@ Unit tests
        re-initialization by P2 symbols and by symbols taken back, the
        Catmull-Rom kernel and the band edges against double precision, all
        four estimator combinations at 30 dB SNR, and data symbols on a new
-       channel and pilot offset after a dropped P2 symbol, in hold and in
-       the time filter
+       channel after a P2 symbol dropped unread (with a new pilot offset) or
+       taken back, in hold and in the time filter
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K; each
        loop's step for one pair against real arithmetic on the taps; skipped
