@@ -160,6 +160,7 @@ module dln_trk #(
   wire                     eval_slope_ok;
   wire        [       3:0] eval_log2;
   wire        [WIDE_W-1:0] eval_error;
+  wire        [WIDE_W-1:0] eval_quarter_error;
   wire        [WIDE_W-1:0] eval_reference;
 
   dln_trk_eval #(
@@ -182,10 +183,14 @@ module dln_trk #(
       .eval_slope_ok  (eval_slope_ok),
       .eval_log2      (eval_log2),
       .eval_error     (eval_error),
+      .eval_quarter_error(eval_quarter_error),
       .eval_reference (eval_reference)
   );
 
   // PILOT-BASED MER
+  wire mer_pair_done;
+  wire mer_pair_good;
+
   dln_trk_mer #(
       .WIDE_W(WIDE_W)
   ) u_mer (
@@ -196,10 +201,13 @@ module dln_trk #(
       .mer_ctrl      (cfg_acq[W_MER+:32]),
       .eval_valid    (eval_valid),
       .eval_error    (eval_error),
+      .eval_quarter_error(eval_quarter_error),
       .eval_reference(eval_reference),
       .trk_mer       (trk_mer),
       .trk_mer_valid (trk_mer_valid),
-      .trk_mer_loss  (trk_mer_loss)
+      .trk_mer_loss  (trk_mer_loss),
+      .mer_pair_done (mer_pair_done),
+      .mer_pair_good (mer_pair_good)
   );
 
   // LOOP FILTERS
@@ -256,7 +264,45 @@ module dln_trk #(
       (int_rate_sum < -INT_RATE_MAX) ? -INT_RATE_MAX : int_rate_sum;
   wire signed [26:0] rate_sat = (rate_sum > RATE_MAX) ? RATE_MAX : (rate_sum < -RATE_MAX) ? -RATE_MAX : rate_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] loop_freq_term = loop_step_q ? (freq_prop_q + {{7{int_freq_q[24]}}, int_freq_q}) : 32'd0;
+  wire [31:0] loop_freq_term = loop_step_q ? freq_prop_q : 32'd0;
+
+  // FREQUENCY RAMP
+  // The frequency integral is a drift per 8N cycles, about one symbol period,
+  // and moves the word a little every cycle, so the word keeps following a
+  // drift through the preamble and through symbols that give no pair.
+  localparam integer RAMP_FRAC = 18;
+  localparam integer RAMP_W = 32;
+
+  reg  [           3:0] ramp_log2_q;
+  reg  [RAMP_FRAC-1:0]  ramp_frac_q;
+  reg signed [RAMP_W-RAMP_FRAC-1:0] ramp_whole_q;
+
+  wire [3:0] ramp_shift = 4'd15 - ramp_log2_q;
+  wire signed [RAMP_W-1:0] ramp_step = {{(RAMP_W - 25) {int_freq_q[24]}}, int_freq_q} <<< ramp_shift;
+  wire signed [RAMP_W-1:0] ramp_sum = $signed({{(RAMP_W - RAMP_FRAC) {1'b0}}, ramp_frac_q}) + ramp_step;
+  wire [31:0] ramp_term = {{(32 - RAMP_W + RAMP_FRAC) {ramp_whole_q[RAMP_W-RAMP_FRAC-1]}}, ramp_whole_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_log2_q  <= 4'd15;
+      ramp_frac_q  <= {RAMP_FRAC{1'b0}};
+      ramp_whole_q <= {(RAMP_W - RAMP_FRAC) {1'b0}};
+    end else if (loop_clr) begin
+      ramp_log2_q  <= 4'd15;
+      ramp_frac_q  <= {RAMP_FRAC{1'b0}};
+      ramp_whole_q <= {(RAMP_W - RAMP_FRAC) {1'b0}};
+    end else begin
+      if (loop_step_q) begin
+        ramp_log2_q <= eval_log2;
+      end
+      if (loop_enable) begin
+        ramp_frac_q  <= ramp_sum[RAMP_FRAC-1:0];
+        ramp_whole_q <= ramp_sum[RAMP_W-1:RAMP_FRAC];
+      end else begin
+        ramp_whole_q <= {(RAMP_W - RAMP_FRAC) {1'b0}};
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,8 +312,8 @@ module dln_trk #(
       loop_step_q <= 1'b0;
       loop_rate_q <= 1'b0;
     end else begin
-      loop_step_q <= eval_valid && loop_enable && loop_track;
-      loop_rate_q <= eval_valid && loop_enable && loop_track && eval_slope_ok;
+      loop_step_q <= mer_pair_done && mer_pair_good && loop_enable && loop_track;
+      loop_rate_q <= mer_pair_done && mer_pair_good && loop_enable && loop_track && eval_slope_ok;
     end
   end
 
@@ -310,7 +356,7 @@ module dln_trk #(
       int_freq_q      <= 25'sd0;
       int_rate_q      <= 21'sd0;
     end else begin
-      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term + loop_freq_term;
+      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term + loop_freq_term + ramp_term;
       trk_search_done <= search_done || (offset_enter && !search_enable);
       if (sync_rate_valid) begin
         trk_rate_word <= trk_rate_word + sync_rate_est;

@@ -21,6 +21,7 @@ module dln_trk_eval #(
     output reg                      eval_slope_ok,
     output reg [               3:0] eval_log2,
     output reg [       POWER_W+5:0] eval_error,
+    output reg [       POWER_W+5:0] eval_quarter_error,  // with the quarter magnitudes, blind to the slope
     output reg [       POWER_W+5:0] eval_reference
 );
 
@@ -71,9 +72,9 @@ module dln_trk_eval #(
   reg n3_valid_q;
   reg signed [CORDIC_W-1:0] n3_re_q;
   reg signed [CORDIC_W-1:0] n3_im_q;
-  reg n1_total_q;  // the first vector, Z
-  reg n2_total_q;
-  reg [SHIFT_W-1:0] shift_z_q;
+  reg [2:0] n1_index_q;
+  reg [2:0] n2_index_q;
+  reg [SHIFT_W-1:0] shift_q[0:7];  // five used
 
   reg signed [VEC_W-1:0] feed_re;
   reg signed [VEC_W-1:0] feed_im;
@@ -154,6 +155,9 @@ module dln_trk_eval #(
   reg signed [15:0] angle_q[0:4];
   reg [CORDIC_W-1:0] mag_z_q;
   reg [SHIFT_W-1:0] mag_shift_q;
+  reg [WIDE_W-1:0] mag_quarters_q;
+
+  wire [WIDE_W-1:0] mag_scaled = {{(WIDE_W - CORDIC_W) {1'b0}}, cordic_mag} << shift_q[take_index_q];
   reg finish_q;
 
   wire signed [15:0] diff_01 = angle_q[2] - angle_q[1];
@@ -181,6 +185,9 @@ module dln_trk_eval #(
                                 (exp_up | exp_down)) << 1;
   wire [WIDE_W-1:0] wide_ref = wide_prev + wide_cur;
   wire [WIDE_W-1:0] wide_err = (wide_ref > wide_mag) ? (wide_ref - wide_mag) : {WIDE_W{1'b0}};
+  wire [WIDE_W-1:0] wide_quarters = (mag_quarters_q << (exp_up | exp_down)) << 1;
+  wire [WIDE_W-1:0] wide_quarter_err = (wide_ref > wide_quarters) ? (wide_ref - wide_quarters) :
+      {WIDE_W{1'b0}};
 
   integer vec_e;
 
@@ -241,21 +248,26 @@ module dln_trk_eval #(
     n1_re_q    <= feed_re;
     n1_im_q    <= feed_im;
     n1_bound_q <= feed_abs_re | feed_abs_im;
-    n1_total_q <= feed_index_q == 3'd0;
-    n2_total_q <= n1_total_q;
+    n1_index_q <= feed_index_q;
+    n2_index_q <= n1_index_q;
     n2_re_q    <= n1_re_q;
     n2_im_q    <= n1_im_q;
     n2_shift_q <= norm_shift(n1_bound_q);
     n3_re_q    <= norm_re[CORDIC_W-1:0];
     n3_im_q    <= norm_im[CORDIC_W-1:0];
-    if (n2_valid_q && n2_total_q) begin
-      shift_z_q <= n2_shift_q;
+    if (n2_valid_q) begin
+      shift_q[n2_index_q] <= n2_shift_q;
+    end
+    if (pair_valid) begin
+      mag_quarters_q <= {WIDE_W{1'b0}};
+    end else if (cordic_valid && (take_index_q != 3'd0)) begin
+      mag_quarters_q <= mag_quarters_q + mag_scaled;
     end
     if (cordic_valid) begin
       angle_q[take_index_q] <= cordic_angle;
       if (take_index_q == 3'd0) begin
         mag_z_q     <= cordic_mag;
-        mag_shift_q <= shift_z_q;
+        mag_shift_q <= shift_q[0];
       end
     end
     if (finish_q) begin
@@ -264,6 +276,7 @@ module dln_trk_eval #(
       eval_slope_ok  <= &ev_filled_q;
       eval_log2      <= ev_log2_q;
       eval_error     <= wide_err;
+      eval_quarter_error <= wide_quarter_err;
       eval_reference <= wide_ref;
     end
   end

@@ -8,7 +8,7 @@ module tb_trk;
   `include "dln_regs.vh"
   `include "dln_limits.vh"
 
-  localparam int WATCHDOG = 4_000_000;
+  localparam int WATCHDOG = 48_000_000;  // the closed loops run in real symbol periods
   localparam real PI = 3.14159265358979;
   localparam int PILOT_AMP = 560;
   localparam int DATA_AMP = 400;
@@ -391,6 +391,7 @@ module tb_trk;
   real lp_phase;  // turns
   real lp_tau;  // samples the window is early
   int  evals = 0;
+
   int  losses = 0;
 
   always @(posedge clk) begin
@@ -560,6 +561,10 @@ module tb_trk;
            (32'(kpf) << 12) | (32'(enable) << 9);
   endfunction
 
+  // the recommended gains with the loops on
+  localparam logic [31:0] LOOP_GAINS = (32'd1 << 28) | (32'd0 << 24) | (32'd1 << 20) | (32'd6 << 16) | (32'd2 << 12) |
+      (32'd1 << 9);
+
   // one pair from known rotations; each path alone moves its word by the spec's formula
   task automatic discriminator_case(input int log2n, input int c, input real dphase, input real dtau);
     int n = 1 << log2n;
@@ -600,7 +605,8 @@ module tb_trk;
     checks++;
   endtask
 
-  // closed loop: each symbol sees the words of two symbols before, as the front end would
+  // closed loop: each symbol sees the words of two symbols before, as the front end would, and symbols
+  // start one symbol period of 7 (N + G) cycles apart, because the frequency integral moves the word every cycle
   task automatic closed_loop(input int log2n, input int guard, input int c, input int loops,
                              input real offset, input real ppm, input real drift, input int frames,
                              input real noise_sd, output real freq_err, output real rate_err);
@@ -613,16 +619,20 @@ module tb_trk;
     int tail = 0;
     int number = 0;
     int pairs = 0;
+    int next_start;
     // the words start from 0, so the offsets are the residuals of acquisition
     @(negedge clk);
     sw_rst = 1'b1;
     @(negedge clk);
     sw_rst = 1'b0;
     loop_setup(log2n, guard, c, loops);
-    cfg_acq[32*DLN_A_TRK+:32] = trk_field(2, 6, 2, 6, 3, 1);
+    cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS;
+    next_start = cycle;
     for (int f = 0; f < frames; f++) begin
       for (int l = 0; l < 20; l++) begin
         real resid, rate_resid;
+        while (cycle < next_start) @(negedge clk);
+        next_start += 7 * (n + guard);
         fw.push_back(trk_freq_word);
         rw.push_back(trk_rate_word);
         pw.push_back(trk_phase_word);
@@ -675,7 +685,7 @@ module tb_trk;
 
     // SKIPPED PAIRS
     loop_setup(11, 512, 1705, 40);
-    cfg_acq[32*DLN_A_TRK+:32] = trk_field(2, 6, 2, 6, 3, 1);
+    cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS;
     start = evals;
     send_symbol(3, 0, 0, 1'b0, BASE_EXP, 2.0, 0);
     send_symbol(4, 0, 1, 1'b0, BASE_EXP, 2.0, 0);  // counts
@@ -728,6 +738,9 @@ module tb_trk;
     // LOSS OF LOCK ON MER
     for (int above = 0; above < 2; above++) begin
       int ratio;
+      int moved;
+      logic [23:0] r0;
+      logic [15:0] p0;
       loop_setup(10, 256, 853, 48);
       send_symbol(30, 0, 1, 1'b0, BASE_EXP, 15.0, 0);
       lp_prev_re = lp_cur_re;
@@ -737,14 +750,69 @@ module tb_trk;
       // threshold far on the chosen side of the measured ratio
       cfg_acq[32*DLN_A_MER_CTRL+:32] = (32'd4 << 24) | (32'(above ? ratio / 3 : ratio * 3) << 8);
       start_loss = losses;
+      r0 = trk_rate_word;
+      p0 = trk_phase_word;
+      moved = 0;
       for (int p = 0; p < 6; p++) begin
         send_symbol(32 + p, 0, 1, 1'b0, BASE_EXP, 15.0, 0);
         if (above && losses != start_loss + ((p >= 3) ? 1 : 0))
           fail($sformatf("%0d losses after %0d pairs above the threshold", losses - start_loss, p + 1));
+        if (trk_rate_word != r0 || trk_phase_word != p0) moved++;
       end
       if (!above && losses != start_loss) fail("loss of lock below the threshold");
+      // pairs above the threshold leave the words, pairs below it move them
+      if (above && moved != 0) fail($sformatf("rate or phase word moved after %0d pairs above the threshold", moved));
+      if (!above && moved == 0) fail("no word moved over pairs below the threshold");
       checks++;
     end
+    // a phase slope alone reads as a low MER, but the loops still take the pair, because the quarter error
+    // that gates them sees little of the slope
+    begin
+      logic [23:0] r0;
+      loop_setup(15, 256, 27841, 400);
+      cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS;
+      cfg_acq[32*DLN_A_MER_CTRL+:32] = (32'd4 << 24) | (32'd2072 << 8);
+      send_symbol(50, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
+      lp_prev_re = lp_cur_re;
+      lp_prev_im = lp_cur_im;
+      lp_tau += 0.3;
+      r0 = trk_rate_word;
+      send_symbol(51, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
+      if (expected_ratio() <= 2072) fail($sformatf("slope pair ratio %0d, not above the threshold", expected_ratio()));
+      if (trk_rate_word == r0) fail("a pair with only a phase slope left the rate word");
+      $display("slope pair: ratio %0d above the threshold, rate step %0d", expected_ratio(),
+               $signed(24'(trk_rate_word - r0)));
+      checks++;
+    end
+
+    // with the loss check off, pairs of noise alone, as in a deep fade, leave the words
+    begin
+      logic [31:0] f0;
+      logic [23:0] r0;
+      logic [15:0] p0;
+      int ratio;
+      loop_setup(11, 512, 1705, 64);
+      cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS;
+      cfg_acq[32*DLN_A_MER_CTRL+:32] = '0;
+      sync_tracking = 1'b0;
+      @(negedge clk);
+      sync_tracking = 1'b1;
+      send_symbol(60, 0, 1, 1'b0, BASE_EXP, 2000.0, 0);
+      f0 = trk_freq_word;
+      r0 = trk_rate_word;
+      p0 = trk_phase_word;
+      for (int p = 0; p < 3; p++) begin
+        lp_prev_re = lp_cur_re;
+        lp_prev_im = lp_cur_im;
+        send_symbol(61 + p, 0, 1, 1'b0, BASE_EXP, 2000.0, 0);
+        ratio = expected_ratio();
+        if (ratio < 32768) fail($sformatf("noise pair ratio %0d, not at least 1/2", ratio));
+      end
+      if (trk_freq_word != f0 || trk_rate_word != r0 || trk_phase_word != p0)
+        fail("a pair of noise alone moved the words");
+      checks++;
+    end
+
     // a count of 0 turns the check off, however low the threshold
     cfg_acq[32*DLN_A_MER_CTRL+:32] = 32'h0000_0000;
     start_loss = losses;
@@ -769,7 +837,7 @@ module tb_trk;
       logic [31:0] f0 = trk_freq_word;
       logic [23:0] r0 = trk_rate_word;
       logic [15:0] p0 = trk_phase_word;
-      cfg_acq[32*DLN_A_TRK+:32] = trk_field(2, 6, 2, 6, 3, 0);
+      cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS & ~(32'd1 << 9);
       lp_phase += 0.1;
       send_symbol(18, 0, 1, 1'b0, BASE_EXP, 6.0, 0);
       if (trk_freq_word != f0 || trk_rate_word != r0 || trk_phase_word != p0)
