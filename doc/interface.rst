@@ -490,19 +490,21 @@ quarter 0 holds ``k < q1``, quarter 1 ``q1 <= k < q2``, quarter 2
   ``e_r = -s * 2^32 / N``, both in word units and truncated towards minus
   infinity.
 
-The frequency error is about ``N / (N + G)`` of the true residual, and the
+The frequency error is about ``(N + G) / N`` of the true residual, and the
 rate error between 0.6 and 0.8 of it for continual pilots spread evenly over
-the carriers. The integral paths take out the difference.
+the carriers. Each word integrates its error, so these factors scale the loop
+gains and leave no steady-state error.
 
 Filters
 ~~~~~~~
 
-With TRK.LOOP_ENABLE set, every pair that is not skipped updates the words
-once, within 2,000 cycles of the pair's last pilot. A shift field of 0 turns
+With TRK.LOOP_ENABLE set, every pair that is not skipped, and not held back
+by its quarter ratio (below), updates the words once, within 2,000 cycles of
+the pair's last pilot. A shift field of 0 turns
 its path off, and a value ``x`` from 1 to 15 gives the gain ``2^-x``, an
 arithmetic shift right of the error:
 
-- frequency: ``FREQ_WORD += (e_f >> Kpf) + I_f``, then ``I_f += e_f >> Kif``
+- frequency: ``FREQ_WORD += e_f >> Kpf`` and ``I_f += e_f >> Kif``
   (TRK[15:12] = Kpf, TRK[19:16] = Kif);
 - rate: ``RATE_WORD += (e_r >> Kpr) + I_r``, then ``I_r += e_r >> Kir``
   (TRK[23:20] = Kpr, TRK[27:24] = Kir), only for a pair in which each quarter
@@ -511,17 +513,38 @@ arithmetic shift right of the error:
 - common phase: ``PHASE_WORD += (theta * 2^16) >> Kc`` (TRK[31:28] = Kc),
   modulo 2^16.
 
+The frequency integral ``I_f`` is a drift per ``8 * N`` cycles, about one
+symbol period. While tracking with LOOP_ENABLE set, FREQ_WORD moves by
+``I_f * 2^-(n+3)`` in every cycle, with ``n`` the log2 of N of the last pair
+and 18 fraction bits carried from cycle to cycle. The word therefore follows
+a carrier drift through the preamble and through symbols that give no pair,
+such as those dropped while the output stalls.
+
+Every pair is also given a quarter ratio ``r_q = E_q / (P_(l-1) + P_l)``, with
+``E_q = P_(l-1) + P_l - 2 * (|Z_0| + |Z_1| + |Z_2| + |Z_3|)`` and the powers of
+Pilot-based MER below. It sees the noise and the interference of the pilots
+but little of their phase slope. A pair whose ``floor(65536 * r_q)`` is above
+MER_CTRL[23:8] when MER_CTRL[31:24] is not 0, or at least 32,768 when it is
+0, is still measured for the MER and the loss of lock but changes neither the
+words nor the integrals. A fade or a carrier jump then ends tracking with the
+words it found, rather than with words walked off by the pairs that led to the
+loss, while the rate loop still pulls in from a residual whose slope alone
+makes the MER read low.
+
 FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
-plus and minus ``2^24 - 1``. The integrals clear when tracking ends and at a
-software reset, and the words keep their values. The front end takes the
-words at the next ``sync_fe_update`` in a guard interval, so a window never
-sees a word change. The common-phase path turns the following symbols back by
-the phase that the pair measured, so the held pilots of the channel estimate
-and the current symbol stay in phase while the frequency path settles.
+plus and minus ``2^24 - 1``. The integrals and the carried fraction clear when
+tracking ends and at a software reset, and the words keep their values. The
+front end takes the words at the next ``sync_fe_update`` in a guard interval,
+so a window never sees a word change. The common-phase path turns the
+following symbols back by part of the phase that the pair measured, so the
+held pilots of the channel estimate and the current symbol stay closer in
+phase while the frequency path settles.
 
 TRK resets to 0, so the loops are off until firmware sets LOOP_ENABLE and the
-shifts. We recommend Kpf = 2, Kif = 6, Kpr = 2, Kir = 6 and Kc = 3 (TRK =
-0x36262200 plus the search fields); the figures below hold for these values.
+shifts. We recommend Kpf = 2, Kif = 6, Kpr = 1, Kir = 0 and Kc = 1 (TRK =
+0x10162200 plus the search fields); the figures below hold for these values.
+The rate path needs no integral, because RATE_WORD already integrates the
+rate error and the clock offset is constant.
 
 .. list-table::
    :header-rows: 1
@@ -541,8 +564,8 @@ shifts. We recommend Kpf = 2, Kif = 6, Kpr = 2, Kir = 6 and Kc = 3 (TRK =
      - FREQ_WORD within 0.002 carrier and RATE_WORD within 2 ppm of the
        channel, RMS over the pairs after settling
    * - Carrier drift followed
-     - a ramp of up to 0.001 carrier per symbol, with a lag below 0.006
-       carrier and no error in the steady state
+     - a ramp of up to 0.002 carrier per symbol, with a lag below 0.006
+       carrier, also through a stall of the output
    * - Equalized-cell MER
      - within 0.5 dB of the real-arithmetic receiver at 30 dB SNR once
        settled, at up to plus or minus 50 ppm and the drift above

@@ -56,7 +56,9 @@ Unit tests
      - Additive word updates and the integer search at 1K to 32K; each
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
-       closed loops at 1K, 2K with a carrier ramp, and 32K at 45 ppm (DR-6)
+       pairs held back by their quarter ratio (noise alone, loss threshold)
+       and a pair taken with a phase slope alone; closed loops in real symbol
+       periods at 1K, 2K with a carrier ramp, and 32K at 45 ppm (DR-6)
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
@@ -199,7 +201,7 @@ in CI's ten minutes:
        RATE_WORD stay within 0.002 carrier and 2 ppm, and every symbol's MER
        is within 0.5 dB of the reference receiver on the same cells
    * - ``top_loop_ramp``, ``top_loop_ramp_2k``
-     - 8K (and 2K) with the carrier drifting 0.001 carrier per symbol from
+     - 8K (and 2K) with the carrier drifting 0.002 carrier per symbol from
        the start.
        After settling FREQ_WORD lags the channel by less than 0.006 carrier
        and every symbol meets the MER bound
@@ -229,9 +231,8 @@ in CI's ten minutes:
        flagged and counted against the scoreboard, every output cell is
        compared, the words keep their RMS accuracy, and the first symbol
        output that was windowed after the stall began is within the MER
-       bound. At 8K the drift is 0.0018 carrier per symbol, beyond the drift
-       for which the specification states a lag, so no lag bound is
-       checked
+       bound. At 8K the drift is 0.0018 carrier per symbol, within the drift
+       that the specification states, and the lag is left to the ramp tests
    * - ``top_overflow_inplace_2k``, ``top_overflow_indep_2k``,
        ``top_overflow_inplace_8k``, ``top_overflow_indep_8k``
      - Stalls of three symbol periods that overflow the output in each
