@@ -529,7 +529,9 @@ MER_CTRL[23:8] when MER_CTRL[31:24] is not 0, or at least 32,768 when it is
 words nor the integrals. A fade or a carrier jump then ends tracking with the
 words it found, rather than with words walked off by the pairs that led to the
 loss, while the rate loop still pulls in from a residual whose slope alone
-makes the MER read low.
+makes the MER read low. With a threshold of 15 dB the quarter ratio stays
+below it up to about 0.65 sample of timing drift per symbol, which is 20 ppm
+at 32K with GI 1/128.
 
 FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
 plus and minus ``2^24 - 1``. The integrals and the carried fraction clear when
@@ -594,7 +596,9 @@ exponent of symbol ``l-1``, the pilot error power of the pair is
 ``E = P_(l-1) + P_l - 2 * |Z|``, the sum of
 ``|H(l,k) * exp(-j*2*pi*arg(Z)) - H(l-1,k)|^2``, and its ratio is
 ``r = E / (P_(l-1) + P_l)``. The ratio also holds the pilots' phase slope, so
-the MER reads low while the rate loop pulls in from a large residual.
+the MER reads low while the rate loop pulls in from a large residual. The loss
+of lock takes the quarter ratio ``r_q`` (Filters) instead, which sees little
+of the slope.
 
 MER[15:0] is the mean of ``min(65535, floor(65536 * r))`` over a block of
 ``2^x`` measured pairs (``x`` = MER_CTRL[3:0], 0 to 8, and values above 8
@@ -632,14 +636,15 @@ recorded.
        maximum
    * - 4
      - low MER
-     - ``floor(65536 * r)`` above MER_CTRL[23:8] for MER_CTRL[31:24]
+     - ``floor(65536 * r_q)`` above MER_CTRL[23:8] for MER_CTRL[31:24]
        consecutive measured pairs
    * - 0
      - none
      - reset value; LOCK_CAUSE is kept across a software reset
 
-For the MER cause, each measured pair above the threshold adds one to a
-count and a measured pair at or below it clears the count. Skipped pairs
+For the MER cause, each measured pair whose quarter ratio is above the
+threshold adds one to a count and a measured pair at or below it clears the
+count. Skipped pairs
 leave it. The count clears when tracking ends. When it reaches MER_CTRL[31:24]
 (0 turns the check off), tracking ends at the first sample of the next guard
 interval, as for a timing miss: STATE.LOCK clears, IRQ bit LOCK_LOST is set,

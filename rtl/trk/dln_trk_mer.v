@@ -97,7 +97,7 @@ module dln_trk_mer #(
       trk_mer_loss <= 1'b0;
       div_done_q   <= div_last;
 
-      // A pair whose quarter error ratio is above the loss threshold, or half
+      // A pair whose quarter ratio is above the loss threshold, or half
       // or more with the loss check off, leaves the words alone, because a
       // fade or a carrier jump would walk them off and acquisition does not
       // measure the rate again at 1K and 2K. The quarter error ignores most of
@@ -128,6 +128,11 @@ module dln_trk_mer #(
           block_sum_q   <= block_sum_next;
           block_count_q <= block_count_next;
         end
+      end
+
+      // The loss count takes the quarter ratio, so the phase slope that the
+      // rate loop is pulling in does not end tracking.
+      if (gate_done) begin
         loss_run_q   <= loss_run_next;
         trk_mer_loss <= (ctrl_count != 8'd0) && (loss_run_next == ctrl_count);
       end

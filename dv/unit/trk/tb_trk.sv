@@ -765,13 +765,16 @@ module tb_trk;
       if (!above && moved == 0) fail("no word moved over pairs below the threshold");
       checks++;
     end
-    // a phase slope alone reads as a low MER, but the loops still take the pair, because the quarter error
-    // that gates them sees little of the slope
+    // a phase slope alone reads as a low MER, but the loops still take the pair and the loss count ignores it,
+    // because the quarter ratio sees little of the slope
     begin
       logic [23:0] r0;
       loop_setup(15, 256, 27841, 400);
       cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS;
       cfg_acq[32*DLN_A_MER_CTRL+:32] = (32'd4 << 24) | (32'd2072 << 8);
+      sync_tracking = 1'b0;
+      @(negedge clk);
+      sync_tracking = 1'b1;
       send_symbol(50, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
       lp_prev_re = lp_cur_re;
       lp_prev_im = lp_cur_im;
@@ -782,6 +785,15 @@ module tb_trk;
       if (trk_rate_word == r0) fail("a pair with only a phase slope left the rate word");
       $display("slope pair: ratio %0d above the threshold, rate step %0d", expected_ratio(),
                $signed(24'(trk_rate_word - r0)));
+      // nor does the slope count towards the loss of lock
+      start_loss = losses;
+      for (int p = 0; p < 5; p++) begin
+        lp_prev_re = lp_cur_re;
+        lp_prev_im = lp_cur_im;
+        lp_tau += 0.3;
+        send_symbol(52 + p, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
+      end
+      if (losses != start_loss) fail("loss of lock from pairs with a phase slope alone");
       checks++;
     end
 
