@@ -543,8 +543,8 @@ held pilots of the channel estimate and the current symbol stay closer in
 phase while the frequency path settles.
 
 TRK resets to 0, so the loops are off until firmware sets LOOP_ENABLE and the
-shifts. We recommend Kpf = 2, Kif = 6, Kpr = 1, Kir = 0 and Kc = 1 (TRK =
-0x10162200 plus the search fields); the figures below hold for these values.
+shifts. We recommend Kpf = 2, Kif = 6, Kpr = 1, Kir = 0 and Kc = 3 (TRK =
+0x30162200 plus the search fields); the figures below hold for these values.
 The rate path needs no integral, because RATE_WORD already integrates the
 rate error and the clock offset is constant.
 

@@ -3,7 +3,7 @@
 // LOOP SETTINGS
 localparam real SAMPLE_RATE = 64.0e6 / 7.0;  // samples per second in an 8 MHz channel
 localparam int unsigned TRK_LOOP_ENABLE = 32'h200;
-localparam int unsigned TRK_SHIFTS = 32'h10162000;  // recommended Kpf 2, Kif 6, Kpr 1, Kir 0, Kc 1
+localparam int unsigned TRK_SHIFTS = 32'h30162000;  // recommended Kpf 2, Kif 6, Kpr 1, Kir 0, Kc 3
 localparam int LOOP_SETTLE_PAIRS = 60;
 localparam real LOOP_FREQ_RMS = 0.002;  // carriers
 localparam real LOOP_RATE_RMS = 2.0;  // ppm

@@ -562,7 +562,7 @@ module tb_trk;
   endfunction
 
   // the recommended gains with the loops on
-  localparam logic [31:0] LOOP_GAINS = (32'd1 << 28) | (32'd0 << 24) | (32'd1 << 20) | (32'd6 << 16) | (32'd2 << 12) |
+  localparam logic [31:0] LOOP_GAINS = (32'd3 << 28) | (32'd0 << 24) | (32'd1 << 20) | (32'd6 << 16) | (32'd2 << 12) |
       (32'd1 << 9);
 
   // one pair from known rotations; each path alone moves its word by the spec's formula
