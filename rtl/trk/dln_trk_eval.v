@@ -21,7 +21,7 @@ module dln_trk_eval #(
     output reg                      eval_slope_ok,
     output reg [               3:0] eval_log2,
     output reg [       POWER_W+5:0] eval_error,
-    output reg [       POWER_W+5:0] eval_quarter_error,  // with the quarter magnitudes, blind to the slope
+    output reg [       POWER_W+5:0] eval_quarter_error,  // with the quarter magnitudes, little of the slope
     output reg [       POWER_W+5:0] eval_reference
 );
 
