@@ -452,6 +452,8 @@ task automatic t_stall_dr14();
   env.sink.stall_gap = 0;
   env.sink.stall_count = 0;
   env.sb.max_lag_extra = env.sink.stall_cycles / 7;
+  // the stall drops more than a whole frame, so the symbol index alone cannot name the frame
+  env.sb.match_by_content = 1;
   env.allow_drops = 1;
   env.expect_drops = 1;
   env.tx.add_idle(env.rng.range(300, 1500));
