@@ -6,7 +6,7 @@ BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
 export SIM_CMD SIM_ELAB_CMD
 
-.PHONY: all lint test test-long crosscheck elab synth formal mutants mutants-ci mutants-equiv clean
+.PHONY: all lint test test-long crosscheck elab synth formal mutants mutants-ci mutants-equiv coverage clean
 
 all: lint test elab
 
@@ -65,3 +65,9 @@ formal:
 	  (cd dv/formal/$$(dirname $$file) && sby -f -d $(CURDIR)/$(BUILD)/formal/$$(basename $$file .sby)_$$task \
 	    $$(basename $$file) $$task); \
 	done
+
+# line, branch and cover-point counts of every test in Verilator (outside CI)
+coverage:
+	rm -rf $(BUILD)/coverage
+	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage
+	python3 dv/py/coverage_report.py $(BUILD)/coverage/coverage/*.dat

@@ -351,6 +351,25 @@ The top-level covergroup ``cg_plan`` in ``dv/top/tb.sv`` samples each test's
 plan: FFT size, guard entry, Dx, Dy, channel, backpressure mode, drops and the
 interleaver mode, with the cross of size and channel.
 
+The cover properties of the bound checkers in ``dv/sva/`` are the cover points
+that ``make coverage`` requires to be hit at least once.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` builds every test of ``dv/tests.list`` in Verilator with
+line and branch counting and the cover properties, runs each on its fixed
+seed, merges the counts of all runs and both builds, and reports each file
+of ``rtl/``. A line counts as covered when any block on it ran in any
+instance, and a branch (each arm of an ``if``, ``case`` or conditional
+expression) when it was taken in any instance. The target fails below 90 %
+of the lines or of the branches, or when a cover property was never hit.
+A run that fails ends before Verilator writes its counts, so only passing
+runs add to the figures. No line or branch is excluded today; an exclusion
+would go into a list given to ``dv/py/coverage_report.py`` with its reason.
+The uncovered lines and branches are listed in ``holes.txt`` beside the
+counts.
+
 Planned cases
 -------------
 

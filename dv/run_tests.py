@@ -57,27 +57,31 @@ def passed(code, log):
     return code == 0 and bool(tail) and tail[-1] == PASS_LINE
 
 
-def verilator_build(flist, top, build, timeout):
+def verilator_build(flist, top, build, timeout, coverage=False):
     key = f"{pathlib.Path(flist).with_suffix('').as_posix().replace('/', '_')}_{top}"
     obj = build / f"{key}.vobj"
     log = build / f"{key}.build.log"
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-j", "4", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1", "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     code, secs = run(cmd, log, timeout)
     return code == 0, secs, obj, log
 
 
-def verilator_run(test, build, seed, timeout, built):
+def verilator_run(test, build, seed, timeout, built, coverage=None):
     ok, secs, obj, log = built.result()
     if not ok:
         return False, secs, log
     run_log = build / f"{test['name']}.verilator.log"
     plus = [f"+verilator+seed+{seed}"] + test["plusargs"]
+    if coverage:
+        plus.append(f"+verilator+coverage+file+{coverage / (test['name'] + '.dat')}")
     code, more = run([str(obj / "sim")] + plus, run_log, timeout)
     return passed(code, run_log), more, run_log
 
 
-def simulator_run(test, build, seed, timeout, built=None):
+def simulator_run(test, build, seed, timeout, built=None, coverage=None):
     log = build / f"{test['name']}.sim.log"
     template = os.environ.get("SIM_CMD")
     if not template:
@@ -97,6 +101,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="run every test in Verilator with line, branch and cover-point counts")
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
 
@@ -106,6 +112,12 @@ def main():
     if args.only:
         tests = [t for t in tests if t["name"] in args.only]
     known = read_known(ROOT / args.known)
+    coverage = None
+    if args.coverage:
+        coverage = build / "coverage"
+        coverage.mkdir(exist_ok=True)
+        for test in tests:
+            test["sims"] = ["verilator"]
     runners = {"verilator": verilator_run, "sim": simulator_run}
 
     jobs = []
@@ -116,7 +128,8 @@ def main():
         for test in tests:
             key = (test["flist"], test["top"])
             if "verilator" in test["sims"] and key not in builds:
-                builds[key] = pool.submit(verilator_build, test["flist"], test["top"], vdir, args.timeout)
+                builds[key] = pool.submit(verilator_build, test["flist"], test["top"], vdir, args.timeout,
+                                          args.coverage)
         for test in tests:
             for sim in test["sims"]:
                 if sim not in runners:
@@ -124,7 +137,8 @@ def main():
                 sub = build / sim
                 sub.mkdir(exist_ok=True)
                 built = builds.get((test["flist"], test["top"]))
-                jobs.append((test, sim, pool.submit(runners[sim], test, sub, args.seed, args.timeout, built)))
+                jobs.append((test, sim, pool.submit(runners[sim], test, sub, args.seed, args.timeout, built,
+                                                     coverage)))
 
     good = bad = known_bad = 0
     for test, sim, future in jobs:
