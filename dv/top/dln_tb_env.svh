@@ -799,6 +799,15 @@ class dln_sink;
   endtask
 endclass
 
+// ACQUISITION RATE RULE
+localparam real RATE_SPAN_MIN = 262144.0;  // samples
+localparam real RATE_JITTER = 2.0;  // samples of span, flat and long echo
+localparam real RATE_JITTER_TWELVE = 4.0;
+localparam int DECODE_END_MIN = 1566;  // parts C and A
+// Detection is armed about 3,072 samples after a reset or a change of PRE_LEN, and a preamble already
+// under way then may be missed.
+localparam int PRE_ARM_SAMPLES = 3072 + 2048;
+
 // STATE MONITOR
 // Polls STATE and checks that parameters are adopted only in the controller's order
 class dln_monitor;
@@ -809,6 +818,8 @@ class dln_monitor;
   int frame_rx_start[$];
   int prev_state;
   int prev_known;
+  int prev_lg;
+  bit prev_lock;
   bit enabled;
   bit paused;
   int period;
@@ -832,6 +843,15 @@ class dln_monitor;
   int track_in_lo[$], track_in_hi[$], track_out_lo[$], track_out_hi[$];
   bit in_track;
   int poll_sent;
+  // acquisition rate estimate: input samples of the last restart of acquisition, from which detection is
+  // surely armed, and of the polls around the first size adoption after it and the last rise of STATE.LOCK
+  int acq_lo, acq_hi, armed_at;
+  int guard_lo, guard_hi;
+  bit guard_seen;
+  int lock_lo, lock_hi;
+  int unsigned acq_word;  // RATE_WORD in acquisition, to which the estimate is added
+  bit estimate_zero;  // the estimate at the last start of TRACK was 0, where the rule allows it
+  int tracks_seen;  // starts of TRACK at which the estimate was read
 
   function new(virtual dln_tb_if v, dln_apb a, dln_tx t, dln_driver d);
     vif = v;
@@ -875,6 +895,19 @@ class dln_monitor;
     bit [2:0] known = v[17:15];
     int nsym = v[31:20];
     bit ok;
+    int last_poll = poll_sent;
+    if ((prev_state == ST_OFFSET || prev_state == ST_TRACK) && st != ST_OFFSET && st != ST_TRACK)
+      acq_restart(last_poll, drv.sent, last_poll);
+    else if (known[0] && prev_known[0] && lg != prev_lg) acq_restart(last_poll, drv.sent, last_poll);
+    if (st >= ST_GUARD && prev_state <= ST_SEARCH && !guard_seen) begin
+      guard_lo = last_poll;
+      guard_hi = drv.sent;
+      guard_seen = 1;
+    end
+    if (lock && !prev_lock) begin
+      lock_lo = last_poll;
+      lock_hi = drv.sent;
+    end
     if (st == ST_TRACK && !in_track) begin
       track_in_lo.push_back(poll_sent);
       track_in_hi.push_back(drv.sent);
@@ -913,6 +946,8 @@ class dln_monitor;
     if (st != ST_TRACK && prev_state == ST_TRACK) track_end_sent.push_back(drv.sent);
     prev_state = st;
     prev_known = known;
+    prev_lg = lg;
+    prev_lock = lock;
   endfunction
 
   // a reset ends TRACK at a known input sample
@@ -923,6 +958,16 @@ class dln_monitor;
       in_track = 0;
     end
     poll_sent = at;
+    prev_lock = 0;
+    acq_restart(at, at, at + PRE_ARM_SAMPLES);
+  endfunction
+
+  // acquisition restarts between input samples lo and hi, and every preamble that starts from armed on is detected
+  function void acq_restart(int lo, int hi, int armed);
+    acq_lo = lo;
+    acq_hi = hi;
+    armed_at = armed;
+    guard_seen = 0;
   endfunction
 
   // a decoded preamble's index against the preambles sent
@@ -955,16 +1000,105 @@ class dln_monitor;
     fe_rate = 0;
   endfunction
 
-  // The drift of the symbol peaks over the run of LOCK_COUNT measurements that sets LOCK, one symbol period
-  // apart. Below 4 samples the acquisition rate estimate is 0 (kind 0), from 4 on it is the clock offset
-  // (kind 1). A sample of peak jitter either side, or the jitter of a dispersive channel, allows both (kind 2).
-  function int rate_estimate_kind();
-    real period_drift = (base.n + base.g) * rabs(base.ppm_tenths / 10.0) * 1e-6;
-    if (base.channel != CH_FLAT) return 2;
-    if (base.sync_lock_count * period_drift + 1.0 < 4.0) return 0;
-    if ((base.sync_lock_count - 1) * period_drift - 1.0 >= 4.0) return 1;
-    return 2;
+  // The rule's increment of RATE_WORD for the preamble starts of frames f0 and f1, with the span off by
+  // jitter samples, and 0 wherever the rule gives 0. The span counts front-end samples, which the word
+  // held in acquisition turns away from the input count.
+  function int rule_estimate(int f0, int f1, real jitter);
+    real clock = 1.0 + base.ppm_tenths * 1e-7;
+    real word = $signed(acq_word) / 4294967296.0;
+    real frame_len = tx.frame_cfg[f1].l_frame;
+    real span, frames, drift, value;
+    if (f1 <= f0) return 0;
+    span = (tx.frame_start[f1] - tx.frame_start[f0]) * clock / (1.0 + word) + jitter;
+    frames = $floor((span + $floor(frame_len / 2.0)) / frame_len);
+    drift = span - frames * frame_len;
+    if (span < RATE_SPAN_MIN || frames == 0.0 || frames > 255.0 || rabs(drift) >= 65536.0) return 0;
+    value = $floor(rabs(drift) * 4294967296.0 / span);
+    if (value >= 524288.0) return 0;
+    return (drift < 0.0) ? -int'(value) : int'(value);
   endfunction
+
+  // latest input sample after a preamble's start at which its decode ends, from the hold window of its size
+  function int decode_end_max(int f);
+    int lg = tx.frame_cfg[f].fft_log2;
+    return (lg <= 13) ? 4400 : (lg == 14) ? 5600 : 11000;
+  endfunction
+
+  // Outcomes of the rule at the last rise of STATE.LOCK, as RATE_WORD less the word held in acquisition.
+  // Every preamble that starts once detection is armed decodes strongly at the SNR of these tests, so the
+  // anchor is the first preamble whose decode can end after the restart, and the end the last one whose
+  // decode ends before LOCK rises. A decode ends between DECODE_END_MIN and decode_end_max() samples after
+  // its preamble starts. In SEARCH the first accepted decode adopts the size, so the polls around the
+  // entry into GUARD bound the anchor both ways. Where the polls leave either preamble open, every pair is
+  // allowed, each with the stated jitter of the span either way, so an estimate may be 0 or nonzero, or
+  // nonzero from either span.
+  function void rate_outcomes(output bit may_zero, output int lo[$], output int hi[$]);
+    int first0 = -1, last0 = -1, first1 = -1, last1 = -1, adopted = -1;
+    real jitter = (base.channel == CH_TWELVE) ? RATE_JITTER_TWELVE : RATE_JITTER;
+    may_zero = 0;
+    lo.delete();
+    hi.delete();
+    foreach (frame_rx_start[f]) begin
+      int p = frame_rx_start[f];
+      if (first0 < 0 && p + decode_end_max(f) >= acq_lo && !(guard_seen && p + decode_end_max(f) < guard_lo))
+        first0 = f;
+      if (last0 < 0 && p >= armed_at && p + DECODE_END_MIN > acq_hi) last0 = f;
+      if (guard_seen && p + DECODE_END_MIN <= guard_hi) adopted = f;
+      if (p + DECODE_END_MIN < lock_hi) last1 = f;
+      if (p + decode_end_max(f) <= lock_lo) first1 = f;
+    end
+    // the decode that adopted the size is the anchor or follows it
+    if (adopted >= 0 && (last0 < 0 || adopted < last0)) last0 = adopted;
+    // no preamble certainly decoded: the anchor may be missing
+    if (first0 < 0 || last1 < first0 || last0 < 0 || first1 < first0) may_zero = 1;
+    if (first0 < 0 || last1 < 0) return;
+    if (last0 < 0 || last0 > last1) last0 = last1;
+    if (first1 < first0) first1 = first0;
+    for (int f0 = first0; f0 <= last0; f0++)
+      for (int f1 = first1; f1 <= last1; f1++) begin
+        int v[3];
+        int v_lo = 1 << 30, v_hi = -(1 << 30);
+        v[0] = rule_estimate(f0, f1, -jitter);
+        v[1] = rule_estimate(f0, f1, 0.0);
+        v[2] = rule_estimate(f0, f1, jitter);
+        foreach (v[j]) begin
+          if (v[j] == 0) may_zero = 1;
+          else begin
+            if (v[j] < v_lo) v_lo = v[j];
+            if (v[j] > v_hi) v_hi = v[j];
+          end
+        end
+        if (v_lo <= v_hi) begin
+          lo.push_back(v_lo);
+          hi.push_back(v_hi);
+        end
+      end
+    $display("cycle %0d: rate rule: anchor frame %0d to %0d, end frame %0d to %0d (restart at input %0d to %0d, armed %0d, LOCK at %0d to %0d)",
+             vif.cycle, first0, last0, first1, last1, acq_lo, acq_hi, armed_at, lock_lo, lock_hi);
+  endfunction
+
+  // RATE_WORD at the start of TRACK against the rule; with the check off the outcome still decides whether
+  // the estimate was 0
+  task check_rate(int unsigned rate, int st);
+    bit may_zero, ok;
+    int lo[$], hi[$];
+    int step = $signed(rate) - $signed(acq_word);
+    string allowed = "";
+    rate_outcomes(may_zero, lo, hi);
+    ok = (step == 0 && may_zero);
+    foreach (lo[i]) begin
+      if (step >= lo[i] && step <= hi[i]) ok = 1;
+      allowed = {allowed, $sformatf(" %0d..%0d (%0.2f..%0.2f ppm)", lo[i], hi[i], lo[i] / 4294.967296, hi[i] / 4294.967296)};
+    end
+    if (may_zero) allowed = {allowed, " 0"};
+    $display("cycle %0d: RATE_WORD %0d, %0d from the word in acquisition, the rule allows%s", vif.cycle, $signed(rate),
+             step, allowed);
+    estimate_zero = (step == 0 && may_zero);
+    tracks_seen++;
+    if (rate_on_track && words_on_track)
+      check_once(ok, $sformatf("RATE_WORD %0d at STATE %0d, %0d from the word in acquisition, where the rule allows%s",
+                               $signed(rate), st, step, allowed));
+  endtask
 
   // offset words once tracking starts, against the channel
   task check_words(int st);
@@ -972,19 +1106,14 @@ class dln_monitor;
     real carrier_word = 4294967296.0 / base.n;
     real exp_freq = (base.cfo_int + base.cfo_frac_milli / 1000.0) * carrier_word;
     real exp_rate = base.ppm_tenths / 10.0 * 4294.967296;
-    int kind = rate_estimate_kind();
     apb.read(A_FREQ_WORD, freq);
     apb.read(A_RATE_WORD, rate);
     $display("cycle %0d: STATE %0d, FREQ_WORD %0d (%0.3f carriers off the channel), RATE_WORD %0d (%0.2f ppm off)", vif.cycle,
              st, $signed(freq), ($signed(freq) - exp_freq) / carrier_word, $signed(rate), ($signed(rate) - exp_rate) / 4294.967296);
-    check_once(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
-               "FREQ_WORD %0d at STATE %0d, channel offset %0.0f", $signed(freq), st, exp_freq));
-    if (rate_on_track && kind == 0)
-      check_once(rate == 0, $sformatf("RATE_WORD %0d at STATE %0d, where the drift rule gives a zero estimate",
-                                      $signed(rate), st));
-    else if (rate_on_track)
-      check_once(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296 || (kind == 2 && rate == 0), $sformatf(
-                 "RATE_WORD %0d at STATE %0d, channel %0.0f", $signed(rate), st, exp_rate));
+    if (words_on_track)
+      check_once(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
+                 "FREQ_WORD %0d at STATE %0d, channel offset %0.0f", $signed(freq), st, exp_freq));
+    check_rate(rate, st);
   endtask
 
   task run();
@@ -996,7 +1125,8 @@ class dln_monitor;
       apb.read(A_STATE, v);
       state_before = prev_state;
       if (!paused && !apb.in_reset) note(v);
-      if (words_on_track && v[2:0] != state_before && v[2:0] == ST_TRACK) check_words(v[2:0]);
+      if (v[2:0] != state_before && v[2:0] == ST_TRACK) check_words(v[2:0]);
+      if (v[2:0] != state_before && v[2:0] >= ST_SEARCH && v[2:0] < ST_SYNC) apb.read(A_RATE_WORD, acq_word);
       if (base != null && base.ppm_tenths != 0 && (v[2:0] >= ST_SYNC || fe_rate != 0) && !paused && !apb.in_reset) begin
         apb.read(A_RATE_WORD, rate);
         fe_advance(rate);
@@ -1288,10 +1418,14 @@ class dln_env;
   endtask
 
   task load_registers(dln_cfg cfg);
+    int prelen_at;
     fw.load_acq(cfg);
+    prelen_at = drv.sent;
     fw.load_banked(cfg);
     apb.write(A_IRQ_ENABLE, irq_enable);
     fw.enable(1);
+    mon.acq_restart(drv.sent, drv.sent, prelen_at + PRE_ARM_SAMPLES);
+    mon.acq_word = 0;
     mon.index_base = drv.sent;
     mon.fe_restart();
     mon.index_valid = 1;

@@ -136,16 +136,13 @@ module tb;
     env.sb.max_lag_extra = 1500 / 7 + 1;
     env.allow_drops = (c.backpressure == 2);
     env.mer_margin = 1.5;
-    // at 1K and 2K sync estimates no clock offset, so RATE_WORD holds only once the rate loop has settled
-    if (c.fft_log2 <= 11) env.mon.rate_on_track = 0;
     env.tx.add_idle(env.rng.range(300, 1500));
     add_frames(c, frames);
     env.tx.add_frame(c, -1, 1);
     run_plan();
-    if (c.fft_log2 <= 11)
-      fork
-        mark_first_frame("random");
-      join_none
+    fork
+      mark_first_frame("random");
+    join_none
     env.wait_done();
     // RATE_WORD is promised only once the loops have settled in the last tracking
     env.rate_from = (env.mon.track_start_sent.size() == 0) ? 1 << 30 :
@@ -157,12 +154,11 @@ module tb;
     return (error <= 0.0) ? 999.0 : 10.0 * $log10(signal / error);
   endfunction
 
-  // Frame by frame MER of the P2 and data symbols and the clock drift over the lock run, for the failure cases
+  // Frame by frame MER of the P2 and data symbols, for the failure cases
   function automatic void random_report(dln_cfg c);
     real v2[int][2], e_dut[int][2], e_model[int][2];
     int count[int][2];
-    real drift = (c.ppm_tenths < 0 ? -c.ppm_tenths : c.ppm_tenths) * 1e-7 * (c.sync_lock_count - 1) * (c.n + c.g);
-    $display("random: clock drift over %0d lock measurements %0.2f samples; %s", c.sync_lock_count, drift,
+    $display("random: frame of %0d samples; %s", c.l_frame,
              (env.rate_from >= (1 << 30)) ? "the input ends before the loops settle" :
              $sformatf("the loops settle from input sample %0d", env.rate_from));
     foreach (env.sb.done_v2[seq]) begin

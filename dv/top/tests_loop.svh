@@ -156,11 +156,12 @@ task automatic loop_finish(real freq_max, string what);
   check_symbol_mer(from, 0.5, 2 * env.base.nsym, what);
 endtask
 
-// where sync's rate estimate is 0 (always at 1K and 2K) the rate loop starts from the whole clock offset and the
-// first frame's cells may miss the MER figure, so they are compared but not failed
+// where sync's rate estimate at the first start of TRACK is 0, as the rule allows, the rate loop starts from the
+// whole clock offset and the first frame's cells may miss the MER figure, so they are compared but not failed
 task automatic mark_first_frame(string what);
   int first_frame = -1;
-  while (env.mon.track_start_sent.size() == 0) @(negedge clk);
+  while (env.mon.tracks_seen == 0) @(negedge clk);
+  if (!env.mon.estimate_zero || env.base.ppm_tenths == 0) return;
   foreach (env.tx.syms[i])
     if (first_frame < 0 && env.tx.syms[i].l == 0 && env.tx.syms[i].start_tx > env.mon.track_start_sent[0])
       first_frame = env.tx.syms[i].frame;
@@ -191,7 +192,7 @@ task automatic t_loop_ppm(int ppm_tenths);
   run_plan();
   fork
     poll_words(7 * c.n / 2);
-    if (env.mon.rate_estimate_kind() == 0) mark_first_frame($sformatf("%0.1f ppm", ppm_tenths / 10.0));
+    mark_first_frame($sformatf("%0.1f ppm", ppm_tenths / 10.0));
   join_none
   env.wait_done();
   loop_finish(0.0, $sformatf("%0.1f ppm", ppm_tenths / 10.0));
