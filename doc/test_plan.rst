@@ -115,6 +115,9 @@ Top-level tests
      - Requirement 3(b): MER within 0.5 dB of the reference receiver at
        30 dB SNR on the flat, long-echo and twelve-tap channels, two seeds
        each, and the reference receiver's own MER checked (below)
+   * - ``top_mer_loops_8k_*``
+     - Requirement 3(b) at 8K with the tracking loops on at the
+       recommended TRK value, as firmware runs them (below)
    * - ``top_guard_8k_twelve``, ``top_guard_8k_long``
      - Guard detection and lock on the two profiles at 8K with guards of 64
        and 608 samples
@@ -210,10 +213,11 @@ The checks and the specification's rules behind them:
      - As stated
    * - Every output cell within 6 noise sigma, plus three times the
        reference receiver's error, plus 0.1 of the transmitted cell, except
-       in the first output frame at 1K and 2K
-     - At 1K and 2K the first frame's cells may miss the MER figure, and the
-       MER figure holds once settled
-     - Stricter at 4K and above before the loops settle (below)
+       in the first output frame when the acquisition rate estimate was 0
+       with a clock offset
+     - Where the estimate is 0 the first frames' cells may miss the MER
+       figure, and the MER figure holds once settled
+     - Stricter after the first frame before the loops settle (below)
    * - CSI within 2 plus 25 % of the reference receiver's
      - Cell output
      - Testbench tolerance
@@ -225,10 +229,10 @@ The checks and the specification's rules behind them:
        and at the end
      - No accuracy before settling, pull-in from 0.35 carrier
      - Stricter
-   * - RATE_WORD within 5 ppm of the channel at the entry into TRACK, at 4K
-       and above
-     - The estimate is 0 when the drift over the lock run is below 4 samples
-     - Stricter, since it contradicts that rule
+   * - RATE_WORD at the entry into TRACK against the acquisition rate rule
+       (below)
+     - The estimate from the preamble starts P0 and P1
+     - As stated
    * - RATE_WORD within 5 ppm at the end, once 60 pairs have passed
      - 2 ppm RMS on a flat channel at 30 dB SNR
      - Looser on the flat channel, no figure on the profiles
@@ -242,20 +246,17 @@ The checks and the specification's rules behind them:
      - Statistics, Errors
      - As stated
 
-The lock run of 4 measurements spans three symbol periods, so at 50 ppm the
-peaks drift by 0.8 samples at 4K, 1.5 at 8K and 3.1 at 16K with GI 1/4, and
-at 32K the drift reaches 4 samples only from about 33 ppm (GI 1/4) or 40 ppm
-(GI 1/128). With the drawn offsets of at most 30 ppm the zero rule therefore
-sets the acquisition rate estimate to 0 in every draw, and the rate loop
-starts from the whole clock offset at every size, which the specification
-states only for 1K and 2K. TRACK starts in the fourth frame at the earliest,
-so the plan holds at most 35 pairs in TRACK, fewer than the 60 of the settling
-figure, and no output symbol of the test lies past the point where the MER
-figure applies. We keep these checks and list the failures they cause in
-``dv/known_failing.list``. For the failure cases the test prints the drift
-over the lock run and the MER of the P2 and of the data symbols of every
-output frame, and ``+BACKOFF`` sets a window backoff without changing the
-draw.
+Frames of 4 to 7 symbols are short against the 2^18-sample floor of the
+rate rule below 16K, so the acquisition rate estimate is 0 in most draws up to
+8K and the rate loop starts from the whole clock offset. The first output
+frame is then compared without failing, as the specification allows, and
+later frames are held to the cell bound. TRACK starts in the fourth frame at
+the earliest, so the plan holds at most 35 pairs in TRACK, fewer than the 60
+of the settling figure, and no output symbol of the test lies past the point
+where the MER figure applies. We keep these checks and list the failures they
+cause in ``dv/known_failing.list``. For the failure cases the test prints the
+MER of the P2 and of the data symbols of every output frame, and
+``+BACKOFF`` sets a window backoff without changing the draw.
 
 The specification does not say where the window sits on a dispersive channel
 without a backoff, while the reference receiver windows on the first path. On
@@ -303,6 +304,21 @@ clean. The reference receiver places its window at the first useful sample
 less the same backoff, which is where the core places it with exact timing,
 so both estimate the same phase slope across the band. The estimator runs
 (``top_chest_*``) on the profiles use the same backoff.
+
+The runs above leave TRK at its reset value, so any carrier residual that
+acquisition leaves turns the held pilots from symbol to symbol. Firmware
+would run the loops, and the specification promises the MER figure at the
+recommended TRK value once the loops have settled. The companion runs
+``top_mer_loops_8k_flat``, ``_long`` and ``_twelve`` (seeds 1 and 2) set
+TRK to LOOP_ENABLE with the recommended shifts and keep the window backoff of
+32 samples. Frames of 12 symbols give 10 pairs a frame, and the plan holds
+six frames for acquisition, the 60 settling pairs and three more frames. The
+core's MER over every symbol that starts after the settling point (60 pairs
+after TRACK starts, plus two symbols for the last update to take effect) must
+be within 0.5 dB of the reference receiver's on the same cells, with at least
+two frames of symbols there. The scoreboard checks every cell as in the other
+runs, and the whole-run MER, which holds the pull-in, is printed only. The
+loops-off runs stay as they are.
 
 Model self-test
 ~~~~~~~~~~~~~~~
@@ -362,12 +378,10 @@ in CI's ten minutes:
        After the stated 60 pairs in TRACK the RMS errors of FREQ_WORD and
        RATE_WORD stay within 0.002 carrier and 2 ppm, and every symbol's MER
        is within 0.5 dB of the reference receiver on the same cells.
-       With LOCK_COUNT 4 the peaks drift by at most 1.9 samples over the
-       run that sets LOCK at 8K, so sync's rate estimate must be 0 there
-       as at 2K. RATE_WORD is then checked to be 0 when TRACK starts, and
-       the first output frame is compared without failing, as the
-       specification allows when the rate loop starts from the whole
-       offset
+       RATE_WORD is checked against the acquisition rate rule when TRACK
+       starts at 8K. Where the estimate was 0 the first output frame is
+       compared without failing, as the specification allows when the rate
+       loop starts from the whole offset
    * - ``top_loop_ramp``, ``top_loop_ramp_2k``
      - 8K (and 2K) with the carrier drifting 0.001 carrier per symbol from
        the start.
@@ -482,6 +496,40 @@ long on them.
        frame, and two stalls of five frames each. Every output symbol is
        matched by its cells to a frame and compared with that frame's
        values (DR-19)
+
+Acquisition rate estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the first poll that finds TRACK the state monitor checks RATE_WORD against
+the specification's rule for sync's sample-clock estimate, computed from the
+transmitter's preamble starts and the channel's clock offset. The span ``S``
+counts the front end's samples, so the word held in acquisition, which the
+monitor reads on each entry into SEARCH, GUARD or FRAME, scales it, and the
+estimate is added to that word. The monitor does not know which decodes the
+core accepted, only the input sample counts of its polls. It bounds them as
+follows, taking every preamble that starts after detection is armed to decode
+strongly, as it does at the SNR of these tests:
+
+- A decode ends at least 1,566 samples after its preamble starts (parts C and
+  A) and at most the hold window ``W`` of its size after it.
+- The anchor ``P0`` is the first preamble whose decode may end after the
+  restart of acquisition (the enable, a reset, or the poll that saw tracking
+  end or a new size). In SEARCH the first accepted decode adopts the size, so
+  the polls around the entry into GUARD bound it on both sides.
+- The end ``P1`` is the last preamble whose decode may end before the poll
+  that first saw STATE.LOCK, and at least the last one whose decode surely
+  ended before the poll before it.
+
+For every pair of possible anchor and end, the monitor applies the rule with
+the span as sent and with it moved by the stated error either way, 2 samples
+on the flat and long-echo channels and 4 on the twelve-tap channel. Where
+every outcome is 0 (the span is surely below 2^18 samples) RATE_WORD must
+not change. Where none is, it must lie within the outcomes of one pair, which
+is the stated sample error over ``S``. Where the polls leave both open, for
+example when the first preamble after the enable may precede the arming, 0 and
+each pair's range are accepted. Only where the estimate was 0 with a clock
+offset is the first output frame compared without failing, in
+``top_random`` and ``top_loop_ppm_*``.
 
 Every decoded preamble's PRE_INDEX must lie within 32 samples of a preamble
 sent. The sample index counts the front end's output samples, so with a rate

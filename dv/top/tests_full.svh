@@ -137,6 +137,50 @@ task automatic t_full_mer(int lg, int channel);
   full_check_acquired(c);
 endtask
 
+// Requirement 3(b) with the tracking loops on at the recommended gains, as firmware runs them: 12 symbols a
+// frame give 10 pairs a frame, and the MER is compared over the symbols after the loops' settling pairs
+task automatic t_full_mer_loops(int lg, int channel);
+  dln_cfg c = full_cfg(lg, channel, (lg >= 15) ? FULL_GI_1_128 : FULL_GI_1_32, 12);
+  dln_cfg list[$] = '{c};
+  int from, symbols = 0;
+  real v2 = 0.0, e_dut = 0.0, e_model = 0.0, worst = 99.0, mer_dut, mer_model;
+  c.backoff = 32;
+  c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
+  env.setup(list, 1);
+  // the whole-run figure holds the pull-in, which the requirement leaves out
+  env.mer_margin = -1.0;
+  env.min_cells = full_frame_cells(c);
+  env.tx.add_idle(env.rng.range(300, 1500));
+  add_frames(c, loop_frames(c));
+  env.tx.add_frame(c, -1, 1);
+  run_plan();
+  full_check_model();
+  env.wait_done();
+  full_check_acquired(c);
+
+  from = settle_point(LOOP_SETTLE_PAIRS);
+  foreach (env.sb.done_v2[seq]) begin
+    dln_sym s = env.tx.syms[seq];
+    real md, mm;
+    if (s.start_tx < from) continue;
+    md = 10.0 * $log10(env.sb.done_v2[seq] / env.sb.done_e_dut[seq]);
+    mm = 10.0 * $log10(env.sb.done_v2[seq] / env.sb.done_e_model[seq]);
+    if (md - mm < worst) worst = md - mm;
+    v2 += env.sb.done_v2[seq];
+    e_dut += env.sb.done_e_dut[seq];
+    e_model += env.sb.done_e_model[seq];
+    symbols++;
+  end
+  mer_dut = (e_dut > 0.0) ? 10.0 * $log10(v2 / e_dut) : 99.0;
+  mer_model = (e_model > 0.0) ? 10.0 * $log10(v2 / e_model) : 99.0;
+  $display("mer loops: %0d symbols from input sample %0d, core %0.2f dB, reference receiver %0.2f dB, worst symbol %0.2f dB",
+           symbols, from, mer_dut, mer_model, worst);
+  tb_check(symbols >= 2 * c.nsym, $sformatf("%0d symbols after the settling point, at least %0d needed", symbols,
+                                            2 * c.nsym));
+  tb_check(mer_dut >= mer_model - 0.5, $sformatf(
+           "core MER %0.2f dB after settling, more than 0.5 dB below the reference %0.2f dB", mer_dut, mer_model));
+endtask
+
 // guard detection and lock on a multipath profile with the guard given
 task automatic t_full_guard(int lg, int channel, int gi_frac);
   dln_cfg c = full_cfg(lg, channel, gi_frac);
