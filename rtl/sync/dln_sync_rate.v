@@ -32,6 +32,10 @@ module dln_sync_rate (
   // more than the rate loop's accuracy, so both are given as 0.
   localparam integer LIMIT_LOG2 = 19;
   localparam integer SPAN_MIN_LOG2 = 18;
+  // Two preamble starts that each jitter by up to 4 samples on a dispersive
+  // channel make a drift of up to 8 samples with no clock offset at all, so a
+  // smaller drift is given as 0 rather than as an error the loops must undo.
+  localparam [MAG_W-1:0] DRIFT_MIN = 16'd8;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_LENGTH = 3'd1;
@@ -157,7 +161,7 @@ module dln_sync_rate (
           end
         end
         ST_DRIFT: begin
-          if (rate_frames_q == {FRAMES_W{1'b0}} || drift_big) begin
+          if (rate_frames_q == {FRAMES_W{1'b0}} || drift_big || (drift_abs[MAG_W-1:0] < DRIFT_MIN)) begin
             rate_state_q <= ST_IDLE;
             rate_done_q  <= 1'b1;
             rate_word_q  <= {RATE_W{1'b0}};

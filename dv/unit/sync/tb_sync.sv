@@ -883,7 +883,7 @@ module tb_sync;
     frames = (span + frame / 2) / frame;
     drift  = span - frames * frame;
     mag    = (drift < 0) ? -drift : drift;
-    if (frames == 0 || frames > 255 || mag >= 65536) return 0;
+    if (frames == 0 || frames > 255 || mag >= 65536 || mag < 8) return 0;
     word = (mag << 32) / span;
     if (word >= (longint'(1) << 19)) return 0;
     return int'((drift < 0) ? -word : word);
