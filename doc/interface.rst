@@ -622,18 +622,22 @@ The estimate is 0 when any of these holds:
 
 - no anchor is held when STATE.LOCK rises, or ``S`` is below 2^18 samples,
 - ``K`` is 0 or more than 255, or ``|D|`` is 2^16 or more,
+- ``|D|`` is below 8 samples, the drift that the jitter of two preamble
+  starts on the twelve-tap channel can make with no clock offset,
 - ``floor(|D| * 2^32 / S)`` is 2^19 or more (about 122 ppm).
 
 sync gives the estimate within 100 cycles of STATE.LOCK, and no window is
 filled before it. The preamble starts are whole samples, and on a static
 channel they jitter by about a sample on flat and long-echo channels and by
-up to 4 samples on the twelve-tap channel. The estimate is therefore off by
-about 2 samples over ``S``, and by up to 4 on the twelve-tap channel, which
-at the 2^18-sample floor is about 8 ppm and 15 ppm. With frames of a few
-symbols the span at lock is three or four frames, so the estimate is
-nonzero at 32K, and at 16K with long frames, and is 0 at 8K and below. A
-lower floor would let the twelve-tap jitter alone read as 28 ppm at 8K on a
-channel with no clock offset. Where the estimate is 0 the rate loop starts
+up to 4 samples on the twelve-tap channel, so two starts can make a drift
+of up to 8 samples with no clock offset. A nonzero estimate is therefore off
+by up to 8 samples over ``S``, which at the 2^18-sample floor is about
+30 ppm, and it is nonzero only for a clock offset of more than about
+``8 / S``. With frames of a few symbols the span at lock is three or four
+frames, so a nonzero estimate comes only at 32K, and at 16K with long
+frames, for an offset of roughly 20 ppm or more, and the estimate is 0 at 8K
+and below. A lower span floor would let the twelve-tap jitter alone read as
+28 ppm at 8K on a channel with no clock offset. Where the estimate is 0 the rate loop starts
 from the whole clock offset, and the first frames' cells may miss the MER
 figure while it pulls in. A longer span would need more acquisition
 time: at 4K with frames of about 30,000 samples, a 5 ppm estimate on the

@@ -527,7 +527,7 @@ strongly, as it does at the SNR of these tests:
 
 For every pair of possible anchor and end, the monitor applies the rule with
 the span as sent and with it moved by the stated error either way, 2 samples
-on the flat and long-echo channels and 4 on the twelve-tap channel. Where
+on the flat and long-echo channels and 8 on the twelve-tap channel. Where
 every outcome is 0 (the span is surely below 2^18 samples) RATE_WORD must
 not change. Where none is, it must lie within the outcomes of one pair, which
 is the stated sample error over ``S``. Where the polls leave both open, for

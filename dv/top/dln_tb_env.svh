@@ -802,7 +802,7 @@ endclass
 // ACQUISITION RATE RULE
 localparam real RATE_SPAN_MIN = 262144.0;  // samples
 localparam real RATE_JITTER = 2.0;  // samples of span, flat and long echo
-localparam real RATE_JITTER_TWELVE = 4.0;
+localparam real RATE_JITTER_TWELVE = 8.0;  // two starts of up to 4 samples each
 localparam int DECODE_END_MIN = 1566;  // parts C and A
 // Detection is armed about 3,072 samples after a reset or a change of PRE_LEN, and a preamble already
 // under way then may be missed.
@@ -1012,7 +1012,7 @@ class dln_monitor;
     span = (tx.frame_start[f1] - tx.frame_start[f0]) * clock / (1.0 + word) + jitter;
     frames = $floor((span + $floor(frame_len / 2.0)) / frame_len);
     drift = span - frames * frame_len;
-    if (span < RATE_SPAN_MIN || frames == 0.0 || frames > 255.0 || rabs(drift) >= 65536.0) return 0;
+    if (span < RATE_SPAN_MIN || frames == 0.0 || frames > 255.0 || rabs(drift) >= 65536.0 || rabs(drift) < 8.0) return 0;
     value = $floor(rabs(drift) * 4294967296.0 / span);
     if (value >= 524288.0) return 0;
     return (drift < 0.0) ? -int'(value) : int'(value);
