@@ -286,7 +286,12 @@ initial values of INIT's reset and 4,095 symbols.
 Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
 precedes it: symbols, noise or silence. The sample index wraps after 2^32
-samples, and detection does not depend on its value. PRE_LEN must change only while the
+samples, and detection does not depend on its value. A detection whose metric
+reaches its maximum fewer than ``floor(Lc/8)`` samples after it first exceeded
+the threshold (PRE_THR) is dropped without a peak, and a metric still above the
+threshold in the next sample starts a new one. A preamble's metric climbs over
+most of ``Lc`` samples above the threshold, while a noise excursion on symbols
+peaks just past it. PRE_LEN must change only while the
 core is disabled, and Lc and Lb must each be at least 64. The sample index of
 PRE_INDEX counts from 0 at the first input sample after a reset, a software
 reset or the setting of ENABLE.
@@ -869,7 +874,8 @@ Register map
        of the detection metric (the sum of the two branch magnitudes over
        16). The threshold is the larger of the floor and the factor times the
        forgotten mean of the metric; a preamble starts when the metric
-       exceeds it and each branch magnitude over 16 exceeds half of it.
+       exceeds it and each branch magnitude over 16 exceeds half of it
+       (Acquisition and tracking gives the shortest rise kept).
    * - 0x05C
      - SIG
      - RW

@@ -23,7 +23,8 @@ Unit tests
    * - ``unit_pre``
      - Detection index and coarse offset on noisy preambles, capture
        contents, busy captures, a plateau echo with one detection, resets in
-       mid-capture, a preamble after a wrap of the sample index
+       mid-capture, a preamble after a wrap of the sample index, and short
+       bursts over the threshold between preambles that report nothing
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
        weak decodes and ties, the 16,000-cycle bound, table access under load

@@ -216,6 +216,7 @@ module dln_pre_detect #(
   reg det_block_q;
   reg [31:0] det_block_index_q;
   reg [METRIC_W-1:0] det_block_max_q;
+  reg [31:0] det_edge_index_q;
 
   wire det_edge = det_above && !det_above_q;
   wire [31:0] det_since_block = step_index - det_block_index_q;
@@ -224,6 +225,11 @@ module dln_pre_detect #(
   wire [31:0] det_since_max = step_index - det_max_index_q;
   wire det_fall = det_m < (det_max_q - (det_max_q >> 2));
   wire det_timeout = det_since_max >= {22'd0, cfg_timeout};
+  // A preamble's metric climbs over most of Lc after it crosses the threshold, while a noise
+  // excursion peaks just past it. A search whose maximum comes within Lc/8 of its start is
+  // dropped without a peak or a block, and the metric may start a new one at once.
+  wire [31:0] det_rise = det_max_index_q - det_edge_index_q;
+  wire det_short = det_rise < {24'd0, cfg_timeout[9:2]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,6 +241,7 @@ module dln_pre_detect #(
       det_block_q       <= 1'b0;
       det_block_index_q <= 32'd0;
       det_block_max_q   <= {METRIC_W{1'b0}};
+      det_edge_index_q  <= 32'd0;
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -249,6 +256,7 @@ module dln_pre_detect #(
       det_block_q       <= 1'b0;
       det_block_index_q <= 32'd0;
       det_block_max_q   <= {METRIC_W{1'b0}};
+      det_edge_index_q  <= 32'd0;
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -268,10 +276,11 @@ module dln_pre_detect #(
         case (det_state_q)
           ST_IDLE: begin
             if (det_armed && ((det_edge && !det_blocked) || det_stronger)) begin
-              det_state_q     <= ST_SEARCH;
-              det_max_q       <= det_m;
-              det_max_index_q <= step_index;
-              det_max_angle_q <= det_angle;
+              det_state_q      <= ST_SEARCH;
+              det_max_q        <= det_m;
+              det_max_index_q  <= step_index;
+              det_max_angle_q  <= det_angle;
+              det_edge_index_q <= step_index;
             end
           end
           default: begin
@@ -279,6 +288,9 @@ module dln_pre_detect #(
               det_max_q       <= det_m;
               det_max_index_q <= step_index;
               det_max_angle_q <= det_angle;
+            end else if ((det_fall || det_timeout) && det_short) begin
+              det_state_q <= ST_IDLE;
+              det_above_q <= 1'b0;
             end else if (det_fall || det_timeout) begin
               det_state_q <= ST_IDLE;
               det_block_q <= 1'b1;

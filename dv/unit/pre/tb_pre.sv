@@ -381,6 +381,7 @@ module tb_pre;
   string plateau;
   string far_echo;
   string silence[2];
+  string bursts;
 
   initial begin
     cfg_acq = '0;
@@ -463,6 +464,24 @@ module tb_pre;
         $error("preamble %0d after an index wrap reported %0d times", e, ev_hits[e]);
         errors++;
       end
+    end
+
+    // A burst in each gap lifts the metric over the threshold for fewer than Lc/8 samples
+    // before it falls: no report, so every peak is a preamble's and none is refused.
+    if (!$value$plusargs("bursts=%s", bursts)) bursts = "dv/tests/cases/pre/pre_bursts";
+    captures = 0;
+    misses = 0;
+    run_file(bursts, 1'b0, -1);
+    foreach (ev_hits[e]) begin
+      if (ev_hits[e] != 1) begin
+        $error("preamble %0d among bursts reported %0d times", e, ev_hits[e]);
+        errors++;
+      end
+    end
+    if (captures != ev_hits.size() || misses != 0) begin
+      $error("%0d captures and %0d busy misses among bursts for %0d preambles", captures, misses,
+             ev_hits.size());
+      errors++;
     end
 
     // reset in mid-capture of the first preamble: the two after it are found and captured
