@@ -36,7 +36,8 @@ Findings of the first review
      - critical
      - In tracking, a strong decode whose size differs, is unmapped or is
        above the build's maximum ends tracking. Only a weak decode is ignored.
-     - ``unit_sync`` and ``top_unmapped_size`` (both pass)
+     - ``unit_sync``, ``top_unmapped_size`` and ``top_dr2_small_16k`` (the
+       small build given 16K frames of the same length, all pass)
    * - DR-3
      - Programmed count 64 and a symbol with 65 or 63 data cells. A plain
        drop-and-flush outputs misaligned cells or pairs reads of the previous

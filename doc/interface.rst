@@ -315,16 +315,21 @@ is a sample index.
 
 Tracking ends at the first of these events, and the state goes to GUARD:
 
-- a preamble detected more than TRACK.TOLERANCE samples from the nearer of
-  the expected starts of the current and the previous frame (a timing miss),
+- a strong decode of a preamble detected more than TRACK.TOLERANCE samples
+  from the nearer of the expected starts of the current and the previous
+  frame (a timing miss),
 - a strong decode whose size differs from the current one, is unmapped or is
   above the build's maximum, whatever the preamble's start.
 
 A weak decode increments CNT_WEAK and is ignored, and so is a preamble that
-finds the capture banks busy (CNT_PRE_BUSY). When tracking ends, STATE.LOCK
+finds the capture banks busy (CNT_PRE_BUSY). A false detection on the symbols
+therefore never ends tracking, and a timing miss takes effect at its decode,
+not at its detection. When tracking ends, STATE.LOCK
 clears, IRQ bit LOCK_LOST is set, CNT_LOCK_LOST increments, symbols whose window
 precedes the ending preamble finish their output, and acquisition restarts at
-GUARD with the controller's reset rules. A low pilot-based MER also ends
+GUARD with the controller's reset rules. After a timing miss the symbols
+windowed between the preamble and its decode that are not held (Held symbols)
+finish their output too. A low pilot-based MER also ends
 tracking (Tracking loops).
 
 The frame start is confirmed at the first of these events:
@@ -603,8 +608,8 @@ recorded.
      - When
    * - 1
      - timing miss
-     - a preamble in TRACK more than TRACK.TOLERANCE samples from its
-       expected place
+     - a strong decode in TRACK of a preamble more than TRACK.TOLERANCE
+       samples from its expected place
    * - 2
      - size change
      - a strong decode in TRACK whose FFT size differs from the current one

@@ -34,8 +34,9 @@ Unit tests
        periods across the preambles stay out of the estimates
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
-       the size-change and timing-miss ends of tracking, rate estimates,
-       and a rate of 0 from jittered peaks
+       the size-change and timing-miss ends of tracking, false detections
+       in tracking (decoded weak or finding the banks busy) that end nothing,
+       rate estimates, and a rate of 0 from jittered peaks
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),

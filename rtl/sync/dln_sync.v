@@ -471,9 +471,43 @@ module dln_sync #(
     end
   end
 
+  // TIMING MISS
+  // A preamble off the expected starts ends tracking only when its capture
+  // decodes strong, so a false detection on the symbols is ignored like any
+  // weak decode. A peak that found the banks busy has no decode and is dropped.
+  reg        tm_busy1_q;
+  reg        tm_busy2_q;
+  reg        tm_pending_q;
+  reg [31:0] tm_index_q;
+
+  wire       tm_decoded = tm_pending_q & sg_done_q & (sg_index_q == tm_index_q);
+  wire       timing_miss = tm_decoded & sg_strong_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tm_busy1_q   <= 1'b0;
+      tm_busy2_q   <= 1'b0;
+      tm_pending_q <= 1'b0;
+      tm_index_q   <= 32'd0;
+    end else if (sw_rst || !trk_on_q || trk_end_q) begin
+      tm_busy1_q   <= 1'b0;
+      tm_busy2_q   <= 1'b0;
+      tm_pending_q <= 1'b0;
+    end else begin
+      tm_busy1_q <= pre_busy_miss;
+      tm_busy2_q <= tm_busy1_q;
+      if (pa_miss && !tm_busy2_q) begin
+        tm_pending_q <= 1'b1;
+        tm_index_q   <= pre_peak_index;
+      end else if (tm_decoded) begin
+        tm_pending_q <= 1'b0;
+      end
+    end
+  end
+
   // ACQUISITION AND TRACKING CONTROL
   wire mer_lose;
-  wire trk_lose = trk_on_q & ((pa_miss) | sg_conflict | gi_param_change | mer_lose);
+  wire trk_lose = trk_on_q & (timing_miss | sg_conflict | gi_param_change | mer_lose);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -721,7 +755,7 @@ module dln_sync #(
     if (!rst_n) begin
       lock_cause_q <= 3'd0;
     end else if (trk_lose) begin
-      lock_cause_q <= pa_miss ? 3'd1 :
+      lock_cause_q <= timing_miss ? 3'd1 :
                       ((sg_conflict & sg_valid_q) | gi_param_change) ? 3'd2 :
                       sg_conflict ? 3'd3 : 3'd4;
     end

@@ -62,6 +62,8 @@ module tb_sync;
     int      nodecode_frame;    // detected, its decode never comes
     int      bank_busy_frame;   // the bank this frame adopts into stays in use
     int      bank_busy_until;   // samples after the frame's start
+    int      false_frame;       // a detection on this frame's second symbol
+    bit      false_busy;        // it finds the capture banks busy, else it decodes weak
   } scenario_t;
 
   // CLOCK, RESET, DUT
@@ -213,6 +215,8 @@ module tb_sync;
   longint pre_at[longint];  // -> frame
   longint gi_at [longint];  // -> reported peak index
   longint sig_at[longint];  // -> frame
+  longint false_pre_at[longint];  // -> reported index of a false detection
+  longint false_sig_at[longint];
 
   // nearest sample of a nominal time under the clock offset
   function automatic longint scale(longint nominal);
@@ -227,6 +231,8 @@ module tb_sync;
     pre_at.delete();
     gi_at.delete();
     sig_at.delete();
+    false_pre_at.delete();
+    false_sig_at.delete();
     nominal = 3000;
     for (int k = 0; k < sc.frames; k++) begin
       lg = sc.log2;
@@ -249,6 +255,10 @@ module tb_sync;
         useful[k][s] = scale(nominal + PRE_LEN + s * (n + g) + g);
       end
       if (k != sc.miss_frame) pre_at[start+PRE_LEN+PRE_LAT] = k;
+      if (k == sc.false_frame) begin
+        false_pre_at[useful[k][1]+PRE_LEN+PRE_LAT] = useful[k][1];
+        if (!sc.false_busy) false_sig_at[useful[k][1]+PRE_LEN+PRE_LAT+sc.sig_lat] = useful[k][1];
+      end
       if (k != sc.miss_frame && k != sc.busy_frame && k != sc.nodecode_frame)
         sig_at[start+PRE_LEN+PRE_LAT+sc.sig_lat] = k;
       for (int s = 0; s < l; s++) begin
@@ -349,6 +359,18 @@ module tb_sync;
           pre_peak       <= 1'b1;
           pre_busy_miss  <= (int'(pre_at[stream_index]) == sc.busy_frame);
           pre_peak_index <= 32'(pre_reported(int'(pre_at[stream_index])));
+        end
+        if (false_pre_at.exists(stream_index)) begin
+          pre_peak       <= 1'b1;
+          pre_busy_miss  <= sc.false_busy;
+          pre_peak_index <= 32'(false_pre_at[stream_index]);
+        end
+        if (false_sig_at.exists(stream_index)) begin
+          sig_done      <= 1'b1;
+          sig_strong    <= 1'b0;
+          sig_size_ok   <= 1'b1;
+          sig_size_log2 <= 4'(sc.log2);
+          sig_index     <= 32'(false_sig_at[stream_index]);
         end
         if (gi_at.exists(stream_index) && !sync_tracking && gi_known[0]) begin
           gi_peak       <= 1'b1;
@@ -889,6 +911,8 @@ module tb_sync;
     s.nodecode_frame   = -1;
     s.bank_busy_frame  = -1;
     s.bank_busy_until  = 0;
+    s.false_frame      = -1;
+    s.false_busy       = 0;
     return s;
   endfunction
 
@@ -933,6 +957,16 @@ module tb_sync;
     s.frames     = 9;
     s.ending     = END_MISS;
     s.end_frame  = 7;
+    run_scenario(s);
+
+    // false detections on a data symbol in tracking, decoded weak or finding the
+    // banks busy, end nothing: tracking goes on and every frame is released on time
+    s             = base("false_peak");
+    s.frames      = 9;
+    s.false_frame = 6;
+    run_scenario(s);
+    s.name        = "false_peak_busy";
+    s.false_busy  = 1;
     run_scenario(s);
 
     // a strong decode with an unmapped size, after a late first detection
