@@ -299,9 +299,37 @@ reset or the setting of ENABLE.
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. After SYNC.LOCK_COUNT consecutive measurements within SYNC.TOLERANCE
 samples, STATE.LOCK is set, IRQ bit LOCK is set, and the state goes to OFFSET
-when TRK.SEARCH_ENABLE is 1 or to TRACK otherwise. The integer search takes at
-most two symbols, outputs no cells, and adds its result to the frequency word.
-Output starts with the first P2 symbol of the next frame.
+when TRK.SEARCH_ENABLE is 1 or to TRACK otherwise. The integer search outputs
+no cells and adds its result to the frequency word. Output starts with the
+first P2 symbol of the next frame.
+
+The search evaluates the ``2R + 1`` offsets of its range ``R`` (TRK[5:0]) one
+at a time, each in at most ``2 * CP + 24`` cycles for a CP list of ``CP``
+entries, and it has ``4.5 * N`` cycles of every transformed symbol. It
+therefore takes at most two symbols when
+``floor(4.5 * N / (2 * CP + 24))`` is at least ``R + 1``, and at most
+``ceil((2R + 1) / floor(4.5 * N / (2 * CP + 24)))`` symbols otherwise. At the
+full range of 32 the list lengths that keep two symbols are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - FFT size
+     - 1K
+     - 2K
+     - 4K
+     - 8K
+     - 16K
+     - 32K
+   * - CP entries, at most
+     - 57
+     - 127
+     - 267
+     - 546
+     - 1,105
+     - 2,048 (the whole list)
+
+A longer list is allowed and only makes the search take more symbols.
 
 Preambles in tracking
 ~~~~~~~~~~~~~~~~~~~~~

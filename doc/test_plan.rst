@@ -55,7 +55,8 @@ Unit tests
        Catmull-Rom kernel and the band edges against double precision, and
        all four estimator combinations at 30 dB SNR
    * - ``unit_trk``
-     - Additive word updates and the integer search at 1K to 32K; each
+     - Additive word updates and the integer search at 1K to 32K, within
+       two symbols wherever the specification's list-length rule holds; each
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
        closed loops at 1K, 2K with a carrier ramp, and 32K at 45 ppm (DR-6)

@@ -363,6 +363,11 @@ module tb_trk;
     $display("%0dK, %0d CPs, range %0d: offset %0d found %0d in %0d cycles, %0d buffers", n / 1024,
              cp_count, range, offset, $signed(trk_int_offset), t,
              buffers_released - start_released + ((take_early >= 0) ? 1 : 0));
+    // at most two symbols while a symbol's 4.5 N cycles hold range + 1 passes of 2 CP + 24 cycles
+    if (take_early < 0 && (9 * n / 2) / (2 * cp_count + 24) >= range + 1 &&
+        buffers_released - start_released > 2)
+      fail($sformatf("%0dK search with %0d CPs and range %0d took %0d symbols", n / 1024, cp_count, range,
+                     buffers_released - start_released));
     sync_state = DLN_ST_TRACK;
     sync_tracking = 1'b1;
     repeat (30) @(negedge clk);
