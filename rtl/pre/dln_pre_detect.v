@@ -217,6 +217,7 @@ module dln_pre_detect #(
   reg [31:0] det_block_index_q;
   reg [METRIC_W-1:0] det_block_max_q;
   reg [31:0] det_edge_index_q;
+  reg det_from_edge_q;  // started at an edge, not by a stronger metric in the hold-off
 
   wire det_edge = det_above && !det_above_q;
   wire [31:0] det_since_block = step_index - det_block_index_q;
@@ -226,10 +227,13 @@ module dln_pre_detect #(
   wire det_fall = det_m < (det_max_q - (det_max_q >> 2));
   wire det_timeout = det_since_max >= {22'd0, cfg_timeout};
   // A preamble's metric climbs over most of Lc after it crosses the threshold, while a noise
-  // excursion peaks just past it. A search whose maximum comes within Lc/8 of its start is
-  // dropped without a peak or a block, and the metric may start a new one at once.
+  // excursion on the symbols peaks a few samples after its edge. A search from an edge whose
+  // maximum comes within Lc/8 of it is dropped without a peak or a block, and the metric may
+  // start a new one at once. Lc/8 keeps a preamble that crosses a threshold raised by earlier
+  // preambles late in its ramp. A search restarted in the hold-off is kept, so that a
+  // preamble behind an early report still counts as busy.
   wire [31:0] det_rise = det_max_index_q - det_edge_index_q;
-  wire det_short = det_rise < {24'd0, cfg_timeout[9:2]};
+  wire det_short = det_from_edge_q && (det_rise < {24'd0, cfg_timeout[9:2]});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,6 +246,7 @@ module dln_pre_detect #(
       det_block_index_q <= 32'd0;
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
+      det_from_edge_q   <= 1'b0;
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -257,6 +262,7 @@ module dln_pre_detect #(
       det_block_index_q <= 32'd0;
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
+      det_from_edge_q   <= 1'b0;
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -281,6 +287,7 @@ module dln_pre_detect #(
               det_max_index_q  <= step_index;
               det_max_angle_q  <= det_angle;
               det_edge_index_q <= step_index;
+              det_from_edge_q  <= !det_blocked;
             end
           end
           default: begin
