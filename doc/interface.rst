@@ -286,7 +286,12 @@ initial values of INIT's reset and 4,095 symbols.
 Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
 precedes it: symbols, noise or silence. The sample index wraps after 2^32
-samples, and detection does not depend on its value. PRE_LEN must change only while the
+samples, and detection does not depend on its value. A detection whose metric
+reaches its maximum fewer than ``floor(Lc/8)`` samples after it first exceeded
+the threshold (PRE_THR) is dropped without a peak, and a metric still above the
+threshold in the next sample starts a new one. A preamble's metric climbs over
+most of ``Lc`` samples above the threshold, while a noise excursion on symbols
+peaks just past it. PRE_LEN must change only while the
 core is disabled, and Lc and Lb must each be at least 64. The sample index of
 PRE_INDEX counts from 0 at the first input sample after a reset, a software
 reset or the setting of ENABLE.
@@ -314,9 +319,36 @@ otherwise. The halving averages the jitter of the peaks on a dispersive
 channel (up to about 15 samples at 32K on the long-echo profile), so the
 timing settles within the tolerance even when single peaks do not.
 
-The integer search takes at most two symbols, outputs no cells, and adds its
-result to the frequency word. Output starts with the first P2 symbol of the
-next frame.
+The integer search outputs no cells and adds its result to the frequency
+word. Output starts with the first P2 symbol of the next frame.
+
+The search evaluates the ``2R + 1`` offsets of its range ``R`` (TRK[5:0]) one
+at a time, each in at most ``2 * CP + 24`` cycles for a CP list of ``CP``
+entries, and it has ``4.5 * N`` cycles of every transformed symbol. It
+therefore takes at most two symbols when
+``floor(4.5 * N / (2 * CP + 24))`` is at least ``R + 1``, and at most
+``ceil((2R + 1) / floor(4.5 * N / (2 * CP + 24)))`` symbols otherwise. At the
+full range of 32 the list lengths that keep two symbols are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - FFT size
+     - 1K
+     - 2K
+     - 4K
+     - 8K
+     - 16K
+     - 32K
+   * - CP entries, at most
+     - 57
+     - 127
+     - 267
+     - 546
+     - 1,105
+     - 2,048 (the whole list)
+
+A longer list is allowed and only makes the search take more symbols.
 
 Preambles in tracking
 ~~~~~~~~~~~~~~~~~~~~~
@@ -330,16 +362,21 @@ is a sample index.
 
 Tracking ends at the first of these events, and the state goes to GUARD:
 
-- a preamble detected more than TRACK.TOLERANCE samples from the nearer of
-  the expected starts of the current and the previous frame (a timing miss),
+- a strong decode of a preamble detected more than TRACK.TOLERANCE samples
+  from the nearer of the expected starts of the current and the previous
+  frame (a timing miss),
 - a strong decode whose size differs from the current one, is unmapped or is
   above the build's maximum, whatever the preamble's start.
 
 A weak decode increments CNT_WEAK and is ignored, and so is a preamble that
-finds the capture banks busy (CNT_PRE_BUSY). When tracking ends, STATE.LOCK
+finds the capture banks busy (CNT_PRE_BUSY). A false detection on the symbols
+therefore never ends tracking, and a timing miss takes effect at its decode,
+not at its detection. When tracking ends, STATE.LOCK
 clears, IRQ bit LOCK_LOST is set, CNT_LOCK_LOST increments, symbols whose window
 precedes the ending preamble finish their output, and acquisition restarts at
-GUARD with the controller's reset rules. A low pilot-based MER also ends
+GUARD with the controller's reset rules. After a timing miss the symbols
+windowed between the preamble and its decode that are not held (Held symbols)
+finish their output too. A low pilot-based MER also ends
 tracking (Tracking loops).
 
 The frame start is confirmed at the first of these events:
@@ -681,8 +718,8 @@ recorded.
      - When
    * - 1
      - timing miss
-     - a preamble in TRACK more than TRACK.TOLERANCE samples from its
-       expected place
+     - a strong decode in TRACK of a preamble more than TRACK.TOLERANCE
+       samples from its expected place
    * - 2
      - size change
      - a strong decode in TRACK whose FFT size differs from the current one
@@ -961,7 +998,8 @@ Register map
        of the detection metric (the sum of the two branch magnitudes over
        16). The threshold is the larger of the floor and the factor times the
        forgotten mean of the metric; a preamble starts when the metric
-       exceeds it and each branch magnitude over 16 exceeds half of it.
+       exceeds it and each branch magnitude over 16 exceeds half of it
+       (Acquisition and tracking gives the shortest rise kept).
    * - 0x05C
      - SIG
      - RW

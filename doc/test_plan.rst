@@ -23,7 +23,8 @@ Unit tests
    * - ``unit_pre``
      - Detection index and coarse offset on noisy preambles, capture
        contents, busy captures, a plateau echo with one detection, resets in
-       mid-capture, a preamble after a wrap of the sample index
+       mid-capture, a preamble after a wrap of the sample index, and short
+       bursts over the threshold between preambles that report nothing
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
        weak decodes and ties, the 16,000-cycle bound, table access under load
@@ -34,8 +35,9 @@ Unit tests
        guard of 2,432 samples measured with the receiver clock 30 ppm slow
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
-       the size-change and timing-miss ends of tracking, rate estimates,
-       and a rate of 0 from jittered peaks
+       the size-change and timing-miss ends of tracking, false detections
+       in tracking (decoded weak or finding the banks busy) that end nothing,
+       rate estimates, and a rate of 0 from jittered peaks
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
@@ -57,7 +59,8 @@ Unit tests
        channel after a P2 symbol dropped unread (with a new pilot offset) or
        taken back, in hold and in the time filter
    * - ``unit_trk``
-     - Additive word updates and the integer search at 1K to 32K; each
+     - Additive word updates and the integer search at 1K to 32K, within
+       two symbols wherever the specification's list-length rule holds; each
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
        pairs held back by their quarter ratio (noise alone, loss threshold)
