@@ -318,11 +318,62 @@ The integer search takes at most two symbols, outputs no cells, and adds its
 result to the frequency word. Output starts with the first P2 symbol of the
 next frame.
 
+FFT window
+~~~~~~~~~~
+
+The symbol timing is the sample at which sync expects a symbol's useful part
+to start. Every FFT window starts ``A + B`` samples before it, with
+``A = min(floor(G / 4), N / 256, 32)`` and ``B`` = SYNC.BACKOFF, and the sum
+is limited to ``G``. The window is ``N`` samples long, so it ends ``A + B``
+samples before the end of the useful part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Guard ``G``
+     - Advance ``A``
+   * - 1K
+     - 8 (GI 1/128)
+     - 2
+   * - 1K
+     - 32 and above
+     - 4
+   * - 2K
+     - 32 and above
+     - 8
+   * - 8K
+     - 64
+     - 16
+   * - 8K to 32K
+     - 128 and above
+     - 32
+
+We place the window early by default because the timing found from the
+preamble and the guard correlator lands a few samples after the first path on
+a channel with echoes (4 samples on the twelve-tap profile, up to 7 at 32K),
+and a window started there takes samples of the next symbol. A quarter of the
+guard covers that error and leaves the rest of the guard to the delay spread.
+An advance of ``A`` samples turns carrier ``k`` by ``2 pi k A / N``, which the
+linear frequency interpolation follows only approximately. Limiting ``A`` to
+``N / 256`` keeps the turn between two pilots ``Dx`` carriers apart at
+``2 pi Dx / 256`` or less (0.07 rad at ``Dx = 3``), so the error it adds
+stays well below the noise at 30 dB. SYNC.BACKOFF adds to ``A`` for channels
+with pre-echoes, and a large backoff brings the interpolation error back.
+
+While the delay spread of the channel fits in ``G - A - B``, the window sees
+no other symbol, and the linear phase is taken out with the channel, so the
+equalized cells depend on the window position only through the interpolation
+error above. The preamble arrival and the window moves of TRACK are measured
+against the symbol timing, not against the window, so a move shifts the
+timing and every window by the same number of samples and leaves ``A + B``
+unchanged.
+
 Preambles in tracking
 ~~~~~~~~~~~~~~~~~~~~~
 
 In TRACK the symbol timing gives every frame an expected preamble start ``E``,
-the first sample after the window of the frame's last symbol. The preamble
+the first sample after the useful part of the frame's last symbol. The preamble
 window of that frame is ``E - TRACK.TOLERANCE`` to ``E + TRACK.TOLERANCE``. A
 preamble is inside the window when its start (the value PRE_INDEX would show)
 is inside it. sync measures time in received samples, so every deadline below
@@ -989,8 +1040,9 @@ Register map
      - SYNC
      - RW
      - 0x00000804
-     - [7:0] LOCK_COUNT; [15:8] TOLERANCE in samples; [31:16] window backoff
-       in samples
+     - [7:0] LOCK_COUNT; [15:8] TOLERANCE in samples; [31:16] BACKOFF,
+       samples by which the FFT window starts earlier than its fixed advance
+       (FFT window)
    * - 0x074
      - TRACK
      - RW

@@ -527,6 +527,15 @@ module tb_sync;
 
   // OBSERVERS
 
+  // window start ahead of the useful part
+  function automatic int window_lead(input int log2, input int guard);
+    int advance, lead;
+    advance = (guard / 4 < (1 << log2) / 256) ? guard / 4 : (1 << log2) / 256;
+    if (advance > 32) advance = 32;
+    lead = advance + sc.backoff;
+    return (lead < guard) ? lead : guard;
+  endfunction
+
   // a sample inside the guard of some symbol and before its window, with
   // the slack of the jitter and of a move not yet made
   function automatic bit in_guard(input longint x);
@@ -535,7 +544,7 @@ module tb_sync;
     if (sc.ending == END_SIZE && sc.end_frame >= 0 && x >= pre_start[sc.end_frame]) return 1;
     slack = sc.gi_jitter + sc.gi_bias + 1 + ((sc.jump < 0) ? -sc.jump : sc.jump);
     for (int k = 0; k < sc.frames; k++) begin
-      b = (sc.backoff < frame_guard[k]) ? sc.backoff : frame_guard[k];
+      b = window_lead(frame_log2[k], frame_guard[k]);
       // the late preamble that ends tracking moves the true guard away
       if (sc.ending == END_MISS && k == sc.end_frame) slack += sc.track_tol + 36;
       for (int s = 0; s < frame_nsym[k]; s++) begin
@@ -552,7 +561,7 @@ module tb_sync;
     sym   = -1;
     err   = best;
     for (int k = 0; k < sc.frames; k++) begin
-      b = (sc.backoff < frame_guard[k]) ? sc.backoff : frame_guard[k];
+      b = window_lead(frame_log2[k], frame_guard[k]);
       for (int s = 0; s < frame_nsym[k]; s++) begin
         longint diff = start - (useful[k][s] - b);
         if ((diff < 0 ? -diff : diff) < (err < 0 ? -err : err)) begin
