@@ -337,7 +337,7 @@ samples before the end of the useful part.
      - 8 (GI 1/128)
      - 2
    * - 1K
-     - 32 and above
+     - 16 and above
      - 4
    * - 2K
      - 32 and above
