@@ -63,7 +63,12 @@ module dln_gi #(
   localparam integer SYM_W = 18;  // signed position within a symbol
   localparam integer COUNT_W = 13;
   localparam integer ELAPSED_W = 17;
-  localparam integer FRAC_PEAKS_LOG2 = 2;  // peaks averaged for the fractional offset
+  localparam integer PEAK_W = 18;
+  localparam integer FRAC_ACC_W = 25;  // 64 peaks
+  localparam integer FRAC_COUNT_W = 7;
+  localparam [FRAC_COUNT_W-1:0] FRAC_PEAKS_MAX = 7'd64;
+  localparam integer VECTOR_W = 18;
+  localparam integer VECTOR_TOP = 14;  // highest magnitude bit sent to the CORDIC
   localparam integer CHAIN = 4;  // longest span of a guard estimate, in symbols
   localparam [HIST_W-1:0] GUARD_WEIGHT_MIN = 12'd2;
   localparam [GLEN_W-1:0] SHORT_WINDOW = 15'd32;
@@ -159,8 +164,14 @@ module dln_gi #(
   wire corr_peak;
   wire [31:0] corr_peak_index;
   wire [31:0] corr_mid_index;
-  wire [15:0] corr_peak_angle;
   wire [17:0] corr_peak_level;
+  wire [PEAK_W-1:0] corr_peak_re;
+  wire [PEAK_W-1:0] corr_peak_im;
+  wire frac_start;
+  wire [VECTOR_W-1:0] frac_vector_re;
+  wire [VECTOR_W-1:0] frac_vector_im;
+  wire frac_angle_done;
+  wire [15:0] frac_angle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,8 +204,14 @@ module dln_gi #(
       .corr_peak      (corr_peak),
       .corr_peak_index(corr_peak_index),
       .corr_mid_index (corr_mid_index),
-      .corr_peak_angle(corr_peak_angle),
-      .corr_peak_level(corr_peak_level)
+      .corr_peak_level(corr_peak_level),
+      .corr_peak_re   (corr_peak_re),
+      .corr_peak_im   (corr_peak_im),
+      .angle_start    (frac_start),
+      .angle_re       (frac_vector_re),
+      .angle_im       (frac_vector_im),
+      .angle_done     (frac_angle_done),
+      .angle_value    (frac_angle)
   );
 
   // GUARD ESTIMATE OVER UP TO FOUR SYMBOLS
@@ -509,54 +526,107 @@ module dln_gi #(
   end
 
   // FRACTIONAL OFFSET, ONCE PER ADOPTED GUARD
-  reg [FRAC_PEAKS_LOG2:0] frac_peaks_q;
+  // The correlations at the symbol peaks from the adoption on add up to one
+  // vector, whose angle the shared CORDIC measures after every peak. The
+  // word stays constant over the sum, and the last angle is sent when
+  // tracking starts, before the first symbol window opens.
+  reg [FRAC_COUNT_W-1:0] frac_peaks_q;
+  reg signed [FRAC_ACC_W-1:0] frac_re_q;
+  reg signed [FRAC_ACC_W-1:0] frac_im_q;
+  reg frac_norm_q;
+  reg [5:0] frac_shift_q;
+  reg frac_start_q;
+  reg frac_busy_q;
+  reg frac_have_q;
+  reg [15:0] frac_angle_q;
   reg frac_sent_q;
-  reg [15:0] frac_first_q;
-  reg signed [16+FRAC_PEAKS_LOG2:0] frac_sum_q;
   reg frac_valid_q;
   reg [31:0] frac_word_q;
 
-  wire signed [15:0] frac_delta = corr_peak_angle - frac_first_q;
-  wire signed [16+FRAC_PEAKS_LOG2:0] frac_sum_next = frac_sum_q + {{(FRAC_PEAKS_LOG2 + 1) {frac_delta[15]}}, frac_delta};
-  wire [15:0] frac_mean = frac_first_q + frac_sum_next[FRAC_PEAKS_LOG2+:16];
-  wire [31:0] frac_mean_wide = {{16{frac_mean[15]}}, frac_mean};
-  wire [4:0] frac_shift = 5'd16 - {1'b0, size_q};
-  wire frac_collect = corr_peak && !corr_clear && !too_close && known_q[KNOWN_GUARD] && !frac_sent_q;
-  wire frac_last = (frac_peaks_q == (1 << FRAC_PEAKS_LOG2) - 1);
+  wire signed [FRAC_ACC_W-1:0] peak_re_wide = {{(FRAC_ACC_W - PEAK_W) {corr_peak_re[PEAK_W-1]}}, corr_peak_re};
+  wire signed [FRAC_ACC_W-1:0] peak_im_wide = {{(FRAC_ACC_W - PEAK_W) {corr_peak_im[PEAK_W-1]}}, corr_peak_im};
+  wire frac_collect = corr_peak && !corr_clear && !too_close && known_q[KNOWN_GUARD] && !frac_sent_q &&
+      (frac_peaks_q != FRAC_PEAKS_MAX);
+  wire frac_send = sync_tracking && known_q[KNOWN_GUARD] && !frac_sent_q && frac_have_q && !frac_busy_q;
+  wire [4:0] frac_word_shift = 5'd16 - {1'b0, size_q};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frac_peaks_q <= {(FRAC_PEAKS_LOG2 + 1) {1'b0}};
-      frac_sent_q  <= 1'b0;
-      frac_first_q <= 16'd0;
-      frac_sum_q   <= {(17 + FRAC_PEAKS_LOG2) {1'b0}};
-      frac_valid_q <= 1'b0;
-      frac_word_q  <= 32'd0;
-    end else if (sw_rst || !known_q[KNOWN_GUARD]) begin
-      frac_peaks_q <= {(FRAC_PEAKS_LOG2 + 1) {1'b0}};
-      frac_sent_q  <= 1'b0;
-      frac_valid_q <= 1'b0;
-    end else if (corr_clear) begin
-      frac_peaks_q <= {(FRAC_PEAKS_LOG2 + 1) {1'b0}};
-      frac_valid_q <= 1'b0;
-    end else begin
-      frac_valid_q <= 1'b0;
-      if (frac_collect) begin
-        frac_peaks_q <= frac_peaks_q + 1'b1;
-        if (frac_peaks_q == 0) begin
-          frac_first_q <= corr_peak_angle;
-          frac_sum_q   <= {(17 + FRAC_PEAKS_LOG2) {1'b0}};
-        end else begin
-          frac_sum_q <= frac_sum_next;
-        end
-        if (frac_last) begin
-          frac_sent_q  <= 1'b1;
-          frac_valid_q <= 1'b1;
-          frac_word_q  <= frac_mean_wide << frac_shift;
-        end
+  // NORMALISATION FOR THE CORDIC
+  // The ones' complement stands in for the magnitude, since one unit does
+  // not move the angle.
+  wire [FRAC_ACC_W-2:0] frac_re_abs = frac_re_q[FRAC_ACC_W-2:0] ^ {(FRAC_ACC_W - 1) {frac_re_q[FRAC_ACC_W-1]}};
+  wire [FRAC_ACC_W-2:0] frac_im_abs = frac_im_q[FRAC_ACC_W-2:0] ^ {(FRAC_ACC_W - 1) {frac_im_q[FRAC_ACC_W-1]}};
+  wire [FRAC_ACC_W-2:0] frac_bits = frac_re_abs | frac_im_abs;
+  reg [5:0] frac_shift;
+  integer bit_index;
+  always @* begin
+    frac_shift = 6'd0;
+    for (bit_index = VECTOR_TOP + 1; bit_index < FRAC_ACC_W - 1; bit_index = bit_index + 1) begin
+      if (frac_bits[bit_index]) begin
+        frac_shift = bit_index[5:0] - VECTOR_TOP[5:0];
       end
     end
   end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [FRAC_ACC_W-1:0] frac_re_scaled = frac_re_q >>> frac_shift_q;  // below 2^15
+  wire signed [FRAC_ACC_W-1:0] frac_im_scaled = frac_im_q >>> frac_shift_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_peaks_q <= {FRAC_COUNT_W{1'b0}};
+      frac_re_q    <= {FRAC_ACC_W{1'b0}};
+      frac_im_q    <= {FRAC_ACC_W{1'b0}};
+      frac_norm_q  <= 1'b0;
+      frac_shift_q <= 6'd0;
+      frac_start_q <= 1'b0;
+      frac_busy_q  <= 1'b0;
+      frac_have_q  <= 1'b0;
+      frac_angle_q <= 16'd0;
+      frac_sent_q  <= 1'b0;
+      frac_valid_q <= 1'b0;
+      frac_word_q  <= 32'd0;
+    end else if (sw_rst || !known_q[KNOWN_GUARD]) begin
+      frac_peaks_q <= {FRAC_COUNT_W{1'b0}};
+      frac_re_q    <= {FRAC_ACC_W{1'b0}};
+      frac_im_q    <= {FRAC_ACC_W{1'b0}};
+      frac_norm_q  <= 1'b0;
+      frac_start_q <= 1'b0;
+      frac_have_q  <= 1'b0;
+      frac_sent_q  <= 1'b0;
+      frac_valid_q <= 1'b0;
+      // an angle already in the CORDIC still comes back
+      if (frac_angle_done) begin
+        frac_busy_q <= 1'b0;
+      end
+    end else begin
+      frac_norm_q  <= frac_collect;
+      frac_start_q <= frac_norm_q;
+      frac_valid_q <= frac_send;
+      if (frac_collect) begin
+        frac_peaks_q <= frac_peaks_q + 1'b1;
+        frac_re_q    <= frac_re_q + peak_re_wide;
+        frac_im_q    <= frac_im_q + peak_im_wide;
+        frac_busy_q  <= 1'b1;
+      end else if (frac_angle_done && !frac_norm_q && !frac_start_q) begin
+        frac_busy_q <= 1'b0;
+      end
+      if (frac_norm_q) begin
+        frac_shift_q <= frac_shift;
+      end
+      if (frac_angle_done) begin
+        frac_have_q  <= 1'b1;
+        frac_angle_q <= frac_angle;
+      end
+      if (frac_send) begin
+        frac_sent_q <= 1'b1;
+        frac_word_q <= {{16{frac_angle_q[15]}}, frac_angle_q} << frac_word_shift;
+      end
+    end
+  end
+
+  assign frac_start     = frac_start_q;
+  assign frac_vector_re = frac_re_scaled[VECTOR_W-1:0];
+  assign frac_vector_im = frac_im_scaled[VECTOR_W-1:0];
 
   // PARAMETER CHANGE
   reg [3:0] last_size_q;

@@ -27,8 +27,16 @@ module dln_gi_corr #(
     output wire        corr_peak,
     output wire [31:0] corr_peak_index,  // sample of the maximum
     output wire [31:0] corr_mid_index,   // middle of the region above threshold
-    output wire [15:0] corr_peak_angle,
-    output wire [17:0] corr_peak_level   // largest magnitude of the region
+    output wire [17:0] corr_peak_level,  // largest magnitude of the region
+    output wire [17:0] corr_peak_re,     // correlation at the maximum
+    output wire [17:0] corr_peak_im,
+
+    // ANGLE OF A VECTOR ON THE SHARED CORDIC
+    input  wire        angle_start,
+    input  wire [17:0] angle_re,
+    input  wire [17:0] angle_im,
+    output wire        angle_done,
+    output wire [15:0] angle_value
 );
 
   // shared include files define more than this unit uses
@@ -413,6 +421,33 @@ module dln_gi_corr #(
   end
 
   // MAGNITUDE AND PHASE
+  // A vector from the controller takes the first cycle that no sample needs.
+  // The CORDIC is fully pipelined, so its result comes out between samples.
+  reg angle_pending_q;
+  reg signed [CORDIC_W-1:0] angle_re_q;
+  reg signed [CORDIC_W-1:0] angle_im_q;
+  wire angle_issue = angle_pending_q && !slot_q[SL_CORDIC];
+  wire cordic_in_valid = slot_q[SL_CORDIC] || angle_issue;
+  wire signed [CORDIC_W-1:0] cordic_in_x = slot_q[SL_CORDIC] ? scaled_re_q : angle_re_q;
+  wire signed [CORDIC_W-1:0] cordic_in_y = slot_q[SL_CORDIC] ? scaled_im_q : angle_im_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_pending_q <= 1'b0;
+    end else if (angle_start) begin
+      angle_pending_q <= 1'b1;
+    end else if (angle_issue) begin
+      angle_pending_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (angle_start) begin
+      angle_re_q <= angle_re;
+      angle_im_q <= angle_im;
+    end
+  end
+
   wire cordic_out_valid;
   wire signed [CORDIC_W:0] cordic_mag;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -430,9 +465,9 @@ module dln_gi_corr #(
   ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (slot_q[SL_CORDIC]),
-      .in_x     (scaled_re_q),
-      .in_y     (scaled_im_q),
+      .in_valid (cordic_in_valid),
+      .in_x     (cordic_in_x),
+      .in_y     (cordic_in_y),
       .in_angle ({ANGLE_W{1'b0}}),
       .out_valid(cordic_out_valid),
       .out_x    (cordic_mag),
@@ -440,16 +475,34 @@ module dln_gi_corr #(
       .out_angle(cordic_angle)
   );
 
-  // ENERGY ALONGSIDE THE CORDIC
+  // ENERGY AND CORRELATION ALONGSIDE THE CORDIC
   reg [HALF_W-1:0] half_pipe_q[0:CORDIC_LAT-1];
+  reg signed [CORDIC_W-1:0] re_pipe_q[0:CORDIC_LAT-1];
+  reg signed [CORDIC_W-1:0] im_pipe_q[0:CORDIC_LAT-1];
+  reg [CORDIC_LAT-1:0] tag_pipe_q;  // the controller's vector
   integer pipe_index;
 
   always @(posedge clk) begin
     half_pipe_q[0] <= scaled_half_q;
+    re_pipe_q[0]   <= scaled_re_q;
+    im_pipe_q[0]   <= scaled_im_q;
     for (pipe_index = 1; pipe_index < CORDIC_LAT; pipe_index = pipe_index + 1) begin
       half_pipe_q[pipe_index] <= half_pipe_q[pipe_index-1];
+      re_pipe_q[pipe_index]   <= re_pipe_q[pipe_index-1];
+      im_pipe_q[pipe_index]   <= im_pipe_q[pipe_index-1];
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_pipe_q <= {CORDIC_LAT{1'b0}};
+    end else begin
+      tag_pipe_q <= {tag_pipe_q[CORDIC_LAT-2:0], angle_issue};
+    end
+  end
+
+  wire tag_out = tag_pipe_q[CORDIC_LAT-1];
+  wire sample_out = cordic_out_valid && !tag_out;
 
   // SAMPLE INDEX RING
   // Samples stay in flight for longer than one sample slot, so their indices
@@ -475,7 +528,7 @@ module dln_gi_corr #(
       end
       if (flush_q != 0) begin
         flush_q <= flush_q - 1'b1;
-      end else if (cordic_out_valid) begin
+      end else if (sample_out) begin
         ring_rd_q <= ring_rd_q + 1'b1;
       end
     end
@@ -491,12 +544,14 @@ module dln_gi_corr #(
     end
   end
 
-  wire out_valid = cordic_out_valid && (flush_q == 0);
+  wire out_valid = sample_out && (flush_q == 0);
   wire [31:0] out_index = ring_index_q[ring_rd_q];
   wire out_warm = ring_warm_q[ring_rd_q];
   wire [MAG_W-1:0] out_mag = cordic_mag[CORDIC_W] ? {MAG_W{1'b0}} : cordic_mag[MAG_W-1:0];
 
   wire [HALF_W-1:0] out_half = half_pipe_q[CORDIC_LAT-1];
+  wire signed [CORDIC_W-1:0] out_re = re_pipe_q[CORDIC_LAT-1];
+  wire signed [CORDIC_W-1:0] out_im = im_pipe_q[CORDIC_LAT-1];
 
   // ENERGY-NORMALISED PLATEAU TEST
   // The magnitude carries the vectoring gain of 1.647, so comparing it with
@@ -533,15 +588,17 @@ module dln_gi_corr #(
   reg [31:0] peak_last_q;
   reg [31:0] peak_max_index_q;
   reg [MAG_W-1:0] peak_max_q;
-  reg [ANGLE_W-1:0] peak_angle_q;
   reg [2:0] peak_below_q;
   reg peak_coherent_q;
   reg peak_armed_q;  // a warm sample below the threshold has been seen
   reg peak_out_q;
   reg [31:0] peak_out_index_q;
   reg [31:0] peak_out_mid_q;
-  reg [15:0] peak_out_angle_q;
   reg [MAG_W-1:0] peak_out_level_q;
+  reg signed [CORDIC_W-1:0] peak_re_q;
+  reg signed [CORDIC_W-1:0] peak_im_q;
+  reg signed [CORDIC_W-1:0] peak_out_re_q;
+  reg signed [CORDIC_W-1:0] peak_out_im_q;
 
   // A symbol peak also clears half the average half energy (0.81 with the
   // gain). From a window of 32 samples random data rarely crosses 0.61, and a
@@ -564,15 +621,17 @@ module dln_gi_corr #(
       peak_last_q      <= 32'd0;
       peak_max_index_q <= 32'd0;
       peak_max_q       <= {MAG_W{1'b0}};
-      peak_angle_q     <= {ANGLE_W{1'b0}};
       peak_below_q     <= 3'd0;
       peak_coherent_q  <= 1'b0;
       peak_armed_q     <= 1'b0;
       peak_out_q       <= 1'b0;
       peak_out_index_q <= 32'd0;
       peak_out_mid_q   <= 32'd0;
-      peak_out_angle_q <= 16'd0;
       peak_out_level_q <= {MAG_W{1'b0}};
+      peak_re_q        <= {CORDIC_W{1'b0}};
+      peak_im_q        <= {CORDIC_W{1'b0}};
+      peak_out_re_q    <= {CORDIC_W{1'b0}};
+      peak_out_im_q    <= {CORDIC_W{1'b0}};
     end else if (corr_clear) begin
       peak_above_q <= 1'b0;
       peak_armed_q <= 1'b0;
@@ -590,15 +649,17 @@ module dln_gi_corr #(
             peak_last_q      <= out_index;
             peak_max_index_q <= out_index;
             peak_max_q       <= out_mag;
-            peak_angle_q     <= cordic_angle;
             peak_below_q     <= 3'd0;
             peak_coherent_q  <= norm_coherent;
+            peak_re_q        <= out_re;
+            peak_im_q        <= out_im;
           end
         end else begin
           if (out_mag > peak_max_q) begin
             peak_max_q       <= out_mag;
             peak_max_index_q <= out_index;
-            peak_angle_q     <= cordic_angle;
+            peak_re_q        <= out_re;
+            peak_im_q        <= out_im;
           end
           if (norm_coherent) begin
             peak_coherent_q <= 1'b1;
@@ -614,8 +675,9 @@ module dln_gi_corr #(
             peak_out_q       <= peak_strong;
             peak_out_index_q <= peak_max_index_q;
             peak_out_mid_q   <= peak_mid;
-            peak_out_angle_q <= peak_angle_q;
             peak_out_level_q <= peak_max_q;
+            peak_out_re_q    <= peak_re_q;
+            peak_out_im_q    <= peak_im_q;
           end
         end
       end
@@ -634,7 +696,10 @@ module dln_gi_corr #(
   assign corr_peak       = peak_out_q;
   assign corr_peak_index = peak_out_index_q;
   assign corr_mid_index  = peak_out_mid_q;
-  assign corr_peak_angle = peak_out_angle_q;
   assign corr_peak_level = peak_out_level_q;
+  assign corr_peak_re    = peak_out_re_q;
+  assign corr_peak_im    = peak_out_im_q;
+  assign angle_done      = tag_out;
+  assign angle_value     = cordic_angle;
 
 endmodule
