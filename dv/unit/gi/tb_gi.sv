@@ -11,6 +11,7 @@ module tb_gi;
   localparam integer CHECK_DELAY = 150;  // samples from an event to its state check
   localparam integer PEAK_TOLERANCE = 4;  // samples, plus a sixteenth of the guard
   localparam integer WATCHDOG = 20000000;
+  localparam integer TRACK_END_WAIT = 64;  // cycles for the estimate at the start of tracking
 
   localparam integer KIND_DECODE = 0;
   localparam integer KIND_TRACK_ON = 1;
@@ -212,7 +213,8 @@ module tb_gi;
       frac_count++;
       error_word = $signed(gi_frac_word) - eps_word;
       if (error_word < 0) error_word = -error_word;
-      $display("fractional offset word %0d, expected %0d", $signed(gi_frac_word), eps_word);
+      $display("fractional offset word %0d, expected %0d, error %0.5f carrier", $signed(gi_frac_word),
+               eps_word, real'(error_word) / real'(64'd1 << (32 - case_log2)));
       if (error_word > frac_tolerance) begin
         $error("fractional offset %0d off by %0d words", $signed(gi_frac_word), error_word);
         errors++;
@@ -251,6 +253,7 @@ module tb_gi;
     integer pending_check;
     integer check_at;
     integer guard_adoptions;
+    integer frac_expected;
     integer frac_before;
     logic [31:0] index_base;
     logic [2:0] known_before;
@@ -287,6 +290,7 @@ module tb_gi;
     pending_check = -1;
     check_at = 0;
     guard_adoptions = 0;
+    frac_expected = 0;
     frac_before = frac_count;
     known_before = gi_known;
     for (int s = 0; s < sample_count; s++) begin
@@ -301,6 +305,7 @@ module tb_gi;
           sig_size_ok   <= event_words[8*next_event+3][5];
         end else if (kind == KIND_TRACK_ON) begin
           sync_tracking <= 1'b1;
+          if (gi_known[1]) frac_expected++;
         end else begin
           sync_tracking <= 1'b0;
           sync_stop     <= 1'b1;
@@ -332,9 +337,17 @@ module tb_gi;
       $error("%s: %0d events not reached", name, event_count - next_event);
       errors++;
     end
-    if (frac_count - frac_before != guard_adoptions) begin
-      $error("%s: %0d fractional estimates for %0d guard adoptions", name,
-             frac_count - frac_before, guard_adoptions);
+    // tracking starts at the end of a case whose events leave the guard adopted
+    if (!sync_tracking && gi_known[1]) begin
+      sync_tracking <= 1'b1;
+      frac_expected++;
+      repeat (TRACK_END_WAIT) @(posedge clk);
+      sync_tracking <= 1'b0;
+      @(posedge clk);
+    end
+    if (frac_count - frac_before != frac_expected) begin
+      $error("%s: %0d fractional estimates for %0d tracking starts with a guard", name,
+             frac_count - frac_before, frac_expected);
       errors++;
     end
     $display("%s: %0d samples, %0d guard adoptions, largest peak error %0d samples (tolerance %0d)",
