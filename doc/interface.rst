@@ -302,6 +302,59 @@ the correlator therefore takes its samples through a ``[1 2 1] / 4`` filter,
 which keeps the plateau above its threshold at that offset. The filter's delay
 of one sample is taken off every symbol peak index.
 
+From the guard's adoption on, the guard correlator also measures the
+fractional carrier offset left in the frequency word. At every symbol peak it
+takes the complex correlation at the peak's largest sample, and it adds the
+peaks of up to 64 symbols into one vector, so each peak weighs as much as its
+magnitude. The phase of that vector, in turns, is the offset in carriers of
+``N``. The estimate is added to the frequency word once per adoption, within
+about 20 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
+after its symbol's window has ended, so the first window after lock opens
+almost a whole symbol later and never sees the change. The word does not move
+over the peaks that are summed, and GI_FRAC shows the estimate.
+
+On a flat channel at signal-to-noise ratio ``r`` the phase of one peak has a
+variance of ``(1/r + 1/(2 r^2)) / G`` rad^2, so ``K`` peaks give a standard
+deviation of ``sqrt((1/r + 1/(2 r^2)) / (G K)) / (2 pi)`` carrier. It depends
+on the guard length in samples alone. With the ``K = 8`` peaks of a typical
+acquisition we expect these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``G`` (samples)
+     - Example
+     - 30 dB (carrier)
+     - 10 dB (carrier)
+   * - 8
+     - 1K, 1/128
+     - 0.00063
+     - 0.0064
+   * - 32
+     - 1K, 1/32 or 4K, 1/128
+     - 0.00031
+     - 0.0032
+   * - 128
+     - 1K, 1/8 or 8K, 1/64
+     - 0.00016
+     - 0.0016
+   * - 256
+     - 8K, 1/32 or 32K, 1/128
+     - 0.00011
+     - 0.0011
+   * - 1,024
+     - 8K, 1/8 or 32K, 1/32
+     - 0.00006
+     - 0.0006
+   * - 8,192
+     - 32K, 1/4
+     - 0.00002
+     - 0.0002
+
+At 16K and 32K the clock offset before the rate word is loaded and the
+smoothing filter add to these figures. A dispersive channel adds the echoes
+of the previous symbol that fall into the guard.
+
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start
 that the timing expects. A measurement within twice SYNC.TOLERANCE moves the
