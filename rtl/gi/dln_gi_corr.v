@@ -28,7 +28,7 @@ module dln_gi_corr #(
     output wire [31:0] corr_peak_index,  // sample of the maximum
     output wire [31:0] corr_mid_index,   // middle of the region above threshold
     output wire [17:0] corr_peak_level,  // largest magnitude of the region
-    output wire [17:0] corr_peak_re,     // correlation at the maximum
+    output wire [17:0] corr_peak_re,     // correlation at the largest coherent sample
     output wire [17:0] corr_peak_im,
 
     // ANGLE OF A VECTOR ON THE SHARED CORDIC
@@ -597,6 +597,9 @@ module dln_gi_corr #(
   reg [MAG_W-1:0] peak_out_level_q;
   reg signed [CORDIC_W-1:0] peak_re_q;
   reg signed [CORDIC_W-1:0] peak_im_q;
+  reg [MAG_W-1:0] peak_coherent_max_q;
+  reg signed [CORDIC_W-1:0] peak_coherent_re_q;
+  reg signed [CORDIC_W-1:0] peak_coherent_im_q;
   reg signed [CORDIC_W-1:0] peak_out_re_q;
   reg signed [CORDIC_W-1:0] peak_out_im_q;
 
@@ -608,6 +611,9 @@ module dln_gi_corr #(
       {6'b000000, avg_half[HALF_W-1:4]} + LEVEL_FLOOR;
   wire window_long = (corr_window >= LONG_WINDOW);
   wire peak_strong = (peak_coherent_q || window_long) && ({3'b000, peak_max_q} > accept_level);
+  // The phase comes from the largest coherent sample if the region has one.
+  // In a short window a noise crossing of more energy can join the plateau
+  // and hold the largest magnitude, with a phase of no use.
   // the sample index wraps, so the middle is taken from the region length
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
@@ -630,6 +636,9 @@ module dln_gi_corr #(
       peak_out_level_q <= {MAG_W{1'b0}};
       peak_re_q        <= {CORDIC_W{1'b0}};
       peak_im_q        <= {CORDIC_W{1'b0}};
+      peak_coherent_max_q <= {MAG_W{1'b0}};
+      peak_coherent_re_q  <= {CORDIC_W{1'b0}};
+      peak_coherent_im_q  <= {CORDIC_W{1'b0}};
       peak_out_re_q    <= {CORDIC_W{1'b0}};
       peak_out_im_q    <= {CORDIC_W{1'b0}};
     end else if (corr_clear) begin
@@ -653,6 +662,9 @@ module dln_gi_corr #(
             peak_coherent_q  <= norm_coherent;
             peak_re_q        <= out_re;
             peak_im_q        <= out_im;
+            peak_coherent_max_q <= out_mag;
+            peak_coherent_re_q  <= out_re;
+            peak_coherent_im_q  <= out_im;
           end
         end else begin
           if (out_mag > peak_max_q) begin
@@ -663,6 +675,11 @@ module dln_gi_corr #(
           end
           if (norm_coherent) begin
             peak_coherent_q <= 1'b1;
+          end
+          if (norm_coherent && (!peak_coherent_q || (out_mag > peak_coherent_max_q))) begin
+            peak_coherent_max_q <= out_mag;
+            peak_coherent_re_q  <= out_re;
+            peak_coherent_im_q  <= out_im;
           end
           if (norm_above) begin
             peak_below_q <= 3'd0;
@@ -676,8 +693,8 @@ module dln_gi_corr #(
             peak_out_index_q <= peak_max_index_q;
             peak_out_mid_q   <= peak_mid;
             peak_out_level_q <= peak_max_q;
-            peak_out_re_q    <= peak_re_q;
-            peak_out_im_q    <= peak_im_q;
+            peak_out_re_q    <= peak_coherent_q ? peak_coherent_re_q : peak_re_q;
+            peak_out_im_q    <= peak_coherent_q ? peak_coherent_im_q : peak_im_q;
           end
         end
       end
