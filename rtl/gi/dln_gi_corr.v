@@ -65,6 +65,7 @@ module dln_gi_corr #(
   localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd32;
   localparam [2:0] BELOW_LAST = 3'd3;  // four samples below close a region
   localparam [14:0] LONG_WINDOW = 15'd32;
+  localparam [14:0] BROAD_WINDOW = 15'd2048;
   localparam integer CNT_W = 18;
   localparam integer RING = 8;
   localparam integer RING_AW = 3;
@@ -561,7 +562,13 @@ module dln_gi_corr #(
   // also needs one sample above 0.9 (1.484 times half the energy).
   wire [HALF_W+1:0] coherent_level = {2'b00, out_half} + {3'b000, out_half[HALF_W-1:1]} -
       {8'd0, out_half[HALF_W-1:6]};
-  wire norm_above = ({1'b0, out_mag} > out_half);
+  // A window of 2,048 samples or more is a single triangle whose top is lower
+  // than the plateau of a short window, because before the rate word is
+  // loaded the clock offset moves the copy by up to a sample and a long echo
+  // takes more. Its regions start at 0.46, where random data never reaches.
+  wire window_broad = (corr_window >= BROAD_WINDOW);
+  wire [HALF_W-1:0] above_level = window_broad ? (out_half - {2'b00, out_half[HALF_W-1:2]}) : out_half;
+  wire norm_above = ({1'b0, out_mag} > above_level);
   wire norm_coherent = ({3'b000, out_mag} > coherent_level);
 
   // AVERAGE ENERGY, EXPONENTIAL FORGETTING
