@@ -302,6 +302,14 @@ the correlator therefore takes its samples through a ``[1 2 1] / 4`` filter,
 which keeps the plateau above its threshold at that offset. The filter's delay
 of one sample is taken off every symbol peak index.
 
+From the adoption on, the window is the adopted guard, and each symbol gives
+one peak at the window's exact alignment. A region of the correlator starts
+where the normalised correlation passes 0.61. A window of 2,048 samples or
+more gives a single broad peak, and before the rate word is loaded the clock
+offset and a long echo can hold its top below 0.61 (near 0.59 at 32K, guard
+8,192, 30 ppm on the long-echo profile). For such a window a region therefore
+starts at 0.46, which random data does not reach over 2,048 samples.
+
 From the guard's adoption on, the guard correlator also measures the
 fractional carrier offset left in the frequency word. At every symbol peak it
 takes the complex correlation at the peak's largest sample, and it adds the
