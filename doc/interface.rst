@@ -359,9 +359,15 @@ acquisition we expect these figures:
      - 0.00002
      - 0.0002
 
-At 16K and 32K the clock offset before the rate word is loaded and the
-smoothing filter add to these figures. A dispersive channel adds the echoes
-of the previous symbol that fall into the guard.
+A window below 32 samples can take its peak a sample off the alignment, and
+at 1K, guard 1/128 and 30 dB we measured three times the figure above. A
+dispersive channel adds the echoes of the previous symbol that fall into the
+guard. Before the rate word is loaded, a clock offset also moves each sample
+against its copy by ``N`` times the offset, and the phase then carries that
+shift times the power-weighted mean frequency of the received spectrum. On a
+flat channel that mean is near zero, but on the long-echo profile at 32K and
+30 ppm the estimate was 0.033 carrier off, which only the tracking loops
+remove.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start
