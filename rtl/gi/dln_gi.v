@@ -594,10 +594,8 @@ module dln_gi #(
       frac_have_q  <= 1'b0;
       frac_sent_q  <= 1'b0;
       frac_valid_q <= 1'b0;
-      // an angle already in the CORDIC still comes back
-      if (frac_angle_done) begin
-        frac_busy_q <= 1'b0;
-      end
+      // an angle still in the CORDIC comes back while this holds, and is dropped
+      frac_busy_q  <= 1'b0;
     end else begin
       frac_norm_q  <= frac_collect;
       frac_start_q <= frac_norm_q;

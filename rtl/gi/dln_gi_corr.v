@@ -565,7 +565,8 @@ module dln_gi_corr #(
   // A window of 2,048 samples or more is a single triangle whose top is lower
   // than the plateau of a short window, because before the rate word is
   // loaded the clock offset moves the copy by up to a sample and a long echo
-  // takes more. Its regions start at 0.46, where random data never reaches.
+  // takes more. Its regions start at 0.46, which random data does not reach
+  // over such a window.
   wire window_broad = (corr_window >= BROAD_WINDOW);
   wire [HALF_W-1:0] above_level = window_broad ? (out_half - {2'b00, out_half[HALF_W-1:2]}) : out_half;
   wire norm_above = ({1'b0, out_mag} > above_level);
@@ -602,6 +603,9 @@ module dln_gi_corr #(
   reg [31:0] peak_out_index_q;
   reg [31:0] peak_out_mid_q;
   reg [MAG_W-1:0] peak_out_level_q;
+  // The phase comes from the largest coherent sample if the region has one.
+  // In a short window a noise crossing of more energy can join the plateau
+  // and hold the largest magnitude, with a phase of no use.
   reg signed [CORDIC_W-1:0] peak_re_q;
   reg signed [CORDIC_W-1:0] peak_im_q;
   reg [MAG_W-1:0] peak_coherent_max_q;
@@ -618,9 +622,6 @@ module dln_gi_corr #(
       {6'b000000, avg_half[HALF_W-1:4]} + LEVEL_FLOOR;
   wire window_long = (corr_window >= LONG_WINDOW);
   wire peak_strong = (peak_coherent_q || window_long) && ({3'b000, peak_max_q} > accept_level);
-  // The phase comes from the largest coherent sample if the region has one.
-  // In a short window a noise crossing of more energy can join the plateau
-  // and hold the largest magnitude, with a phase of no use.
   // the sample index wraps, so the middle is taken from the region length
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
