@@ -312,14 +312,17 @@ starts at 0.46, which random data does not reach over 2,048 samples.
 
 From the guard's adoption on, the guard correlator also measures the
 fractional carrier offset left in the frequency word. At every symbol peak it
-takes the complex correlation at the peak's largest sample, and it adds the
-peaks of up to 64 symbols into one vector, so each peak weighs as much as its
-magnitude. The phase of that vector, in turns, is the offset in carriers of
+takes the complex correlation at the largest sample whose normalised
+correlation is above 0.9, or at the largest sample when none is. In a short
+window a noise crossing of more energy can join the plateau, and its phase is
+of no use. The peaks of up to 64 symbols add up to one vector, so each peak
+weighs as much as its magnitude. The phase of that vector, in turns, is the offset in carriers of
 ``N``. The estimate is added to the frequency word once per adoption, within
 about 20 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
 after its symbol's window has ended, so the first window after lock opens
 almost a whole symbol later and never sees the change. The word does not move
-over the peaks that are summed, and GI_FRAC shows the estimate.
+over the peaks that are summed, and GI_FRAC shows the estimate. An
+acquisition that does not reach lock adds no estimate.
 
 On a flat channel at signal-to-noise ratio ``r`` the phase of one peak has a
 variance of ``(1/r + 1/(2 r^2)) / G`` rad^2, so ``K`` peaks give a standard
