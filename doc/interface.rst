@@ -307,6 +307,76 @@ the correlator therefore takes its samples through a ``[1 2 1] / 4`` filter,
 which keeps the plateau above its threshold at that offset. The filter's delay
 of one sample is taken off every symbol peak index.
 
+From the adoption on, the window is the adopted guard, and each symbol gives
+one peak at the window's exact alignment. A region of the correlator starts
+where the normalised correlation passes 0.61. A window of 2,048 samples or
+more gives a single broad peak, and before the rate word is loaded the clock
+offset and a long echo can hold its top below 0.61 (near 0.59 at 32K, guard
+8,192, 30 ppm on the long-echo profile). For such a window a region therefore
+starts at 0.46, which random data does not reach over 2,048 samples.
+
+From the guard's adoption on, the guard correlator also measures the
+fractional carrier offset left in the frequency word. At every symbol peak it
+takes the complex correlation at the largest sample whose normalised
+correlation is above 0.9, or at the largest sample when none is. In a short
+window a noise crossing of more energy can join the plateau, and its phase is
+of no use. The peaks of up to 64 symbols add up to one vector, so each peak
+weighs as much as its magnitude. The phase of that vector, in turns, is the offset in carriers of
+``N``. The estimate is added to the frequency word once per adoption, within
+about 20 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
+after its symbol's window has ended, so the first window after lock opens
+almost a whole symbol later and never sees the change. The word does not move
+over the peaks that are summed, and GI_FRAC shows the estimate. An
+acquisition that does not reach lock adds no estimate.
+
+On a flat channel at signal-to-noise ratio ``r`` the phase of one peak has a
+variance of ``(1/r + 1/(2 r^2)) / G`` rad^2, so ``K`` peaks give a standard
+deviation of ``sqrt((1/r + 1/(2 r^2)) / (G K)) / (2 pi)`` carrier. It depends
+on the guard length in samples alone. With the ``K = 8`` peaks of a typical
+acquisition we expect these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``G`` (samples)
+     - Example
+     - 30 dB (carrier)
+     - 10 dB (carrier)
+   * - 8
+     - 1K, 1/128
+     - 0.00063
+     - 0.0064
+   * - 32
+     - 1K, 1/32 or 4K, 1/128
+     - 0.00031
+     - 0.0032
+   * - 128
+     - 1K, 1/8 or 8K, 1/64
+     - 0.00016
+     - 0.0016
+   * - 256
+     - 8K, 1/32 or 32K, 1/128
+     - 0.00011
+     - 0.0011
+   * - 1,024
+     - 8K, 1/8 or 32K, 1/32
+     - 0.00006
+     - 0.0006
+   * - 8,192
+     - 32K, 1/4
+     - 0.00002
+     - 0.0002
+
+A window below 32 samples can take its peak a sample off the alignment, and
+at 1K, guard 1/128 and 30 dB we measured three times the figure above. A
+dispersive channel adds the echoes of the previous symbol that fall into the
+guard. Before the rate word is loaded, a clock offset also moves each sample
+against its copy by ``N`` times the offset, and the phase then carries that
+shift times the power-weighted mean frequency of the received spectrum. On a
+flat channel that mean is near zero, but on the long-echo profile at 32K and
+30 ppm the estimate was 0.033 carrier off, which only the tracking loops
+remove.
+
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start
 that the timing expects. A measurement within twice SYNC.TOLERANCE moves the
