@@ -74,6 +74,7 @@ module dln_fdi #(
   wire                  head_last = head_beat[BEAT_W-2];
   wire [DLN_DESC_W-1:0] head_desc = head_beat[CELL_W+:DLN_DESC_W];
   wire [    CELL_W-1:0] head_cell = head_beat[CELL_W-1:0];
+  wire                  head_warm = head_desc[DLN_DESC_WARM];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           1:0] in_fifo_count;  // the handshake alone is used
   /* verilator lint_on UNUSEDSIGNAL */
@@ -294,7 +295,7 @@ module dln_fdi #(
   wire abandon_end = abandon_pop && (head_last || head_abort) &&
       (head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] == abandon_sym_q);
   wire abandon_counted = (fdi_state_q == ST_DISCARD) || ((fdi_state_q == ST_PASS) && pass_discard_q);
-  wire abandon_drop = abandon_pop && head_last && !head_abort && !abandon_counted;
+  wire abandon_drop = abandon_pop && head_last && !head_abort && !abandon_counted && !head_warm;
   wire own_drop = wr_excess || wr_short || abandon_drop;
 
   assign gen_even_pop = step_go && (pass_src_q == SRC_EVEN);
@@ -315,11 +316,18 @@ module dln_fdi #(
   // A symbol's settings are latched once it is written whole, dropped here,
   // refused or abandoned; a symbol that pmap aborted ends with pmap's drop
   // instead.
-  wire abandon_last = abandon_pop && head_last && !head_abort;
+  wire abandon_last = abandon_pop && head_last && !head_abort && !head_warm;
   assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start || abandon_last;
   assign fdi_end_bank = abandon_last ? head_desc[DLN_DESC_BANK] : new_bank_q;
 
-  assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only || abandon_pop;
+  // WARM SYMBOLS
+  // Their beats are taken at full rate between symbols and go nowhere. They
+  // hold no bank and count nowhere, so they end no symbol either.
+  wire warm_pop = head_valid && head_warm && !abandon_q &&
+      ((fdi_state_q == ST_IDLE) || ((fdi_state_q == ST_STORED) && !old_flush));
+
+  assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only || abandon_pop ||
+      warm_pop;
 
 
   // GENERATOR START
@@ -447,7 +455,7 @@ module dln_fdi #(
 
       case (fdi_state_q)
         ST_IDLE: begin
-          if (head_valid && !abandon_q) begin
+          if (head_valid && !abandon_q && !head_warm) begin
             fdi_state_q <= ST_LATCH;
           end
         end
@@ -455,7 +463,7 @@ module dln_fdi #(
         ST_STORED: begin
           if (old_flush) begin
             fdi_state_q <= ST_PASS;
-          end else if (head_valid && !abandon_q) begin
+          end else if (head_valid && !abandon_q && !head_warm) begin
             fdi_state_q <= ST_LATCH;
           end
         end

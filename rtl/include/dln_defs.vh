@@ -53,6 +53,7 @@ localparam integer DLN_DESC_DISCARD = 25;  // transform but output nothing
 localparam integer DLN_DESC_CPPAIR = 26;  // previous symbol of this frame carried pilots
 localparam integer DLN_DESC_HOLD = 27;  // readout waits for the verdict on its frame
 localparam integer DLN_DESC_REINIT = 28;  // a P2 symbol was dropped unread before this one
+localparam integer DLN_DESC_WARM = 29;  // discarded, but read out for the loops
 
 // CARRIER STREAM (dln_pmap to dln_chest)
 localparam integer DLN_CT_W = 3;

@@ -174,6 +174,12 @@ module dln_pmap_sym #(
   // the next symbol on the stream tells chest that its grid is stale.
   reg grid_stale_q;
 
+  // UNREAD SYMBOLS
+  // A discarded symbol is released without a readout, unless it is marked
+  // warm, whose carriers go through for the loops and end at fdi.
+  wire sym_unread = sym_desc_q[DLN_DESC_DISCARD] && !sym_desc_q[DLN_DESC_WARM];
+  wire work_unread = fft_work_desc[DLN_DESC_DISCARD] && !fft_work_desc[DLN_DESC_WARM];
+
   // BANK SELECT
   wire load_bank = fft_work_desc[DLN_DESC_BANK];
   wire [DLN_SYM_W-1:0] load_cfg = load_bank ? cfg_sym1 : cfg_sym0;
@@ -429,7 +435,7 @@ module dln_pmap_sym #(
         end
 
         ST_LOAD: begin
-          if (sym_desc_q[DLN_DESC_DISCARD]) begin
+          if (sym_unread) begin
             work_done    <= 1'b1;
             sym_closed_q <= 1'b1;
             sym_state_q  <= ST_RELEASE;
@@ -556,11 +562,11 @@ module dln_pmap_sym #(
       if (fft_work_abort && !work_done) begin
         if ((sym_state_q == ST_RUN) || ((sym_state_q == ST_DRAIN) && !pipe_empty)) begin
           sym_state_q <= ST_ABORT;
-        end else if (abort_early && !sym_desc_q[DLN_DESC_DISCARD]) begin
+        end else if (abort_early && !sym_unread) begin
           abort_pending_q <= 1'b1;
           sym_state_q     <= ST_ALIGN;
         end else if ((sym_state_q == ST_IDLE) && fft_work_valid &&
-                     !fft_work_desc[DLN_DESC_DISCARD]) begin
+                     !work_unread) begin
           sym_desc_q      <= fft_work_desc;
           abort_pending_q <= 1'b1;
           sym_state_q     <= ST_ALIGN;

@@ -564,7 +564,9 @@ module dln_sync #(
   reg         ds_last_q;
   reg  [ 3:0] ds_log2_q;
   reg         ds_discard_q;
+  reg         ds_warm_q;
   reg         ds_pair_q;
+  reg         warm_ready_q;  // the words of TRACK have reached the front end
   reg         ds_bank_q;
   reg         upd_pending_q;  // window done, update due at the next guard
   reg         upd_q;
@@ -599,7 +601,9 @@ module dln_sync #(
       ds_last_q     <= 1'b0;
       ds_log2_q     <= 4'd0;
       ds_discard_q  <= 1'b0;
+      ds_warm_q     <= 1'b0;
       ds_pair_q     <= 1'b0;
+      warm_ready_q  <= 1'b0;
       ds_bank_q     <= 1'b0;
       upd_pending_q <= 1'b0;
       upd_q         <= 1'b0;
@@ -612,8 +616,14 @@ module dln_sync #(
       fl_done_q     <= 1'b0;
       upd_pending_q <= 1'b0;
       upd_q         <= 1'b0;
+      warm_ready_q  <= 1'b0;
     end else begin
       upd_q <= upd_due;
+      // A window that starts after the first update in TRACK sees the words
+      // of the integer search, so its pilots can feed the loops.
+      if (upd_q && (trk_mode_q == DLN_ST_TRACK)) begin
+        warm_ready_q <= 1'b1;
+      end
       if (grd_advance) begin
         upd_pending_q <= 1'b1;
       end else if (upd_due) begin
@@ -635,6 +645,7 @@ module dln_sync #(
         ds_last_q    <= sym_last;
         ds_log2_q    <= geo_log2_q;
         ds_discard_q <= ~out_next;
+        ds_warm_q    <= ~out_next & warm_ready_q;
         ds_pair_q    <= sym_pair;
         ds_bank_q    <= fr_bank;
       end
@@ -643,7 +654,9 @@ module dln_sync #(
       if (fl_last_q) begin
         fl_pair_q <= 1'b1;
         fl_desc_q <= {
-          4'd0,
+          2'd0,
+          ds_warm_q,
+          1'b0,
           ~ds_discard_q & fr_open[ds_bank_q],
           ds_pair_q,
           ds_discard_q,

@@ -41,6 +41,7 @@ module tb_fdi;
   wire  [          15:0] fdi_drop_cells;
   wire                   fdi_count_err;
   wire                   fdi_cfg_err;
+  wire                   fdi_end;
 
   always #5 clk = ~clk;
 
@@ -75,7 +76,7 @@ module tb_fdi;
       .fdi_drop_cells (fdi_drop_cells),
       .fdi_count_err  (fdi_count_err),
       .fdi_cfg_err    (fdi_cfg_err),
-      .fdi_end        (),
+      .fdi_end        (fdi_end),
       .fdi_end_bank   ()
   );
 
@@ -243,6 +244,9 @@ module tb_fdi;
   localparam integer BADCFG = 4;
   localparam integer EMPTY = 5;  // aborted before its first cell
   localparam integer ABANDON = 6;  // whole on the stream, dropped after a late readout
+  localparam integer WARM = 7;  // read out for the loops only, never output nor counted
+  localparam integer WARM_ABORT = 8;  // the same, taken back during its readout
+  int    ends_seen = 0;
 
   // SINK
   int ready_pct = 100;
@@ -255,6 +259,7 @@ module tb_fdi;
       if (fdi_drop_sym) seen_drops.push_back(fdi_drop_cells);
       if (fdi_count_err) seen_count_errs++;
       if (fdi_cfg_err) seen_cfg_errs++;
+      if (fdi_end) ends_seen++;
       // the ready set here is the one the next rising edge sees
       m_axis_tready = !ready_hold_low && ($urandom_range(99, 0) < ready_pct);
       if (m_axis_tvalid && m_axis_tready) check_beat();
@@ -339,10 +344,13 @@ module tb_fdi;
     desc[DLN_DESC_FIRST] = first;
     desc[DLN_DESC_LAST] = last;
     desc[DLN_DESC_BANK] = bank[0];
+    desc[DLN_DESC_DISCARD] = (kind == WARM) || (kind == WARM_ABORT);
+    desc[DLN_DESC_WARM] = (kind == WARM) || (kind == WARM_ABORT);
     case (kind)
       EXCESS:  n = cd + $urandom_range(3, 1);
       SHORT:   n = cd - $urandom_range(cd > 40 ? 40 : cd - 1, 1);
       ABORT:   n = $urandom_range(cd, 0);
+      WARM_ABORT: n = $urandom_range(cd, 0);
       EMPTY:   n = 0;
       default: n = cd;
     endcase
@@ -361,6 +369,8 @@ module tb_fdi;
       expected_cfg_errs++;
     end else if (kind == ABANDON) begin
       expected_drops.push_back(cd);
+    end else if (kind == WARM || kind == WARM_ABORT) begin
+      // nothing leaves and nothing is counted
     end else begin
       expected_drops.push_back(cd);
       if (kind != ABORT && kind != EMPTY) expected_count_errs++;
@@ -368,11 +378,14 @@ module tb_fdi;
 
     for (int p = 0; p < n; p++) begin
       if (stop_drive) return;
-      put_beat(1'b0, (p == n - 1) && (kind != ABORT), (p == 0), desc, cells[p]);
+      put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT), (p == 0), desc, cells[p]);
     end
     last_sent = l;
     if ((kind == ABORT || kind == EMPTY) && !stop_drive) begin
       pmap_report_q.push_back(cd);
+      put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
+    end
+    if (kind == WARM_ABORT && !stop_drive) begin
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
   endtask
@@ -582,6 +595,56 @@ module tb_fdi;
     drain(indep ? "abandon, independent" : "abandon, exchange");
   endtask
 
+  // WARM SYMBOLS
+  // With the output stalled, the symbols before the first output frame are
+  // taken at one beat a cycle, end no symbol and count nothing, one of them
+  // also through a late readout. The frame after them comes out whole.
+  task automatic warm_symbols(bit indep);
+    int cd;
+    int start;
+    int took;
+    int ends_before;
+    new_banks(10, indep);
+    cd = bank_cfg[0].cells_data;
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    ends_before = ends_seen;
+    start = cycle;
+    fork
+      begin
+        send_symbol(3, 0, 0, 0, 0, WARM);
+        send_symbol(4, 0, 0, 0, 0, WARM_ABORT);
+        send_symbol(5, 0, 0, 0, 0, WARM);
+        send_symbol(6, 0, 0, 0, 0, WARM);
+      end
+      begin
+        while (last_sent != 5) @(negedge clk);
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd6;
+        @(negedge clk);
+        pmap_late = 1'b0;
+      end
+    join
+    took = cycle - start;
+    if (took > 4 * cd + 100) begin
+      $error("warm symbols: %0d cells taken in %0d cycles with the output stalled", 4 * cd, took);
+      errors++;
+    end
+    repeat (20) @(negedge clk);
+    if (ends_seen != ends_before || m_axis_tvalid) begin
+      $error("warm symbols: %0d symbol ends, output valid %b", ends_seen - ends_before, m_axis_tvalid);
+      errors++;
+    end
+    ready_hold_low = 0;
+    send_frame(4, 1, 0, 0, 1);
+    drain(indep ? "warm symbols, independent" : "warm symbols, exchange");
+    if (ends_seen != ends_before + 4) begin
+      $error("warm symbols: %0d symbol ends after the frame, expected 4", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   initial begin
     int nseg;
     if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
@@ -714,6 +777,10 @@ module tb_fdi;
     // late readouts, both modes
     abandon_symbols(1'b0);
     abandon_symbols(1'b1);
+
+    // symbols before the first output frame, both modes
+    warm_symbols(1'b0);
+    warm_symbols(1'b1);
 
     // software reset while a beat waits
     new_banks(10, 0);

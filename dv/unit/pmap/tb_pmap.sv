@@ -524,8 +524,11 @@ module tb_pmap;
       n = n - 1;
       aborts_checked++;
       // a symbol that ends with an abort beat is dropped, and pmap counts it
-      drops_expected++;
-      drop_cells_expected += e.cells_prog;
+      // unless it was discarded
+      if (!e.desc[DLN_DESC_DISCARD]) begin
+        drops_expected++;
+        drop_cells_expected += e.cells_prog;
+      end
     end else if (n != e.beats.size()) begin
       fail($sformatf("symbol %0d: %0d beats, expected %0d", e.id, n, e.beats.size()));
     end
@@ -575,6 +578,8 @@ module tb_pmap;
   localparam int K_DISCARD = 2;
   localparam int K_ABORT = 3;
   localparam int K_CFGERR = 4;
+  localparam int K_WARM = 5;  // discarded but read out whole, never counted
+  localparam int K_WARM_ABORT = 6;  // the same, taken back
 
   task automatic run_symbol(input int l, input bit p2, input int kind);
     beat_t beats[$];
@@ -594,7 +599,11 @@ module tb_pmap;
     logic [5:0] cause;
     logic [DLN_DESC_W-1:0] desc;
     sym_cfg_t c = cfg;
+    bit warm = (kind == K_WARM) || (kind == K_WARM_ABORT);
 
+    // a warm symbol streams as a normal one
+    if (kind == K_WARM) kind = K_NORMAL;
+    if (kind == K_WARM_ABORT) kind = K_ABORT;
     cell_tag = $urandom();
     ready_at_start = ready_percent;
     count = model_symbol(c, l, p2, cell_tag, beats);
@@ -614,7 +623,9 @@ module tb_pmap;
     desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'(l);
     desc[DLN_DESC_P2] = p2;
     desc[DLN_DESC_BANK] = bank;
-    desc[DLN_DESC_DISCARD] = (kind == K_DISCARD);
+    desc[DLN_DESC_DISCARD] = (kind == K_DISCARD) || warm;
+    // the warm bit alone, without DISCARD, changes nothing
+    if (kind == K_DISCARD || warm) desc[DLN_DESC_WARM] = warm;
     if (force_log2 >= 0) desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W] = 4'(force_log2);
     if (bank) begin
       cfg_sym1 = pack_cfg(c);
@@ -870,6 +881,7 @@ module tb_pmap;
       if (kind_mix == K_MISMATCH && $urandom_range(2, 0) == 0) kind = K_MISMATCH;
       if (kind_mix == K_ABORT && $urandom_range(1, 0) == 0) kind = K_ABORT;
       if (kind_mix == K_DISCARD && $urandom_range(2, 0) == 0) kind = K_DISCARD;
+      if (kind_mix == K_WARM) kind = ($urandom_range(2, 0) == 0) ? K_WARM_ABORT : K_WARM;
       run_symbol(l, (l < np2), kind);
       l = l + (($urandom_range(4, 0) == 0) ? 2 : 1);
     end
@@ -1054,6 +1066,16 @@ module tb_pmap;
     new_group(600);
     tbl_traffic = 1'b1;
     run_frame(8, 1, K_ABORT);
+
+    // symbols before the first output frame, read out whole or taken back
+    ready_percent = 100;
+    new_group(600);
+    tbl_traffic = 1'b0;
+    run_frame(6, 2, K_WARM);
+    ready_percent = 40;
+    new_group(600);
+    tbl_traffic = 1'b1;
+    run_frame(8, 1, K_WARM);
 
     // a consecutive CP run under back-to-back table traffic drains the look-ahead FIFO
     ready_percent = 100;

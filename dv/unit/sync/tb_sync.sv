@@ -182,6 +182,9 @@ module tb_sync;
   int win_frame, win_sym, win_err;
   int prev_frame = -1, prev_sym = -1;
   bit out_armed = 0, out_started = 0;
+  // a window is warm when it starts, before the output, after an update sent in TRACK
+  bit update_seen = 0, warm_armed = 0, win_warm = 0;
+  int warm_windows = 0;
   bit win_open = 0;
   int windows_checked = 0, windows_output = 0, fe_updates_gap = 0;
   int bank_tag = 0, adoptions = 0;
@@ -596,6 +599,9 @@ module tb_sync;
         rate_got  = int'($signed(sync_rate_est));
       end
 
+      // STATE follows the mode a cycle later
+      if (update_seen && sync_state == ST_TRACK) warm_armed = 1;
+      update_seen = sync_fe_update;
       if (sync_fe_update) begin
         fe_updates_gap++;
         check(in_guard(last_sample), $sformatf(
@@ -612,6 +618,7 @@ module tb_sync;
           if (windows_checked > 0) check(fe_updates_gap >= 1, "no fe update between windows");
           fe_updates_gap = 0;
           if (out_armed && win_sym == 0) out_started = 1;
+          win_warm = warm_armed && !out_started;
         end else begin
           check(win_open && (last_sample - win_start == sync_fill_addr), $sformatf(
                 "fill address %0d at sample %0d, window from %0d",
@@ -631,6 +638,7 @@ module tb_sync;
 
       if (sync_lock_lost) begin
         lost_seen   = 1;
+        warm_armed  = 0;
         lost_sample = last_sample;
         rate_anchor = -1;
       end
@@ -712,8 +720,12 @@ module tb_sync;
           "descriptor DISCARD %0d, output started %0d", d[25], out_started));
     check(d[26] == ((win_sym > np2) && prev_frame == win_frame && prev_sym == win_sym - 1),
           "descriptor CPPAIR flag");
-    check(d[31:28] == 4'd0, "descriptor reserved bits");
+    check(d[29] == (d[25] && win_warm), $sformatf(
+          "%s: window of frame %0d symbol %0d WARM %0d, expected %0d", sc.name, win_frame, win_sym,
+          d[29], d[25] && win_warm));
+    check(d[31:30] == 2'd0 && !d[28], "descriptor reserved bits");
     if (!d[25]) windows_output++;
+    warm_windows += d[29];
     // after an ending preamble, no window may reach the output
     if (sc.ending != END_NONE && win_frame >= sc.end_frame) begin
       check(d[25] || d[27], $sformatf(
@@ -765,9 +777,12 @@ module tb_sync;
     prev_sym = -1;
     out_armed = 0;
     out_started = 0;
+    update_seen = 0;
+    warm_armed = 0;
     win_open = 0;
     windows_checked = 0;
     windows_output = 0;
+    warm_windows = 0;
     fe_updates_gap = 0;
     bank_tag = 0;
     adoptions = 0;
@@ -869,8 +884,9 @@ module tb_sync;
       check(state_trace[$] == ST_GUARD || state_trace[$] == ST_FRAME || state_trace[$] == ST_SYNC,
             $sformatf("%s: state %0d after the end of tracking", sc.name, state_trace[$]));
     end
-    $display("  %0d windows checked, %0d output, %0d held, %0d releases checked, largest settled error %0d, rate %0d, states %p",
-             windows_checked, windows_output, holds_seen, releases_checked, max_err_settled, rate_got, state_trace);
+    $display("  %0d windows checked, %0d output, %0d warm, %0d held, %0d releases checked, largest settled error %0d, rate %0d, states %p",
+             windows_checked, windows_output, warm_windows, holds_seen, releases_checked, max_err_settled, rate_got,
+             state_trace);
   endtask
 
   // acquisition sample-clock estimate as the specification gives it
