@@ -74,7 +74,7 @@ module dln_fdi #(
   wire                  head_last = head_beat[BEAT_W-2];
   wire [DLN_DESC_W-1:0] head_desc = head_beat[CELL_W+:DLN_DESC_W];
   wire [    CELL_W-1:0] head_cell = head_beat[CELL_W-1:0];
-  wire                  head_warm = head_desc[DLN_DESC_WARM];
+  wire                  head_warm = head_desc[DLN_DESC_DISCARD] && head_desc[DLN_DESC_WARM];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           1:0] in_fifo_count;  // the handshake alone is used
   /* verilator lint_on UNUSEDSIGNAL */

@@ -176,8 +176,10 @@ module dln_pmap_sym #(
 
   // UNREAD SYMBOLS
   // A discarded symbol is released without a readout, unless it is marked
-  // warm, whose carriers go through for the loops and end at fdi.
-  wire sym_unread = sym_desc_q[DLN_DESC_DISCARD] && !sym_desc_q[DLN_DESC_WARM];
+  // warm, whose carriers go through for the loops and end at fdi. A warm
+  // symbol reports no count mismatch, since no cell of it is output.
+  wire sym_warm = sym_desc_q[DLN_DESC_DISCARD] && sym_desc_q[DLN_DESC_WARM];
+  wire sym_unread = sym_desc_q[DLN_DESC_DISCARD] && !sym_warm;
   wire work_unread = fft_work_desc[DLN_DESC_DISCARD] && !fft_work_desc[DLN_DESC_WARM];
 
   // BANK SELECT
@@ -502,7 +504,7 @@ module dln_pmap_sym #(
               abort_pending_q <= 1'b0;
               sym_state_q     <= ST_ABORT;
             end else if (sym_c_q == 15'd0) begin
-              count_err   <= (sym_cells_q != 15'd0);
+              count_err   <= (sym_cells_q != 15'd0) && !sym_warm;
               sym_state_q <= ST_DRAIN;
             end else begin
               sym_state_q <= ST_RUN;
@@ -518,7 +520,7 @@ module dln_pmap_sym #(
             car_prbs_q       <= prbs_next_state;
             car_data_count_q <= car_count_next;
             if (car_last) begin
-              count_err   <= (car_count_next != sym_cells_q);
+              count_err   <= (car_count_next != sym_cells_q) && !sym_warm;
               sym_state_q <= ST_DRAIN;
             end
           end

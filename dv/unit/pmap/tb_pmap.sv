@@ -580,6 +580,7 @@ module tb_pmap;
   localparam int K_CFGERR = 4;
   localparam int K_WARM = 5;  // discarded but read out whole, never counted
   localparam int K_WARM_ABORT = 6;  // the same, taken back
+  localparam int K_WARM_MISMATCH = 7;  // the same, with a count mismatch that is not reported
 
   task automatic run_symbol(input int l, input bit p2, input int kind);
     beat_t beats[$];
@@ -599,11 +600,12 @@ module tb_pmap;
     logic [5:0] cause;
     logic [DLN_DESC_W-1:0] desc;
     sym_cfg_t c = cfg;
-    bit warm = (kind == K_WARM) || (kind == K_WARM_ABORT);
+    bit warm = (kind == K_WARM) || (kind == K_WARM_ABORT) || (kind == K_WARM_MISMATCH);
 
     // a warm symbol streams as a normal one
     if (kind == K_WARM) kind = K_NORMAL;
     if (kind == K_WARM_ABORT) kind = K_ABORT;
+    if (kind == K_WARM_MISMATCH) kind = K_MISMATCH;
     cell_tag = $urandom();
     ready_at_start = ready_percent;
     count = model_symbol(c, l, p2, cell_tag, beats);
@@ -714,12 +716,12 @@ module tb_pmap;
         end
         rate_checks++;
       end
-      if ((count_err_seen - start_count_err) != ((kind == K_MISMATCH) ? 1 : 0)) begin
+      if ((count_err_seen - start_count_err) != ((kind == K_MISMATCH && !warm) ? 1 : 0)) begin
         fail($sformatf(
              "symbol %0d: %0d count errors, expected %0d",
              sym_id,
              count_err_seen - start_count_err,
-             (kind == K_MISMATCH) ? 1 : 0
+             (kind == K_MISMATCH && !warm) ? 1 : 0
              ));
       end
       if ((cfg_err_seen - start_cfg_err) != ((kind == K_CFGERR) ? 1 : 0)) begin
@@ -881,7 +883,13 @@ module tb_pmap;
       if (kind_mix == K_MISMATCH && $urandom_range(2, 0) == 0) kind = K_MISMATCH;
       if (kind_mix == K_ABORT && $urandom_range(1, 0) == 0) kind = K_ABORT;
       if (kind_mix == K_DISCARD && $urandom_range(2, 0) == 0) kind = K_DISCARD;
-      if (kind_mix == K_WARM) kind = ($urandom_range(2, 0) == 0) ? K_WARM_ABORT : K_WARM;
+      if (kind_mix == K_WARM) begin
+        case ($urandom_range(3, 0))
+          0: kind = K_WARM_ABORT;
+          1: kind = K_WARM_MISMATCH;
+          default: kind = K_WARM;
+        endcase
+      end
       run_symbol(l, (l < np2), kind);
       l = l + (($urandom_range(4, 0) == 0) ? 2 : 1);
     end
