@@ -653,9 +653,11 @@ module dln_sync #(
       fl_done_q <= fl_last_q;
       if (fl_last_q) begin
         fl_pair_q <= 1'b1;
+        // A warm window of a frame still waiting for its verdict could be read
+        // with the bank before its adoption, so it is discarded unread.
         fl_desc_q <= {
           2'd0,
-          ds_warm_q,
+          ds_warm_q & ~fr_open[ds_bank_q],
           1'b0,
           ~ds_discard_q & fr_open[ds_bank_q],
           ds_pair_q,

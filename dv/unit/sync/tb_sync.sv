@@ -720,9 +720,13 @@ module tb_sync;
           "descriptor DISCARD %0d, output started %0d", d[25], out_started));
     check(d[26] == ((win_sym > np2) && prev_frame == win_frame && prev_sym == win_sym - 1),
           "descriptor CPPAIR flag");
-    check(d[29] == (d[25] && win_warm), $sformatf(
-          "%s: window of frame %0d symbol %0d WARM %0d, expected %0d", sc.name, win_frame, win_sym,
-          d[29], d[25] && win_warm));
+    // a warm window done before its frame's verdict and adoption is discarded unread
+    if (!(d[25] && win_warm && near(last_sample, release_at(win_frame), 2))) begin
+      bit warm_due = d[25] && win_warm && (last_sample >= release_at(win_frame));
+      check(d[29] == warm_due, $sformatf(
+            "%s: window of frame %0d symbol %0d WARM %0d, expected %0d", sc.name, win_frame, win_sym,
+            d[29], warm_due));
+    end
     check(d[31:30] == 2'd0 && !d[28], "descriptor reserved bits");
     if (!d[25]) windows_output++;
     warm_windows += d[29];
