@@ -102,7 +102,10 @@ expected preamble start, whether the start is confirmed, whether the verdict
 is known and whether the adoption is done. ``sync_open`` has one bit per bank
 that is high while that frame's symbols must be held, and ``sync_discard``
 one bit per bank whose frame ended tracking. A descriptor filled while its
-bank's bit of ``sync_open`` is high has DLN_DESC_HOLD set. ``sync_rate_valid`` pulses
+bank's bit of ``sync_open`` is high has DLN_DESC_HOLD set. A warm window
+(Symbols before the output in the specification) has both DLN_DESC_DISCARD
+and DLN_DESC_WARM set, and no hold, since a window done while its frame's
+bit of ``sync_open`` is high is not marked warm. ``sync_rate_valid`` pulses
 with ``sync_rate_est``, the residual rate to add to the rate word, before the
 first fill.
 
@@ -139,8 +142,10 @@ Carrier stream
 ``pm_carrier`` (``k``), ``pm_first``, ``pm_last`` and ``pm_desc``, constant over
 the symbol. A symbol taken back by ``fft_work_abort``, whether or not its
 readout had started, ends with one beat that has ``pm_abort`` and ``pm_last``
-high and no carrier. A symbol marked DISCARD gives no beat at all. ``pmap_count_err`` pulses
-when a symbol's data-cell count differs from its programmed count.
+high and no carrier. A symbol marked DISCARD gives no beat at all, unless it
+is also marked WARM, and then it streams like any other. ``pmap_count_err``
+pulses when a symbol's data-cell count differs from its programmed count,
+except for a warm symbol.
 
 The abort beat only ends the stream, and the drop is counted apart from it,
 because a stalled stream can hold one abort beat back while later buffers are
@@ -185,6 +190,9 @@ fdi pulses ``fdi_drop_sym`` with ``fdi_drop_cells`` per dropped symbol and
 pmap reports, the count mismatches that fdi finds and the symbols that fdi
 abandons after ``pmap_late``. From that pulse to the last beat of the symbol
 it names, fdi takes every beat in the cycle it is offered and writes none.
-A symbol it had not finished writing is counted at its last beat. A report from pmap in
+A symbol it had not finished writing is counted at its last beat. Between
+symbols fdi takes the beats of a warm symbol in the cycle they are offered,
+writes none, counts nothing and pulses no ``fdi_end``, since sync tagged no
+bank for it; an abandon that meets a warm symbol counts it neither. A report from pmap in
 the cycle of a mismatch drop is passed on one cycle later. Each ``*_cfg_err`` pulses when a unit
 refuses a configuration.

@@ -316,7 +316,8 @@ timing settles within the tolerance even when single peaks do not.
 
 The integer search takes at most two symbols, outputs no cells, and adds its
 result to the frequency word. Output starts with the first P2 symbol of the
-next frame.
+next frame. The symbols windowed in TRACK before it feed the tracking loops
+without output (Symbols before the output).
 
 Preambles in tracking
 ~~~~~~~~~~~~~~~~~~~~~
@@ -399,7 +400,65 @@ What a held symbol becomes:
    * - Still held when the fill of the next symbol completes
      - Dropped whole, OUT_DROP, CNT_DROP_SYM, CNT_DROP_CELL
 
-The symbols of the integer search (OFFSET) output no cells and are not held.
+The symbols of the integer search (OFFSET) and the warm symbols (below)
+output no cells and are not held.
+
+Symbols before the output
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A symbol is warm when its window begins in TRACK, after the first
+``sync_fe_update`` given in TRACK and before the window of the first P2
+symbol of the first output frame. That update is the first to carry the
+words with the integer search's result, so every warm window is filled with
+the final acquisition words. With TRK.SEARCH_ENABLE at 0 it is the first
+update after lock. The symbols windowed before it, those of the integer
+search among them, are discarded without a readout, and so is a warm window
+completed while its frame would still hold its symbols (Held symbols), since
+its bank may not be adopted yet. Since output starts at a
+frame's first P2 symbol, the warm symbols are the rest of the frame in which
+TRACK began, and they are never the first P2 symbol of a frame.
+
+A warm symbol is transformed and read out whole at the full rate through
+pilot marking and channel estimation, so the tracking loops and the
+pilot-based MER measure pairs from it as from an output symbol (Loop pilots
+and pairs). Its cells reach the de-interleaver, which takes them at one a
+cycle whatever the output does and discards them. Channel estimation keeps
+the pilots of warm symbols in its grid, and the first output frame's first P2
+symbol re-initializes the grid as every P2 symbol does.
+
+A warm symbol counts nowhere:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter or flag
+     - Warm symbol
+   * - CNT_SYM_OUT
+     - Not counted, since no beat of it is output
+   * - CNT_DROP_SYM, CNT_DROP_CELL, OUT_DROP
+     - Not counted, also when its buffer is taken back by the next fill or
+       its readout is found late (Readout through a stall)
+   * - CNT_MISMATCH, MISMATCH
+     - Not counted when its data-cell count differs from CELLS
+   * - CFG_ERR
+     - Set with its cause for a configuration beyond a build limit, as for
+       any symbol; the symbol then gives no pilot
+   * - MER, loss of lock
+     - Its pairs are measured and count toward MER_CTRL's averaging and
+       loss count
+   * - Shadow banks
+     - It carries the bank of its frame but keeps no bank in use
+
+The warm symbols belong to one frame whose bank is adopted into again only
+at the start of the second output frame, a whole frame after the last warm
+window, and the readout of a warm symbol ends within a symbol of its window.
+No adoption therefore reaches a bank that a warm symbol still reads.
+
+A software reset in the middle of the warm symbols clears them with every
+other in-flight symbol, and nothing is counted. When tracking ends in the
+middle of them, no further window is filled, the warm symbols whose windows
+are complete finish their readout and are discarded as above, and they give
+no pair, because the loops measure pairs only in TRACK.
 
 Decode time
 ~~~~~~~~~~~
@@ -478,11 +537,14 @@ mantissa with the symbol's exponent (Internal formats).
 
 A pair is two data symbols ``l-1`` and ``l`` of one frame, with
 ``l > NP2``, whose windows were filled one after the other in TRACK and which
-were both read out whole. A pair is skipped, and changes neither the words nor
-the MER, when it spans a preamble (so the first data symbol of a frame is
-never the second of a pair), when either symbol was dropped, discarded or cut
-short, when the two symbols use different shadow banks, or when their
-exponents differ by more than 2. Window moves take
+were both read out whole. Warm symbols (Symbols before the output) are read
+out whole and form pairs among themselves. A pair is skipped, and changes
+neither the words nor the MER, when it spans a preamble (so the first data
+symbol of a frame is never the second of a pair), when either symbol was
+dropped, discarded without a readout or cut short, when the two symbols use
+different shadow banks, or when their exponents differ by more than 2. A
+warm symbol and an output symbol are never a pair, since the first output
+symbol is a P2 symbol. Window moves take
 effect only before a frame's first P2 symbol, so no pair spans one. P2
 symbols are never part of a pair.
 
@@ -634,8 +696,14 @@ symbols the span at lock is three or four frames, so the estimate is
 nonzero at 32K, and at 16K with long frames, and is 0 at 8K and below. A
 lower floor would let the twelve-tap jitter alone read as 28 ppm at 8K on a
 channel with no clock offset. Where the estimate is 0 the rate loop starts
-from the whole clock offset, and the first frames' cells may miss the MER
-figure while it pulls in. A longer span would need more acquisition
+from the whole clock offset and pulls in on the pairs of the warm symbols
+(Symbols before the output), then on those of the first output frame. The
+loops settle in about 8 to 10 pairs, so the first output frame's cells may
+miss the MER figure when the warm symbols give fewer pairs. Until the rate
+loop has pulled in, the symbol timing drifts with the clock offset, and the
+preamble arrival takes that drift out only at the end of its next averaging
+block (TRACK[19:16]), so the output frames up to that move may also miss the
+MER figure. A longer span would need more acquisition
 time: at 4K with frames of about 30,000 samples, a 5 ppm estimate on the
 twelve-tap channel needs about 20 frames of preamble starts.
 
@@ -709,7 +777,8 @@ Statistics
 ~~~~~~~~~~
 
 CNT_SYM_OUT counts the output beats with ``m_axis_tlast`` high that are
-taken, one per symbol output whole. CNT_FRAMES counts the frame starts
+taken, one per symbol output whole. Warm symbols output nothing and are
+never counted. CNT_FRAMES counts the frame starts
 confirmed in TRACK (Preambles in tracking), and CNT_PRE_MISS those of them
 confirmed with no preamble detected.
 
@@ -881,7 +950,10 @@ one carrier per 2 cycles. At the first sample where the check holds, symbol
 - Each abandoned symbol sets IRQ_STATUS bit OUT_DROP, adds one to
   CNT_DROP_SYM and adds its programmed cell count to CNT_DROP_CELL.
 
-A symbol is checked only while its own readout runs, so a stall that ends
+A warm symbol (Symbols before the output) that is abandoned, or that is
+still in the de-interleaver's input when a later symbol is abandoned, is
+taken and discarded in the same way but sets no flag and counts nothing. A
+symbol is checked only while its own readout runs, so a stall that ends
 before the check holds drops nothing. A symbol whose programmed cell count
 (CELLS) is 0 is never abandoned.
 
@@ -1217,7 +1289,8 @@ live copy into a bank. Adoptions happen:
 A bank is in use while a symbol that carries it has not ended. A symbol ends
 when the de-interleaver has taken its last cell into the cell buffer, when it
 is dropped (counted in CNT_DROP_SYM), when its configuration is refused, or
-when it is discarded. An adoption into a bank in use waits
+when it is discarded. A warm symbol is discarded at its window and so never
+keeps its bank in use (Symbols before the output). An adoption into a bank in use waits
 until the bank is free, and the held symbols of the new frame wait with it.
 If they are still held when the next fill completes, they are dropped and
 counted as drops (Held symbols, above). A cell is never read with another
@@ -1355,7 +1428,8 @@ keeps every register, counter, status bit and table. The APB port keeps
 working. An output beat already offered stays offered until taken.
 
 The symbols that a software reset clears are not drops: CNT_DROP_SYM,
-CNT_DROP_CELL and OUT_DROP do not count them. CNT_SYM_OUT counts ``tlast``
+CNT_DROP_CELL and OUT_DROP do not count them, and neither do warm symbols
+(Symbols before the output). CNT_SYM_OUT counts ``tlast``
 beats taken at the port, so a symbol cleared before its last beat is not
 counted. Whether a frame start in TRACK whose preamble window is still open at
 the software reset counts in CNT_FRAMES is left open.

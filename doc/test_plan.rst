@@ -35,7 +35,8 @@ Unit tests
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, rate estimates,
-       and a rate of 0 from jittered peaks
+       a rate of 0 from jittered peaks, and the warm mark on the windows in
+       TRACK before the first output frame
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
@@ -45,8 +46,10 @@ Unit tests
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
-       check at the fill sample the specification gives (DR-14), and the
-       mark on the first symbol streamed after a P2 symbol dropped unread
+       check at the fill sample the specification gives (DR-14), the
+       mark on the first symbol streamed after a P2 symbol dropped unread,
+       and warm symbols read out whole, taken back or mismatched without a
+       drop or a count error
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts; the time
@@ -67,7 +70,8 @@ Unit tests
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
        symbols abandoned after a late readout taken at full rate under a
-       stalled output (DR-14)
+       stalled output (DR-14), and warm symbols taken at full rate under a
+       stalled output with no output, drop or symbol end
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks, resets
