@@ -412,11 +412,11 @@ symbol of the first output frame. That update is the first to carry the
 words with the integer search's result, so every warm window is filled with
 the final acquisition words. With TRK.SEARCH_ENABLE at 0 it is the first
 update after lock. The symbols windowed before it, those of the integer
-search among them, are discarded without a readout, and so is a warm window
-completed while its frame would still hold its symbols (Held symbols), since
-its bank may not be adopted yet. Since output starts at a
-frame's first P2 symbol, the warm symbols are the rest of the frame in which
-TRACK began, and they are never the first P2 symbol of a frame.
+search among them, are discarded without a readout. So is a warm window
+completed while its frame would still hold its symbols (Held symbols),
+because its bank may not be adopted yet. Output starts at a frame's first P2
+symbol, so the warm symbols are the rest of the frame in which TRACK began,
+and none of them is the first P2 symbol of a frame.
 
 A warm symbol is transformed and read out whole at the full rate through
 pilot marking and channel estimation, so the tracking loops and the
@@ -442,7 +442,7 @@ A warm symbol counts nowhere:
      - Not counted when its data-cell count differs from CELLS
    * - CFG_ERR
      - Set with its cause for a configuration beyond a build limit, as for
-       any symbol; the symbol then gives no pilot
+       any symbol. The symbol then gives no pilot.
    * - MER, loss of lock
      - Its pairs are measured and count toward MER_CTRL's averaging and
        loss count
