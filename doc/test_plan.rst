@@ -271,11 +271,11 @@ cause in ``dv/known_failing.list``. For the failure cases the test prints the
 MER of the P2 and of the data symbols of every output frame, and
 ``+BACKOFF`` sets a window backoff without changing the draw.
 
-The specification does not say where the window sits on a dispersive channel
-without a backoff, while the reference receiver windows on the first path. On
-the profiles the test therefore compares the core with a receiver whose
-timing the specification does not promise, which is stricter than the
-specification states.
+The specification places every window a fixed advance plus the backoff
+before the symbol timing (FFT window). The reference receiver windows at the
+first useful sample less the backoff, without the advance, so on a channel
+whose delay spread fits the guard the two windows differ only by a phase
+slope that both channel estimates remove.
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
@@ -314,8 +314,9 @@ samples late on the profiles, and without the backoff the window then takes
 the first samples of the next symbol's guard. With the backoff the window
 stays in the part of the guard that the longest echo (137 samples) leaves
 clean. The reference receiver places its window at the first useful sample
-less the same backoff, which is where the core places it with exact timing,
-so both estimate the same phase slope across the band. The estimator runs
+less the same backoff. The core's window sits a further fixed advance
+earlier (FFT window in the specification), which adds a phase slope across
+the band that its channel estimate removes. The estimator runs
 (``top_chest_*``) on the profiles use the same backoff.
 
 The runs above leave TRK at its reset value, so any carrier residual that

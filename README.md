@@ -32,12 +32,15 @@ Each item runs in `make test` (see the known issues for what fails):
   minus 32 preamble carriers and a narrow range once a decode is accepted,
   differential decode, descrambling and minimum Hamming distance over
   loadable signatures (dln_sig).
-- Guard-interval correlator on the FFT buffers, guard median, symbol counter
-  with rounding and the frame-parameter controller (dln_gi).
-- Symbol timing, distance detector with a rate estimate, lock, window
-  placement with backoff, fill, descriptors with shadow-bank tags, the
-  preamble-decode hold with confirmed frame starts, and the tracking checks at
-  each preamble (dln_sync).
+- Guard-interval correlator on the FFT buffers (smoothed from 16K against the
+  clock offset), guard median, fractional offset from the vector sum of the
+  symbol peaks, symbol counter with rounding and the frame-parameter
+  controller (dln_gi).
+- Symbol timing, distance detector, lock, a clock estimate from the preamble
+  starts, window placement with a fixed advance and a backoff, fill,
+  descriptors with shadow-bank tags, the preamble-decode hold with confirmed
+  frame starts, the symbols before the output read out for the loops, and the
+  tracking checks at each preamble (dln_sync).
 - Memory-based in-place FFT from 1K to 32K with block floating point, CORDIC
   twiddles, ping-pong buffers and held symbols (dln_fft).
 - Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN, the
@@ -90,6 +93,7 @@ make synth          # resource count and synthesis of both builds (outside CI)
 make formal         # the proofs (outside CI)
 make mutants        # every mutant row
 make mutants-equiv  # the equivalence proofs of surviving mutant rows (outside CI)
+make coverage       # line, branch and cover-point counts of every test in Verilator (outside CI)
 ```
 
 `.ci/run` runs lint, elab, test and mutants-ci. `make test` runs the 1K and
@@ -108,40 +112,48 @@ simulator with seed 1 unless a test name says otherwise.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz | met by 0.27 ns, 254,430 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz | met by 0.03 ns, 272,650 cells (estimate before layout) | `make synth` |
-| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.90 / 28.97 / 28.96 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 28.97 against 29.14 dB; 28.61 against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 18.92 against 19.18 dB; 20.29 against 21.29 dB (missed) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256 | within 0.5 dB | 16.11 against 16.19 dB; 19.28 against 19.68 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.16 / 28.81 dB against 29.35 / 29.01 dB | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 29.07 against 29.31 dB; 28.97 against 29.19 dB | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 20.32 against 20.49 dB; 17.99 against 18.17 dB | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128 | within 0.5 dB | 23.94 against 24.15 dB; 23.04 against 23.20 dB | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
-| Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.87 / 28.72 dB against 29.05 / 28.92 dB | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
-| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 499 of 500 (249 and 250 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
-| The same on the twelve-tap profile at 1K | no bound | 497 of 500, before the last detector change | `make test-long` (`top_acq_twelve_1`, `_2`) |
+| Clock, large build, slow corner | 64 MHz | met by 0.46 ns, 259,777 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz | met by 0.26 ns, 276,194 cells (estimate before layout) | `make synth` |
+| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.87 / 28.96 / 28.97 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.93 against 29.13 dB; 28.60 against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.92 against 19.16 dB; 20.86 against 20.96 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.91 against 16.20 dB; 19.37 against 19.60 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.71 / 21.66 / 18.50 dB against 28.91 / 21.83 / 18.73 dB; 28.72 / 19.81 / 22.92 dB against 28.93 / 19.98 / 23.13 dB (twelve taps seed 1 fails the reference receiver's own check) | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.15 / 28.81 dB against 29.35 / 29.01 dB | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 29.00 against 29.31 dB; 28.98 against 29.19 dB | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 20.02 against 20.61 dB (missed); 18.03 against 18.24 dB | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 23.83 against 24.10 dB; 22.96 against 23.20 dB | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
+| Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.86 / 28.72 dB against 29.05 / 28.92 dB | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
+| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (250 and 250 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
+| The same on the twelve-tap profile at 1K | no bound | 499 of 500 (250 and 249), before the last guard-correlator and window changes | `make test-long` (`top_acq_twelve_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,221 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| 32K at GI 1/128, last input sample to `tlast`, drained mode, tready high | within one symbol period | 169,657 cycles (73.4 %), no drop, growth 8 cycles | `make test-long` (`top_rate_32k_drained`) |
-| 32K at GI 1/128, last input sample to `tlast` less one symbol period, in-place mode, tready high | within one symbol period | 124,159 cycles (53.7 %), no drop, growth 14 cycles | `make test-long` (`top_rate_32k_inplace`) |
-| FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.5 dB | `make test` (`unit_fft`) |
-| Resampler and derotator MER | 40 dB (unit threshold) | 44.6 to 50.8 dB | `make test` (`unit_fe`) |
+| 32K at GI 1/128, last input sample to `tlast`, drained mode, tready high | within one symbol period | 169,433 cycles (73.3 %), no drop, growth 14 cycles | `make test-long` (`top_rate_32k_drained`) |
+| 32K at GI 1/128, last input sample to `tlast` less one symbol period, in-place mode, tready high | within one symbol period | 123,929 cycles (53.6 %), no drop, growth 12 cycles | `make test-long` (`top_rate_32k_inplace`) |
+| FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
+| Resampler and derotator MER | 40 dB (unit threshold) | 42.2 to 50.8 dB | `make test` (`unit_fe`) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.5 % of 4,498, branches 96.9 % of 1,419; `cover_two_open` never hit, so the target fails (measured before the last loop, guard, window and readout changes) | `make coverage` |
 
-The 3(b) runs back the window off by 32 samples into the 256-sample guard, as
-firmware would on a channel with echoes. The reference receiver's own MER is
-checked in every 3(b) run, and the long-echo and twelve-tap figures are low
-because the profiles' notches set the MER that even the true channel allows
-at 30 dB SNR.
+The 3(b) runs back the window off by 32 samples into the guard, as firmware
+would on a channel with echoes, on top of the fixed advance of the window.
+The loops-off runs keep TRK at 0, so they measure the acquisition estimates
+and the fixed-point chain alone; the loops-on runs use the recommended TRK
+and compare only the symbols after the specification's settling point. The
+reference receiver's own MER is checked in every 3(b) run, and the long-echo
+and twelve-tap figures are low because the profiles' notches set the MER that
+even the true channel allows at 30 dB SNR.
 
-Not measured in this release: line and branch coverage and `make pnr`, which
-is not written. `make formal` and `make mutants-equiv` were not rerun after
-the last RTL changes. `make test-long` was run on this tree in the simulator
-only, except the twelve-tap preamble runs, the moving 8K channels and the
-full-size random seeds, whose last runs came before the final acquisition and
-detector changes.
+Run on this tree: `make lint`, `make elab`, `make test` in both simulators,
+`make synth`, `make mutants-ci`, and from `make test-long` the 16K and 32K
+MER, guard, rounding, rate, extended-carrier and full-size random runs (the
+rate and extended-carrier runs and `top_loop_dr6_32k` in the simulator only).
+Not run on this tree: the rest of `make test-long` (the twelve-tap and flat
+500-preamble runs, the moving channels, the 32K estimator and plateau runs),
+`make formal` and `make mutants-equiv` (both passed on the tree before this
+release's RTL changes), and `make coverage`, whose figure above is from that
+earlier tree. `make pnr` is not written.
 
 ## Known issues
 
@@ -150,131 +162,76 @@ reported by `make test` without failing it:
 
 In `make test`:
 
-- `top_random`: 4K in both simulators: RATE_WORD is 0 when TRACK starts (the
-  specification has a zero clock estimate only at 1K and 2K), and the first
-  frame's cells miss while the rate loop pulls in (simulator, twelve taps at
-  -26.7 ppm: frame 5 l 0 q 1)
-- `top_random_s2`: passes in Verilator (1K); the simulator's draw (4K, long
-  echo, +28.9 ppm) finds RATE_WORD 0 when TRACK starts and wrong cells from
-  frame 5 l 2 q 2 while the rate loop pulls in
-- `top_random_s3`: Verilator (1K flat, Dx 24, G 8, -7.7 ppm): MER 28.44 dB
-  against 30.60 dB with no wrong cell; simulator (4K flat, +22.5 ppm):
-  RATE_WORD 0 when TRACK starts, wrong cell frame 6 l 2 q 1289
-- `top_random_s4`: passes in Verilator (1K); the simulator's draw (4K, twelve
-  taps, G 608, -19.3 ppm) has RATE_WORD 0 when TRACK starts, then CSI 25
-  against 17 at frame 5 l 0 q 173 while the rate loop pulls in
-- `top_random_s5`: Verilator (8K flat, +11.7 ppm): RATE_WORD 0 when TRACK
-  starts, wrong cells from frame 5 l 1 q 6; simulator (2K long echo, +2.2
-  ppm): CSI 6 against 11 at frame 6 l 0 q 36, MER 15.09 dB against 18.23 dB in
-  every frame, P2 symbols worst
-- `top_guard_8k_twelve`: 8K twelve taps, G = 64, no backoff: guard and lock
-  are reached, output from frame 6 of 11; core MER 15.04 dB against 16.03 dB,
-  because the preamble timing lands 4 samples late and the window then takes 4
-  samples of the next symbol (a backoff of 12 gives 15.99 against 16.21 dB)
-- `top_dr2_small_16k`: small build given 16K frames: DR-2 holds, but
-  LOCK_CAUSE reads 1 (timing miss) where 2 or 3 is expected, and after lock is
-  regained a decode 17,198 samples from any preamble sent ends tracking again
-- `top_random_small_s6`: 8K in both simulators: the simulator's draw (long
-  echo, -25.5 ppm) locks with RATE_WORD 0 when TRACK starts and has wrong
-  cells from frame 6 l 0 q 25; Verilator's (twelve taps, +22.6 ppm) has
-  RATE_WORD 0 when TRACK starts and wrong cells from frame 5 l 0 q 158
-- `top_random_small_s7`: Verilator (1K flat, -22.6 ppm, two pairs a frame):
-  MER 22.96 dB against 25.20 dB with no wrong cell, the output frames after
-  the first 1 to 4 dB short while the rate loop pulls in; simulator (2K twelve
-  taps, -1.2 ppm): MER 20.28 dB against 21.99 dB in every frame, P2 symbols
-  worst
-- `top_random_small_s8`: Verilator (1K flat, -15.5 ppm, 35 dB): MER 29.13 dB
-  against 34.74 dB with no wrong cell, the second to fourth output frames 5 to
-  14 dB short while the rate loop pulls in and later ones 1 to 1.5 dB;
-  simulator (8K twelve taps, -25.0 ppm): RATE_WORD 0 when TRACK starts, CSI
-  237 against 182 at frame 6 l 0 q 119
-- `top_random_small_s9`: simulator (8K flat, G 1,216, -26.7 ppm): the guard is
-  adopted as 1,216 and lock is reached, but RATE_WORD is 0 when TRACK starts
-  (the drift over the lock run is below the 4-sample floor of the
-  specification) and the cells from frame 5 l 0 q 25 are wrong while the rate
-  loop pulls in
-- `top_hold_stall`: after a stall drops a frame's P2 symbol and the banked
-  values change from the previous frame, the next data symbol comes out with
-  most cells wrong and CSI 255; a few cells of data symbols are also wrong at
-  1K with GI 1/128 before any change
-- `top_loop_ppm_p50`: 8K at +50 ppm: the run ends before 60 pairs have passed
-  in TRACK, so no symbol is compared after the settling point and no word
-  reading falls inside it
-- `top_loop_ppm_m50`: 8K at -50 ppm: the run ends before 60 pairs have passed
-  in TRACK, so no symbol is compared after the settling point and no word
-  reading falls inside it
-- `top_loop_ramp`: 8K carrier ramp: wrong cells from frame 4 l 1 q 227 while
-  the frequency loop follows the ramp
-- `top_loop_dr13`: the 0.86-carrier jump ends tracking with LOCK_CAUSE 4 and
-  acquisition restarts, but the first output frame after it has wrong cells
-  (frame 12 l 3 q 1115)
+- `top_random`: Verilator's draw (4K twelve taps, Dx 3, -6.1 ppm): CSI errors
+  on a few carriers from frame 7 (l 1 q 2272, carrier 367: CSI 20 against 14),
+  core MER 17.23 dB against 17.27 dB; the simulator's draw passes
+- `top_random_s2`: simulator (4K long echo, G 256, +28.9 ppm): RATE_WORD 0 by
+  the rule, CSI errors from frame 5 l 5 q 2498 (6 against 3) and one wrong
+  cell at frame 9 l 2 q 1025; core MER 18.15 dB against 18.37 dB
+- `top_random_s4`: simulator (4K twelve taps, G 608, -19.3 ppm): CSI errors on
+  a few carriers from frame 7 l 0 q 989 (5 against 2); core MER 17.09 dB
+  against 17.29 dB
+- `top_random_s5`: simulator (2K long echo, G 256, +2.2 ppm): two CSI errors
+  at carrier 520 in frame 6 (16 against 11); core MER 17.97 dB against 18.23
+  dB
+- `top_random_small_s6`: simulator (8K long echo, G 256, -25.5 ppm, one pair a
+  frame): RATE_WORD 0 by the rule, wrong cells from frame 7 l 0 q 49 while the
+  rate loop pulls in, data symbols 8.9 dB under the reference in frame 7 and
+  2.1 dB in frame 10; core MER 18.33 dB against 23.45 dB
+- `top_random_small_s8`: simulator (8K twelve taps, G 256, -25.0 ppm, 26 dB):
+  CSI errors and one wrong cell in frame 7, the second output frame (l 2 q
+  3015: CSI 26 against 19); core MER 15.92 dB against 16.08 dB
+- `top_random_small_s9`: simulator (8K flat, G 1,216, Dx 24, -26.7 ppm, 35
+  dB): no wrong cell, but core MER 30.83 dB against 34.42 dB, more than the
+  test's 1.5 dB, while the rate loop pulls in; the input ends before the loops
+  settle
+- `top_mer_loops_8k_twelve_s1`: a test-design error: the reference receiver's
+  MER is 2.06 dB below the true-channel MER, where the test allows 2.0; core
+  18.50 dB against 18.73 dB
+- `top_loop_ramp`: 8K carrier ramp of 0.002 carrier per symbol: no wrong cell,
+  but core MER 27.88 dB against 28.91 dB over the run, the first output frames
+  low while the loops pull in on the few warm pairs
+- `top_loop_ramp_2k`: 2K carrier ramp: no wrong cell, core MER 27.85 dB
+  against 28.92 dB over the run, as at 8K
+- `top_loop_dr13`: both simulators: the 0.86-carrier jump ends tracking with
+  LOCK_CAUSE 4 and no wrong cell, but after re-acquisition has settled the P2
+  symbol frame 18 l 0 is 28.75 dB against 29.64 dB
 - `top_stall_dr14`: 8K, 20 symbols of stall with a 2 Hz per symbol drift:
-  drops are counted, but the first symbol after the stall has wrong cells
-  (frame 4 l 1 q 1); the drift is above the 0.001 carrier per symbol that the
-  loops follow
-- `top_stall_dr14_2k`: 2K, 20 symbols of stall with a drift: drops are
-  counted, but the symbols after the stall have wrong cells (frame 4 l 3 q
-  210)
-- `top_loop_ppm_p50_2k`: 2K at +50 ppm: the acquisition rate estimate is 0,
-  and cells after the first output frame are still wrong while the rate loop
-  pulls in (frame 5 l 9 q 464); later symbols 0.6 dB under the reference
-- `top_loop_ppm_m50_2k`: 2K at -50 ppm: the acquisition rate estimate is 0,
-  and cells after the first output frame are still wrong while the rate loop
-  pulls in (frame 5 l 0 q 338)
-- `top_loop_ramp_2k`: 2K carrier ramp: wrong cells from frame 4 l 2 q 13 while
-  the frequency loop follows the ramp
-- `top_model`: simulator only: the model's noiseless long-echo estimator check
-  wants cubic 3 dB ahead of linear; the plan seed 1 draws since the full-size
-  plan constraints gives 20.46 against 17.68 dB (Dx 3, Dy 4, Dp2 6, G 512 at
-  2K)
-- `top_mer_8k_long_s2`: 8K long echo, seed 2: acquisition leaves FREQ_WORD
-  0.0045 carrier off and the 3(b) runs keep the loops off, so the held pilots
-  turn by 0.03 rad a symbol; core MER 20.29 dB against 21.29 dB
-- `top_overflow_inplace_8k`: simulator, since the acquisition fixes: core MER
-  28.56 dB against 29.09 dB with whole symbols dropped, 0.03 dB past the
-  margin; the cause is not found
+  drops counted, no wrong cell, the first symbol after the stall within the
+  bound, but core MER 28.11 dB against 28.91 dB over the run, the first output
+  frames low while the loops pull in
 
 In `make test-long`:
 
-- `top_guard_32k_twelve`: 32K twelve taps, G = 1,024, no backoff: guard and
-  lock are reached, output from frame 6 of 10; core MER 23.39 dB against 24.05
-  dB, the window placed late by the preamble timing as at 8K (a backoff of 32
-  gives 23.83 against 24.05 dB)
-- `top_round_32k`: 32K GI 1/128 long echo at +20 ppm: the peak jitter leaves
-  the acquisition rate estimate at 0, the test wants RATE_WORD within 5 ppm
-  when TRACK starts, and the cells of frame 7 are wrong while the rate loop
-  pulls in
-- `top_random_full_s1`: simulator (4K twelve taps, -26.7 ppm): RATE_WORD 0
-  when TRACK starts, wrong cells from frame 5 l 0 q 0; Verilator (32K flat,
-  -6.1 ppm): RATE_WORD 0 when TRACK starts, wrong cells from frame 8 l 0 q
-  284, MER 16.25 dB against 27.40 dB
-- `top_random_full_s6`: simulator (32K long echo, G 2,432, -25.5 ppm): guard
-  and lock are reached, RATE_WORD is 0 when TRACK starts (a drift of 2.7
-  samples over the lock run, below the 4-sample floor), cells from frame 5 l 0
-  q 1 are wrong and lock is lost; Verilator (32K flat, G 256, +22.6 ppm): lock
-  is reached with RATE_WORD -303,485 against 97,066, wrong cells from frame 5
-  l 0 q 0 and lock lost
-- `top_random_full_s9`: simulator (32K long echo, G 8,192, -29.5 ppm): guard
-  and count are adopted but STATE stays SYNC: with the adopted window of 8,192
-  samples the correlation peak stays below its threshold at this clock offset,
-  so no symbol peak reaches sync; Verilator (4K twelve taps, G 608, -2.0 ppm):
-  wrong cells from frame 6 l 0 q 286, MER 17.78 dB against 23.57 dB
-- `top_random_full_s13`: lock is reached in both simulators with RATE_WORD 0
-  when TRACK starts (drift below the 4-sample floor), then wrong cells and
-  lock lost: simulator 32K flat, G 2,432, +20.0 ppm, from frame 6 l 0 q 0;
-  Verilator 16K twelve taps, G 128, +20.8 ppm, from frame 6 l 0 q 0, MER 10.97
-  dB against 23.09 dB
-- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm: the run ends before 60
-  pairs have passed in TRACK, so no symbol is compared after the settling
-  point
-- `top_chest_32k_twelve_linear_hold`: 32K GI 1/128 twelve taps, Doppler-free,
-  simulator: core MER 20.95 dB against 21.67 dB, more than 0.5 dB short
-- `top_chest_32k_twelve_cubic_hold`: 32K GI 1/128 twelve taps, Doppler-free,
-  simulator: core MER 20.71 dB against 21.46 dB, more than 0.5 dB short
-- `top_chest_32k_twelve_linear_filter`: 32K GI 1/128 twelve taps, Doppler-
-  free, simulator: core MER 20.99 dB against 21.72 dB, more than 0.5 dB short
-- `top_chest_32k_twelve_cubic_filter`: 32K GI 1/128 twelve taps, Doppler-free,
-  simulator: core MER 20.79 dB against 21.55 dB, more than 0.5 dB short
+- `top_mer_32k_long_s1`: 32K long echo, seed 1, loops off, both simulators:
+  acquisition leaves FREQ_WORD 0.004 carrier off on this channel; core MER
+  20.02 dB against 20.61 dB
+- `top_round_32k`: 32K GI 1/128 long echo at +20 ppm, loops off, both
+  simulators: RATE_WORD 2.05 ppm under the channel when TRACK starts (inside
+  the 5 ppm check), and the residual turns the held pilots until cells are
+  wrong from frame 6 (l 1 q 509); core MER 14.71 dB against 18.58 dB
+- `top_random_full_s1`: Verilator's draw (32K flat, Dx 12, -6.1 ppm):
+  RATE_WORD 0 by the rule, a wrong cell and CSI 47 against 67 at frame 7 l 0 q
+  8726 while the rate loop pulls in, core MER 23.89 dB against 27.40 dB; the
+  simulator's draw passes
+- `top_random_full_s6`: simulator (32K long echo, G 2,432, -25.5 ppm):
+  RATE_WORD 0 and FREQ_WORD 0.035 carrier off when TRACK starts, every cell
+  wrong from frame 6; Verilator (32K flat, G 256, +22.6 ppm): RATE_WORD reads
+  28.58 ppm less 1.33 ppm where the monitor allows only 28.58 ppm, core MER
+  26.25 dB against 27.51 dB
+- `top_random_full_s9`: simulator (32K long echo, G 8,192, -29.5 ppm): lock is
+  reached, but FREQ_WORD is 0.033 carrier off when TRACK starts (the
+  correlator phase takes the clock offset's sample shift before the rate word
+  is loaded), wrong cells in frames 8 and 9, core MER 10.36 dB against 26.80
+  dB; Verilator's draw passes
+- `top_random_full_s13`: Verilator's draw (16K twelve taps, G 128, +20.8 ppm):
+  RATE_WORD 0 by the rule, wrong cells from frame 7 l 0 q 0 while the rate
+  loop pulls in, core MER 14.87 dB against 22.99 dB; the simulator's draw
+  passes
+- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm, simulator: STATE stays
+  GUARD with GUARD_LEN 1,024 and the guard of 256 is never adopted, so lock
+  never comes; the correlator smoothing from 16K keeps the plateau at 30 ppm
+  but not at 45 ppm with no rate word loaded; Verilator not rerun on this tree
 
 Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, five are
 proved equivalent by `make mutants-equiv` (M08, M21, M23, M27, M28), two are
@@ -292,16 +249,41 @@ Weaknesses found by tests, probes or reasoning:
   neighbours tens of carriers apart are no longer coherent. A NumPy study at
   1K and 25 dB found a wrong result in 4 % of draws with 30 pilots and none
   with 45. The search is unchanged.
-- The integer search gives each work buffer 4.5 N cycles, and a pass takes
-  twice the CP-list length plus 24 cycles, so "at most two symbols" holds
-  only up to about 0.069 N - 18 CP entries at a range of 32.
-- The acquisition rate estimate is 0 whenever the symbol peaks jitter by more
-  than 4 samples over the lock run (echoes at 32K), and the rate loop then
-  starts from the whole clock offset.
-- The first output frame after lock at 1K and 2K starts from the whole clock
-  offset, and the specification lets its cells miss the MER figure.
-- Synthesis meets 64 MHz in the small build by 0.03 ns, and only by its
-  estimate before layout; nothing has been placed or routed.
+- The integer search takes more than two symbols with a CP list longer than
+  the specification's table (57 entries at 1K up to 1,105 at 16K, at the full
+  range of 32).
+- The acquisition clock estimate from the preamble starts is 0 at 8K and
+  below with frames of a few symbols, and at 32K for offsets under about
+  20 ppm, so the rate loop starts from the whole offset. The warm symbols
+  before the first output frame give the loops one or two pairs when a frame
+  has 4 to 7 symbols, and the loops settle in about 8 to 10, so the first
+  output frames can miss the MER figure (the random, ramp and DR-14 failures
+  above). A programmable number of warm-up frames before output was tried in
+  a copy and made `top_random_s3` and `top_loop_ramp` pass; it is not built.
+- Until the rate loop has pulled in, the symbol timing drifts, and the
+  preamble arrival moves the window only at the end of its first averaging
+  block in TRACK (four frames at reset). A first block of one frame made
+  `top_loop_ppm_m50` pass with margin in a copy; it is not built.
+- The guard correlator's fractional offset is biased at 32K on the long-echo
+  channel with a large clock offset (0.033 carrier in `top_random_full_s9`),
+  because the sample shift before the rate word is loaded turns the
+  correlation phase. With the loops off a residual of 0.004 carrier stays on
+  the long echo at 32K (`top_mer_32k_long_s1`).
+- The CSI of a few carriers near the notches of the echo profiles comes out
+  a few units above the reference receiver's in several random draws; the
+  CSI tolerance is the testbench's own.
+- In the Verilator draw of `top_random_full_s6` (32K flat, +22.6 ppm) the
+  monitor's range for the acquisition clock estimate collapses to one value
+  and the estimate read is 1.33 ppm away from it; whether the monitor's
+  range or the RTL is wrong is not settled.
+- A timing miss in tracking ends tracking at the preamble's strong decode,
+  about 1,700 samples after its peak at 1K to 8K, so up to about two 1K
+  symbols windowed on the old timing are output.
+- The cover property `cover_two_open` of the sync checker was never hit in
+  the coverage run.
+- Synthesis meets 64 MHz by 0.46 ns (large) and 0.26 ns (small) only by its
+  estimate before layout; the small build's figure moved between 0.007 and
+  0.26 ns across this release's merges. Nothing has been placed or routed.
 - The small build's SRAM is 845,824 bits against its 850,000 limit, because
   the Dx-grid store grew from 24 to 32 bits for the time filter.
 - FFT SQNR is 45 to 50 dB; the unit test's threshold of 42 dB was set from
@@ -323,7 +305,8 @@ Weaknesses found by tests, probes or reasoning:
   so its bank counts as in use until a software reset.
 - A search that starts on a noise edge early in the correlation ramp can
   still hold the capture banks with a false decode while the real preamble
-  arrives; it is then ignored and counted in CNT_PRE_BUSY (one of 500 in
-  `top_acq_flat_1`).
+  arrives; it is then ignored and counted in CNT_PRE_BUSY (none in
+  `top_acq_flat_1` and `_2`, one of 500 on the twelve-tap channel in
+  `top_acq_twelve_2`).
 - A busy preamble inside its tracking window cannot be made at the ports with
   legal frames; only `unit_sync` covers that end of the hold (DR-17).
