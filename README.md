@@ -148,7 +148,7 @@ even the true channel allows at 30 dB SNR.
 Run on this tree: `make lint`, `make elab`, `make test` in both simulators,
 `make synth`, `make mutants-ci`, and from `make test-long` the 16K and 32K
 MER, guard, rounding, rate, extended-carrier and full-size random runs (the
-rate and extended-carrier runs and `top_loop_dr6_32k` in the simulator only).
+rate and extended-carrier runs in the simulator only).
 Not run on this tree: the rest of `make test-long` (the twelve-tap and flat
 500-preamble runs, the moving channels, the 32K estimator and plateau runs),
 `make formal` and `make mutants-equiv` (both passed on the tree before this
@@ -228,10 +228,10 @@ In `make test-long`:
   RATE_WORD 0 by the rule, wrong cells from frame 7 l 0 q 0 while the rate
   loop pulls in, core MER 14.87 dB against 22.99 dB; the simulator's draw
   passes
-- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm, simulator: STATE stays
-  GUARD with GUARD_LEN 1,024 and the guard of 256 is never adopted, so lock
-  never comes; the correlator smoothing from 16K keeps the plateau at 30 ppm
-  but not at 45 ppm with no rate word loaded; Verilator not rerun on this tree
+- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm, both simulators: STATE
+  stays GUARD with GUARD_LEN 1,024 and the guard of 256 is never adopted, so
+  lock never comes; the correlator smoothing from 16K keeps the plateau at 30
+  ppm but not at 45 ppm with no rate word loaded
 
 Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, five are
 proved equivalent by `make mutants-equiv` (M08, M21, M23, M27, M28), two are
