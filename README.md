@@ -146,14 +146,14 @@ and twelve-tap figures are low because the profiles' notches set the MER that
 even the true channel allows at 30 dB SNR.
 
 Run on this tree: `make lint`, `make elab`, `make test` in both simulators,
-`make synth`, `make mutants-ci`, and from `make test-long` the 16K and 32K
-MER, guard, rounding, rate, extended-carrier and full-size random runs (the
-rate and extended-carrier runs in the simulator only).
-Not run on this tree: the rest of `make test-long` (the twelve-tap and flat
-500-preamble runs, the moving channels, the 32K estimator and plateau runs),
-`make formal` and `make mutants-equiv` (both passed on the tree before this
-release's RTL changes), and `make coverage`, whose figure above is from that
-earlier tree. `make pnr` is not written.
+`make synth`, `make formal`, `make mutants-ci`, `make mutants-equiv`, and
+from `make test-long` the 16K and 32K MER, guard, rounding, rate,
+extended-carrier, full-size random, estimator and plateau runs (the rate and
+extended-carrier runs in the simulator only); the four 8K moving-channel
+runs with the hold estimator now fail on one or two CSI values. Not run on this tree: the
+500-preamble runs of `make test-long` and `make coverage`, whose figure above
+is from the tree before this release's RTL changes. `make pnr` is not
+written.
 
 ## Known issues
 
@@ -232,6 +232,19 @@ In `make test-long`:
   stays GUARD with GUARD_LEN 1,024 and the guard of 256 is never adopted, so
   lock never comes; the correlator smoothing from 16K keeps the plateau at 30
   ppm but not at 45 ppm with no rate word loaded
+- `top_chest_8k_long_moving_linear_hold`: both simulators: core MER 18.40 dB
+  against 18.39 dB, but one CSI value of the last frame is off (frame 10 l 5 q
+  2630, carrier 1886: 21 against 15); not run since before this release's
+  window, warm-symbol and loop changes, so when it began is not known
+- `top_chest_8k_long_moving_cubic_hold`: both simulators: core MER 18.11 dB
+  against 18.13 dB, but two CSI values of the last frame are off (frame 10 l 5
+  q 2630: 21 against 15, q 3123: 4 against 1)
+- `top_chest_8k_twelve_moving_linear_hold`: both simulators: core MER 18.79 dB
+  against 18.79 dB, but two CSI values of the last frame are off (frame 10 l 5
+  q 3143, carrier 6422: 39 against 29)
+- `top_chest_8k_twelve_moving_cubic_hold`: both simulators: core MER 18.59 dB
+  against 18.57 dB, but one CSI value of the last frame is off (frame 10 l 5 q
+  4284, carrier 6410: 35 against 26)
 
 Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, five are
 proved equivalent by `make mutants-equiv` (M08, M21, M23, M27, M28), two are
@@ -270,8 +283,9 @@ Weaknesses found by tests, probes or reasoning:
   correlation phase. With the loops off a residual of 0.004 carrier stays on
   the long echo at 32K (`top_mer_32k_long_s1`).
 - The CSI of a few carriers near the notches of the echo profiles comes out
-  a few units above the reference receiver's in several random draws; the
-  CSI tolerance is the testbench's own.
+  a few units above the reference receiver's in several random draws and in
+  the 8K moving-channel runs with the hold estimator; the CSI tolerance is
+  the testbench's own, and the cause is not found.
 - In the Verilator draw of `top_random_full_s6` (32K flat, +22.6 ppm) the
   monitor's range for the acquisition clock estimate collapses to one value
   and the estimate read is 1.33 ppm away from it; whether the monitor's
