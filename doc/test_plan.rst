@@ -383,8 +383,15 @@ symbol". The bound it checks is requirement 3(d)'s.
 Corner cases and long runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-long`` runs ``dv/tests_long.list``, the 32K runs that do not fit
-in CI's ten minutes:
+The loop, estimator, stall, overflow and plateau runs, in ``make test``
+except the eight 8K moving-channel estimator runs, which are in
+``make test-long``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
    * - ``top_loop_ppm_p50``, ``top_loop_ppm_m50``, and the same at 2K
        (``_2k``)
      - 8K (and 2K) with the loops on and the receiver clock 50 ppm fast or
@@ -466,9 +473,17 @@ in CI's ten minutes:
    * - ``top_random_full_s1``, ``_s6``, ``_s9``, ``_s13``
      - ``top_random`` drawing every size of the large build
 
-The six 32K MER runs of requirement 3(b) run in ``make test`` in the simulator
-only and in ``make test-long`` in Verilator, which takes two to three times as
-long on them.
+The six 32K MER runs of requirement 3(b) run in ``make test-long`` in both
+simulators; Verilator takes two to three times as long on them.
+
+The acquisition, table and hold runs, all in ``make test`` except
+``top_acq_twelve_*`` and the 32K hold runs, which are in ``make test-long``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
    * - ``top_acq_flat_1``, ``top_acq_flat_2``
      - Requirement 3(c): 500 preambles (two seeds of 250) at 10 dB SNR on a
        flat channel, each after a software reset so that sig searches its
@@ -567,6 +582,14 @@ own counts:
   may each be counted or not, because the specification leaves that open.
   After ``rst_n`` the count starts again. After a preamble that ends
   tracking the symbols held behind it are not drops.
+
+More runs of ``make test-long``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
    * - ``top_loop_dr6_32k``
      - 32K extended carriers, GI 1/128, +45 ppm (DR-6), with the same word
        and per-symbol MER checks as the 8K clock tests
