@@ -525,6 +525,90 @@ The acquisition, table and hold runs, all in ``make test`` except
        matched by its cells to a frame and compared with that frame's
        values (DR-19)
 
+Integer carrier offset
+~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are in ``dv/top/tests_intoff.svh``. Each one acquires on the
+twelve-tap profile at 30 dB SNR several times, and every trial starts with a
+software reset, which clears the offset words and returns sig to its full
+range. The trials of a run split the preamble search range, plus or minus 32
+preamble carriers (``32 N / 1024`` carriers of ``N``), into equal slices in
+order, and each trial draws its integer offset in its own slice and a
+fraction of up to 0.45 carrier either way. The input takes the new offset
+from the sample after the reset's write, and the reset waits until 4,500
+samples before a preamble, so that detection is armed before the preamble
+starts. Firmware sets the integer search to its full range of 32 carriers and
+leaves the loops off. A trial ends at the first poll that finds TRACK with a
+second software reset, before any cell is output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Plan
+   * - ``top_intoff_1k_s1`` .. ``_s3``
+     - 1K, guard 128 samples (1/8), Dx 3, Dy 4, six symbols per frame, no
+       window backoff, eight trials
+   * - ``top_intoff_1k_backoff_s1`` .. ``_s3``
+     - The same with SYNC.BACKOFF at 16 samples
+   * - ``top_intoff_1k_jump_s1``, ``_s2``
+     - The same without backoff, each trial's offset moved by 1 to 24
+       carriers either way when SYNC starts (below)
+   * - ``top_intoff_8k_s1`` .. ``_s3``
+     - 8K, guard 256 samples (1/32), Dx 3, Dy 4, four symbols per frame, no
+       backoff, five trials
+   * - ``top_intoff_8k_backoff_s1``, ``_s2``
+     - The same with SYNC.BACKOFF at 32 samples
+   * - ``top_intoff_8k_jump_s1``, ``_s2``
+     - The same without backoff, with the jump of the 1K runs
+   * - ``top_intoff_32k_s1``, ``_s2``, ``top_intoff_32k_backoff_s1``,
+       ``top_intoff_32k_jump_s1``
+     - 32K, guard 256 samples (1/128), Dx 6, four symbols per frame, three
+       trials, with no backoff, 32 samples or the jump (``make test-long``)
+
+The 1K runs run in both simulators and the 8K runs in the simulator only.
+Each trial is checked against the offset the channel applied:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Specification
+     - Relation
+   * - TRACK within nine frames of the reset
+     - No figure
+     - Testbench bound
+   * - FREQ_WORD after the first strong decode equals SIG_OFFSET times
+       ``2^22`` plus PRE_FRAC, unless a weak decode came first
+     - Every acquisition estimate is added to the word
+     - As stated
+   * - FREQ_WORD moves over the integer search by exactly TRK_OFFSET times
+       ``2^32 / N``, from its value at the second poll in OFFSET
+     - The integer search adds its result to the word
+     - As stated
+   * - TRK_OFFSET is the integer nearest the offset left at that poll, when
+       that offset is within the search range and within 0.4 carrier of an
+       integer
+     - The search finds the integer offset in its range
+     - As stated
+   * - FREQ_WORD at the entry into TRACK within 0.1 carrier of the channel's
+       offset; half a carrier or more is reported as an alias with the seed,
+       size, true and found offsets
+     - Frequency pull-in up to 0.35 carrier
+     - Stricter, as at the entry into TRACK in ``top_random``
+
+At 30 dB the preamble estimates leave the integer search an offset within a
+few thousandths of a carrier of zero, so the runs without a jump show that the
+search keeps the right offset. The jump runs make it find a nonzero one. When
+the poll first finds SYNC, the channel's offset grows by a whole number of
+carriers of ``N`` at the next symbol boundary, 24 samples into the symbol's
+guard so that no sample pair of the guard correlator spans the step, with the
+phase kept continuous. From the guard's adoption on a decode adds only its
+integer offset and the guard correlator sees a whole number of carriers as
+none, so the step is left to the integer search, unless a preamble decoded
+before lock takes part of it out in whole preamble carriers. The checks above
+take the expected result from the word read in OFFSET in either case.
+
 Acquisition rate estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

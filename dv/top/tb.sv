@@ -479,6 +479,8 @@ module tb;
 
 `include "tests_acq.svh"
 
+`include "tests_intoff.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -554,6 +556,9 @@ module tb;
           "hold_miss": t_hold_miss();
           "hold_weak": t_hold_weak();
           "hold_stall": t_hold_stall();
+          "intoff_1k": t_intoff(10);
+          "intoff_8k": t_intoff(13);
+          "intoff_32k": t_intoff(15);
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
