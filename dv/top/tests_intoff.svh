@@ -63,7 +63,7 @@
     end
   endfunction
 
-  // software reset in the access cycle of the write, as in t_swreset; returns the input sample of the write
+  // software reset in the access cycle of the write; returns the input sample of the write
   task automatic intoff_soft_reset(output int at);
     int unsigned v;
     bit err;
@@ -78,7 +78,9 @@
              "first access after the software reset: STATE 0x%08x", v));
     env.mon.prev_state = ST_SEARCH;
     env.mon.prev_known = 0;
-    env.mon.index_valid = 0;
+    // PRE_INDEX counts from the reset, so the monitor keeps checking it against the preambles sent
+    env.mon.index_base = at;
+    env.mon.fe_restart();
   endtask
 
   // A reset waits until INTOFF_LEAD samples before a preamble, so that no preamble is under way when
