@@ -578,6 +578,10 @@ Each trial is checked against the offset the channel applied:
    * - TRACK within nine frames of the reset
      - No figure
      - Testbench bound
+   * - PRE_INDEX of every decode, counted from the last software reset,
+       within 32 samples of a preamble sent
+     - The sample index counts from a software reset
+     - Testbench tolerance, as in every top-level test
    * - FREQ_WORD after the first strong decode equals SIG_OFFSET times
        ``2^22`` plus PRE_FRAC, unless a weak decode came first
      - Every acquisition estimate is added to the word
