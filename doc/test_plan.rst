@@ -549,11 +549,14 @@ strongly, as it does at the SNR of these tests:
   ended before the poll before it.
 
 For every pair of possible anchor and end, the monitor applies the rule with
-the span as sent and with it moved by the stated error either way, 2 samples
-on the flat and long-echo channels and 8 on the twelve-tap channel. Where
-every outcome is 0 (the span is surely below 2^18 samples) RATE_WORD must
-not change. Where none is, it must lie within the outcomes of one pair, which
-is the stated sample error over ``S``. Where the polls leave both open, for
+the span moved by every error up to the stated one either way, 2 samples on
+the flat and long-echo channels and 8 on the twelve-tap channel. The error
+moves the span and the drift together, so a drift that crosses the 8-sample
+floor inside that range gives 0 on one side and every estimate from the floor
+(8 samples over ``S``) to the end of the range on the other. Where every
+outcome is 0 (the span is surely below 2^18 samples) RATE_WORD must not
+change. Where none is, it must lie within the outcomes of one pair, which is
+the stated sample error over ``S``. Where the polls leave both open, for
 example when the first preamble after the enable may precede the arming, 0 and
 each pair's range are accepted. Only where the estimate was 0 with a clock
 offset is the first output frame compared without failing, in

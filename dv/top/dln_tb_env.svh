@@ -1018,6 +1018,40 @@ class dln_monitor;
     return (drift < 0.0) ? -int'(value) : int'(value);
   endfunction
 
+  // Outcomes of the rule for frames f0 and f1 over every span error from -jitter to +jitter. The error moves
+  // the span and the drift together, and the estimate is monotonic in it wherever it is nonzero, so each sign's
+  // range is bounded by the ends of the error range and by the errors at which the drift crosses the 8-sample
+  // floor; a fine sweep adds the span floor, the drift and estimate ceilings and a change of K.
+  function void rule_range(int f0, int f1, real jitter, output bit may_zero, output int pos_lo, output int pos_hi,
+                           output int neg_lo, output int neg_hi);
+    real clock = 1.0 + base.ppm_tenths * 1e-7;
+    real word = $signed(acq_word) / 4294967296.0;
+    real frame_len = tx.frame_cfg[f1].l_frame;
+    real span = (tx.frame_start[f1] - tx.frame_start[f0]) * clock / (1.0 + word);
+    real drift = span - $floor((span + $floor(frame_len / 2.0)) / frame_len) * frame_len;
+    real errors[$];
+    may_zero = 0;
+    pos_lo = 1 << 30;
+    pos_hi = 0;
+    neg_lo = 0;
+    neg_hi = -(1 << 30);
+    for (int i = 0; i <= 64; i++) errors.push_back(-jitter + 2.0 * jitter * i / 64.0);
+    // just past the floor, so that rounding leaves the drift at 8 samples
+    if (rabs(8.0 - drift) < jitter) errors.push_back(8.0 - drift + 1e-7);
+    if (rabs(-8.0 - drift) < jitter) errors.push_back(-8.0 - drift - 1e-7);
+    foreach (errors[i]) begin
+      int v = rule_estimate(f0, f1, errors[i]);
+      if (v == 0) may_zero = 1;
+      else if (v > 0) begin
+        if (v < pos_lo) pos_lo = v;
+        if (v > pos_hi) pos_hi = v;
+      end else begin
+        if (v < neg_lo) neg_lo = v;
+        if (v > neg_hi) neg_hi = v;
+      end
+    end
+  endfunction
+
   // latest input sample after a preamble's start at which its decode ends, from the hold window of its size
   function int decode_end_max(int f);
     int lg = tx.frame_cfg[f].fft_log2;
@@ -1056,21 +1090,17 @@ class dln_monitor;
     if (first1 < first0) first1 = first0;
     for (int f0 = first0; f0 <= last0; f0++)
       for (int f1 = first1; f1 <= last1; f1++) begin
-        int v[3];
-        int v_lo = 1 << 30, v_hi = -(1 << 30);
-        v[0] = rule_estimate(f0, f1, -jitter);
-        v[1] = rule_estimate(f0, f1, 0.0);
-        v[2] = rule_estimate(f0, f1, jitter);
-        foreach (v[j]) begin
-          if (v[j] == 0) may_zero = 1;
-          else begin
-            if (v[j] < v_lo) v_lo = v[j];
-            if (v[j] > v_hi) v_hi = v[j];
-          end
+        bit zero;
+        int pos_lo, pos_hi, neg_lo, neg_hi;
+        rule_range(f0, f1, jitter, zero, pos_lo, pos_hi, neg_lo, neg_hi);
+        if (zero) may_zero = 1;
+        if (pos_lo <= pos_hi) begin
+          lo.push_back(pos_lo);
+          hi.push_back(pos_hi);
         end
-        if (v_lo <= v_hi) begin
-          lo.push_back(v_lo);
-          hi.push_back(v_hi);
+        if (neg_lo <= neg_hi) begin
+          lo.push_back(neg_lo);
+          hi.push_back(neg_hi);
         end
       end
     $display("cycle %0d: rate rule: anchor frame %0d to %0d, end frame %0d to %0d (restart at input %0d to %0d, armed %0d, LOCK at %0d to %0d)",
