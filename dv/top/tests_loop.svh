@@ -298,7 +298,7 @@ task automatic t_loop_dr13();
   dln_cfg c = loop_cfg(11);
   dln_cfg list[$] = '{c};
   int fade_frame = 8;
-  int period, fade_sym, last_suspect, end_sent, deadline, suspects_out, bad_out, late_bad, good_after;
+  int period, fade_sym, last_suspect, end_sent, deadline, suspects_out, bad_out, late_bad, late_out, good_after;
   int unsigned cause;
   c.gi_frac = 256;
   c.cfo_frac_milli = 100;
@@ -355,8 +355,11 @@ task automatic t_loop_dr13();
   suspects_out = 0;
   bad_out = 0;
   late_bad = 0;
+  late_out = 0;
   foreach (env.sb.done_bad[seq]) begin
     suspects_out++;
+    // a symbol windowed after tracking ended is not a symbol in TRACK, so it gives no cells, right or wrong
+    if (env.tx.syms[seq].start_tx > end_sent) late_out++;
     if (env.sb.done_bad[seq] > 0) begin
       bad_out++;
       if (env.tx.syms[seq].start_tx > end_sent) late_bad++;
@@ -365,6 +368,7 @@ task automatic t_loop_dr13();
   $display("DR-13: %0d suspect symbols output, %0d with wrong cells (%0d good cells, %0d wrong)", suspects_out, bad_out,
            env.sb.suspect_good, env.sb.suspect_bad);
   tb_check(late_bad == 0, $sformatf("DR-13: %0d wrong symbols windowed after tracking ended were output", late_bad));
+  tb_check(late_out == 0, $sformatf("DR-13: %0d symbols windowed after tracking ended were output", late_out));
   // output resumes, correct, after the suspect range
   good_after = 0;
   foreach (env.sb.done_v2[seq]) if (seq > last_suspect) good_after++;
