@@ -418,7 +418,7 @@ except the eight 8K moving-channel estimator runs, which are in
      - 2K in TRACK with a fade to -40 dB over two symbols and a jump of 0.86
        carrier at its bottom (DR-13). Tracking ends with LOCK_CAUSE 4 no later
        than the guard after the fourth measured pair behind the jump and not
-       before the fade, no wrong symbol windowed after the loss is output,
+       before the fade, no symbol windowed after the loss is output,
        and acquisition restarts and delivers correct cells. Cells between
        the fade and the loss are counted as good only when they are within
        the noise tolerance of the true cells
