@@ -1348,7 +1348,8 @@ class dln_env;
 
     // the reference input taken from the noisy input with the offsets removed, so that both see the same noise
     if (ref_from_input) begin
-      real x_re[], x_im[];
+      real x_re[], x_im[], clean_re[], clean_im[];
+      int valid;
       x_re = new[d_re.size()];
       x_im = new[d_re.size()];
       for (int n = 0; n < d_re.size(); n++) begin
@@ -1356,7 +1357,20 @@ class dln_env;
         x_im[n] = d_im[n] + noise_im[n];
       end
       ch.rotate(f, x_re, x_im, -1.0);
+      clean_re = ref_re;
+      clean_im = ref_im;
       ch.resample((1.0 / (1.0 + ppm * 1e-6) - 1.0) * 1e6, x_re, x_im, ref_re, ref_im);
+      // Each resampling pass ends a kernel length short, which would leave zeros in the last window. The
+      // offset-free samples with their own noise fill the rest.
+      valid = ref_re.size();
+      if (valid < clean_re.size()) begin
+        ref_re = new[clean_re.size()](ref_re);
+        ref_im = new[clean_im.size()](ref_im);
+        for (int n = valid; n < clean_re.size(); n++) begin
+          ref_re[n] = clean_re[n];
+          ref_im[n] = clean_im[n];
+        end
+      end
     end
 
     // CSI scale and the reference receiver
