@@ -418,7 +418,7 @@ except the eight 8K moving-channel estimator runs, which are in
      - 2K in TRACK with a fade to -40 dB over two symbols and a jump of 0.86
        carrier at its bottom (DR-13). Tracking ends with LOCK_CAUSE 4 no later
        than the guard after the fourth measured pair behind the jump and not
-       before the fade, no wrong symbol windowed after the loss is output,
+       before the fade, no symbol windowed after the loss is output,
        and acquisition restarts and delivers correct cells. Cells between
        the fade and the loss are counted as good only when they are within
        the noise tolerance of the true cells
@@ -637,11 +637,14 @@ strongly, as it does at the SNR of these tests:
   ended before the poll before it.
 
 For every pair of possible anchor and end, the monitor applies the rule with
-the span as sent and with it moved by the stated error either way, 2 samples
-on the flat and long-echo channels and 8 on the twelve-tap channel. Where
-every outcome is 0 (the span is surely below 2^18 samples) RATE_WORD must
-not change. Where none is, it must lie within the outcomes of one pair, which
-is the stated sample error over ``S``. Where the polls leave both open, for
+the span moved by every error up to the stated one either way, 2 samples on
+the flat and long-echo channels and 8 on the twelve-tap channel. The error
+moves the span and the drift together, so a drift that crosses the 8-sample
+floor inside that range gives 0 on one side and every estimate from the floor
+(8 samples over ``S``) to the end of the range on the other. Where every
+outcome is 0 (the span is surely below 2^18 samples) RATE_WORD must not
+change. Where none is, it must lie within the outcomes of one pair, which is
+the stated sample error over ``S``. Where the polls leave both open, for
 example when the first preamble after the enable may precede the arming, 0 and
 each pair's range are accepted. Only where the estimate was 0 with a clock
 offset is the first output frame compared without failing, in
