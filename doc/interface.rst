@@ -995,7 +995,9 @@ never with a later symbol's pilots, so no symbol waits for another. The rules
 below are in real arithmetic. The core computes them in fixed point, and
 the values it stores are 16-bit mantissas with two fraction bits at the
 exponent of the symbol that wrote them, shifted with rounding (and
-saturation) to the exponent of the symbol that reads them.
+saturation) to the exponent of the symbol that reads them. The shift, the
+time filter and the interpolation round to nearest with ties to even, so
+that the small estimates near a notch, a few quarter units, carry no offset.
 
 A pilot of type ``t`` on carrier ``k`` gives the least-squares estimate
 ``LS_k = Y_k / (A_t * (1 - 2*(w_k ^ pn_l)))``, where ``Y_k`` is the received

@@ -48,7 +48,6 @@ module dln_chest_interp #(
   localparam signed [C_W+3:0] H_HIGH = 32767;
   localparam signed [C_W+3:0] H_LOW = -32767;
   localparam signed [36:0] PRODUCT_ROUND = 37'sd65536;
-  localparam signed [C_W+3:0] HALF_ROUND = 1;
 
   localparam integer QUEUE_DEPTH = 64;  // above the widest pilot gap, 63
   localparam integer QUEUE_W = 24 + 6 + GRID_AW;
@@ -324,11 +323,12 @@ module dln_chest_interp #(
   wire signed [C_W+3:0] w_i = {{5{p2_h1_i_q[H_W-1]}}, p2_h1_i_q, 1'b0} + {{2{t3_even[C_W+1]}}, t3_even};
   wire signed [C_W+3:0] w_q = {{5{p2_h1_q_q[H_W-1]}}, p2_h1_q_q, 1'b0} + {{2{t3_odd[C_W+1]}}, t3_odd};
 
+  // half of the sum, rounded to nearest with ties to even, saturated
   function automatic signed [H_W-1:0] half_sat;
     input signed [C_W+3:0] twice;
     reg signed [C_W+3:0] half;
     begin
-      half = (twice + HALF_ROUND) >>> 1;
+      half = (twice + $signed({{(C_W + 3) {1'b0}}, twice[1]})) >>> 1;
       if (half > H_HIGH) half_sat = H_HIGH[H_W-1:0];
       else if (half < H_LOW) half_sat = H_LOW[H_W-1:0];
       else half_sat = half[H_W-1:0];

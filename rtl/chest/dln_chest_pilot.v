@@ -48,7 +48,8 @@ module dln_chest_pilot (
   assign pilot_h_i = filter ? filtered_i[H_W-1:0] : ls_h_i;
   assign pilot_h_q = filter ? filtered_q[H_W-1:0] : ls_h_q;
 
-  // difference times 2^-s, rounded to nearest; the sum stays between G and LS
+  // difference times 2^-s, rounded to nearest with ties to even; the sum
+  // stays between G and LS
   function automatic signed [H_W:0] filter_step;
     input signed [H_W:0] diff;
     input [2:0] shift_by;
@@ -56,25 +57,32 @@ module dln_chest_pilot (
     begin
       wide = {diff[H_W], diff};
       if (shift_by != 3'd0) begin
-        wide = wide + ($signed({{(H_W + 1) {1'b0}}, 1'b1}) <<< (shift_by - 3'd1));
+        wide = wide + ($signed({{(H_W + 1) {1'b0}}, 1'b1}) <<< (shift_by - 3'd1)) - 18'sd1 +
+            $signed({{(H_W + 1) {1'b0}}, wide[{2'b00, shift_by}]});
       end
       wide = wide >>> shift_by;
       filter_step = wide[H_W:0];
     end
   endfunction
 
-  // stored estimate moved by the exponent difference, saturated
+  // stored estimate moved by the exponent difference, saturated, rounded to
+  // nearest with ties to even
   function automatic [H_W-1:0] align;
     input [H_W-1:0] value;
     input signed [5:0] move;
     reg signed [47:0] wide;
     reg signed [47:0] moved;
+    reg [31:0] low;
+    reg [4:0] right_by;
     begin
       wide = {{32{value[H_W-1]}}, value};
+      low = wide[31:0];
+      right_by = 5'd0 - move[4:0];
       if (move >= 0) begin
         moved = (move > 6'sd16) ? (wide <<< 16) : (wide <<< move);
       end else begin
-        moved = (move < -6'sd16) ? 48'sd0 : ((wide + (48'sd1 <<< (-move - 1))) >>> (-move));
+        moved = (move < -6'sd16) ? 48'sd0 :
+            ((wide + (48'sd1 <<< (right_by - 5'd1)) - 48'sd1 + $signed({47'd0, low[right_by]})) >>> right_by);
       end
       if (moved > ALIGN_MAX) align = H_MAX[H_W-1:0];
       else if (moved < -ALIGN_MAX) align = -H_MAX[H_W-1:0];
