@@ -285,6 +285,8 @@ module tb_chest;
     real eq_q;
     real csi;
     bit  valid;
+    real h_i;  // estimate in input units
+    real h_q;
   } cell_exp_t;
 
   typedef struct {
@@ -401,6 +403,8 @@ module tb_chest;
       ce.eq_i = (yr * hr[k] + yi * hi[k]) / den;
       ce.eq_q = (yi * hr[k] - yr * hi[k]) / den;
       ce.csi = den / (2.0 ** c.csi_shift);
+      ce.h_i = hr[k];
+      ce.h_q = hi[k];
       ce.valid = (k < s.nbeats);
       exp_cells.push_back(ce);
     end
@@ -439,6 +443,96 @@ module tb_chest;
   function automatic int sext12(logic [11:0] v);
     return $signed(v);
   endfunction
+
+  // DEEP-NOTCH CHECKS
+  // The equalizer is checked against the design's own estimate, taken at its
+  // input, and that estimate against the model within the stored format of
+  // two fraction bits at the exponent of the symbol that wrote it. Near a
+  // notch that resolution, not the model's 2 %, bounds the estimate.
+  bit  notch_on = 0;
+  int  notch_est_i[$];
+  int  notch_est_q[$];
+  int  notch_exp_max;
+  int  notch_cells = 0;  // model estimate 16 dB or more under the flat channel
+  int  saturated_cells = 0;
+  real notch_est_worst = 0.0;  // estimate error over the bound
+  real notch_cell_worst = 0.0;  // equalized cell error, output units
+  real notch_bias_i = 0.0;  // estimate error, quarter units
+  real notch_bias_q = 0.0;
+  int  notch_bias_n = 0;
+
+  always @(posedge clk) begin
+    if (notch_on && u_dut.u_eq.adv && u_dut.item_valid && u_dut.item_data) begin
+      notch_est_i.push_back($signed(u_dut.item_h_i));
+      notch_est_q.push_back($signed(u_dut.item_h_q));
+    end
+  end
+
+  task automatic check_notch_cell(cell_exp_t e);
+    int  k = cur.data_idx[out_cell];
+    real unit = (2.0 ** cur.sym.exp) / 4.0;
+    real hr, hi, den, yr, yi, xi, xq, ri, rq, d, bound, err;
+    int  csi_exact;
+    if (notch_est_i.size() == 0) begin
+      $error("symbol %0d cell %0d: no estimate seen at the equalizer", cur.sym.l, out_cell);
+      errors++;
+      return;
+    end
+    hr  = notch_est_i.pop_front() * unit;
+    hi  = notch_est_q.pop_front() * unit;
+    den = hr * hr + hi * hi;
+    // CSI is the floor of the design's |H|^2, exactly
+    if (den == 0.0 || den / (2.0 ** cfg[cur.sym.bank].csi_shift) >= 255.0) csi_exact = (den == 0.0) ? 0 : 255;
+    else csi_exact = $rtoi($floor(den / (2.0 ** cfg[cur.sym.bank].csi_shift)));
+    if (ch_csi != csi_exact) begin
+      $error("symbol %0d cell %0d (carrier %0d): CSI %0d, %0d from the design's estimate", cur.sym.l, out_cell, k,
+             ch_csi, csi_exact);
+      errors++;
+    end
+    // the cell within rounding and the reciprocal's precision
+    if (den > 0.0) begin
+      yr = cur.sym.mant_i[k] * (2.0 ** cur.sym.exp);
+      yi = cur.sym.mant_q[k] * (2.0 ** cur.sym.exp);
+      xi = 512.0 * (yr * hr + yi * hi) / den;
+      xq = 512.0 * (yi * hr - yr * hi) / den;
+      if (xi > 2047.0) xi = 2047.0;
+      if (xi < -2048.0) xi = -2048.0;
+      if (xq > 2047.0) xq = 2047.0;
+      if (xq < -2048.0) xq = -2048.0;
+      ri  = sext12(ch_i);
+      rq  = sext12(ch_q);
+      d   = $sqrt((ri - xi) * (ri - xi) + (rq - xq) * (rq - xq));
+      err = d - 0.001 * $sqrt(xi * xi + xq * xq);
+      if (err > notch_cell_worst) notch_cell_worst = err;
+      if (err > 1.5) begin
+        $error("symbol %0d cell %0d (carrier %0d): got %0d,%0d, %0.1f,%0.1f from the design's estimate", cur.sym.l,
+               out_cell, k, $rtoi(ri), $rtoi(rq), xi, xq);
+        errors++;
+      end
+    end
+    // The roundings of the least squares, the store, the realignment, the
+    // filter and the kernel stay within four quarter units a component at the
+    // largest exponent of the run, with the cubic kernel's gain of 1.25.
+    bound = 4.0 * $sqrt(2.0) * (2.0 ** notch_exp_max) / 4.0;
+    d = $sqrt((hr - e.h_i) * (hr - e.h_i) + (hi - e.h_q) * (hi - e.h_q));
+    err = (d - 0.002 * $sqrt(e.h_i * e.h_i + e.h_q * e.h_q)) / bound;
+    if (err > notch_est_worst) notch_est_worst = err;
+    notch_bias_i += (hr - e.h_i) / unit;
+    notch_bias_q += (hi - e.h_q) / unit;
+    notch_bias_n++;
+    if (err > 1.0) begin
+      $error("symbol %0d cell %0d (carrier %0d): estimate %0.1f,%0.1f, model %0.1f,%0.1f", cur.sym.l, out_cell, k, hr,
+             hi, e.h_i, e.h_q);
+      errors++;
+    end
+    if (e.h_i * e.h_i + e.h_q * e.h_q < (0.15 * base_amp) ** 2) notch_cells++;
+    if (e.csi >= 255.0) saturated_cells++;
+    if (ch_last != (out_cell == cur.cells.size() - 1) || ch_first != (out_cell == 0)) begin
+      $error("symbol %0d cell %0d: first %b last %b", cur.sym.l, out_cell, ch_first, ch_last);
+      errors++;
+    end
+    cells_checked++;
+  endtask
 
   task automatic check_cell();
     cell_exp_t e;
@@ -482,6 +576,8 @@ module tb_chest;
         $error("symbol %0d cell %0d: first %b last %b", cur.sym.l, out_cell, ch_first, ch_last);
         errors++;
       end
+    end else if (!cur.sym.abort && notch_on) begin
+      check_notch_cell(e);
     end else if (!cur.sym.abort) begin
       mi = 512.0 * e.eq_i;
       mq = 512.0 * e.eq_q;
@@ -701,6 +797,19 @@ module tb_chest;
              symbols_seen, cells_checked, taps_checked, cubic_cells);
   endtask
 
+  // two taps of nearly equal gain, notches down to about -30 dB
+  task automatic set_notch_channel();
+    chan_gain.delete();
+    chan_delay.delete();
+    chan_phase.delete();
+    chan_gain.push_back(1.0);
+    chan_delay.push_back(0);
+    chan_phase.push_back(2.0 * PI * $urandom_range(999, 0) / 1000.0);
+    chan_gain.push_back(0.97);
+    chan_delay.push_back($urandom_range(9, 6));
+    chan_phase.push_back(2.0 * PI * $urandom_range(999, 0) / 1000.0);
+  endtask
+
   task automatic set_channel(bit two_tap);
     chan_gain.delete();
     chan_delay.delete();
@@ -778,6 +887,51 @@ module tb_chest;
     end
     gap_pct = 0;
     ready_pct = 100;
+  endtask
+
+  // DEEP NOTCHES
+  // Small pilots and cells near a notch, at exponents that change from symbol
+  // to symbol so that held estimates are realigned, in all four estimator
+  // settings; the small CSI shift of the first runs saturates the peaks.
+  task automatic notch_tests();
+    noise_sigma = 0.0;
+    notch_exp_max = 4;
+    notch_on = 1;
+    for (int run = 0; run < 4; run++) begin
+      random_cfg(cfg[0]);
+      cfg[0].dx = 3;
+      cfg[0].dy = 4;
+      cfg[0].cubic = run[0];
+      cfg[0].filter = run[1];
+      cfg[0].shift = 2;
+      cfg[0].csi_shift = run[1] ? 12 : 8;
+      cfg_sym0 = pack_cfg(cfg[0]);
+      set_notch_channel();
+      for (int l = 0; l < 10; l++) exp_plan.push_back($urandom_range(notch_exp_max, 1));
+      send_frame(10, 1, 0, 0);
+      drain($sformatf("notch run %0d", run));
+    end
+    notch_on = 0;
+    $display("notch runs: %0d cells 16 dB or more under the flat channel, %0d saturated; worst estimate %0.2f of its bound, worst cell %0.2f above 0.1 %%",
+             notch_cells, saturated_cells, notch_est_worst, notch_cell_worst);
+    // The roundings are to nearest with ties to even, so the estimate carries
+    // no offset; rounding ties up would add up to a quarter unit each time.
+    $display("notch runs: mean estimate error %0.3f, %0.3f quarter units", notch_bias_i / notch_bias_n,
+             notch_bias_q / notch_bias_n);
+    if (notch_bias_i * notch_bias_i > (0.25 * notch_bias_n) ** 2 ||
+        notch_bias_q * notch_bias_q > (0.25 * notch_bias_n) ** 2) begin
+      $error("estimate offset near notches: %0.3f, %0.3f quarter units", notch_bias_i / notch_bias_n,
+             notch_bias_q / notch_bias_n);
+      errors++;
+    end
+    if (notch_est_i.size() != 0) begin
+      $error("%0d estimates at the equalizer with no cell", notch_est_i.size());
+      errors++;
+    end
+    if (notch_cells < 500 || saturated_cells < 500) begin
+      $error("notch runs: only %0d cells near a notch and %0d saturated", notch_cells, saturated_cells);
+      errors++;
+    end
   endtask
 
   // DROPPED P2 SYMBOL
@@ -926,6 +1080,7 @@ module tb_chest;
     end
 
     estimator_tests();
+    notch_tests();
     dropped_p2_tests();
 
     // P2 spacing of 0 and no continual pilots: a gap wider than the queue
