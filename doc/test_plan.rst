@@ -60,7 +60,10 @@ Unit tests
        Catmull-Rom kernel and the band edges against double precision, all
        four estimator combinations at 30 dB SNR, and data symbols on a new
        channel after a P2 symbol dropped unread (with a new pilot offset) or
-       taken back, in hold and in the time filter
+       taken back, in hold and in the time filter; deep notches at exponents
+       that change from symbol to symbol, with cells and CSI against the
+       design's own estimate and that estimate against the model within the
+       stored resolution and with no mean offset
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds; each
