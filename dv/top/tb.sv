@@ -136,6 +136,10 @@ module tb;
     env.sb.max_lag_extra = 1500 / 7 + 1;
     env.allow_drops = (c.backpressure == 2);
     env.mer_margin = 1.5;
+    // The scoreboard compares every cell and its CSI, so the reference receiver takes the core's own noisy
+    // input with the channel's offsets removed; with a noise draw of its own, weak carriers near a notch
+    // differ by the noise alone.
+    env.ref_from_input = 1;
     env.tx.add_idle(env.rng.range(300, 1500));
     add_frames(c, frames);
     env.tx.add_frame(c, -1, 1);
