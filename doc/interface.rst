@@ -302,10 +302,30 @@ symbol gives a plateau whose distance from the previous one, less ``N``, is
 one guard estimate. A region of the correlator that is already above its
 threshold when the correlator starts, after a new size or a new window, gives
 no estimate. No rate word is loaded yet, so a clock offset moves a sample and
-its copy ``N`` samples later by up to one sample at 32K and 30 ppm. From 16K
-the correlator therefore takes its samples through a ``[1 2 1] / 4`` filter,
-which keeps the plateau above its threshold at that offset. The filter's delay
-of one sample is taken off every symbol peak index.
+its copy ``N`` samples later by ``N`` times the offset, 0.82 sample at 16K and
+1.64 samples at 32K for 50 ppm. A full-band correlation falls below zero at
+such a shift, so from 16K the correlator takes its samples through a low-pass
+filter that narrows the band:
+
+.. list-table::
+   :header-rows: 1
+
+   * - FFT size
+     - Filter
+     - Delay (samples)
+     - Normalised correlation at 50 ppm, flat channel
+   * - 16K
+     - ``[1 2 1] / 4``
+     - 1
+     - 0.76
+   * - 32K
+     - ``[1 2 3 4 3 2 1] / 16``
+     - 3
+     - 0.79
+
+The filter's delay is taken off every symbol peak index. The longer filter
+is used at 32K only, because random data over the 128-sample window of 16K at
+GI 1/128 would cross the threshold more often through it.
 
 From the adoption on, the window is the adopted guard, and each symbol gives
 one peak at the window's exact alignment. A region of the correlator starts

@@ -31,8 +31,9 @@ Unit tests
    * - ``unit_gi``
      - Guard detection for several list entries, symbol count with rounding,
        adoption order and the reset rules, 32K frames of two symbols whose
-       periods across the preambles stay out of the estimates, and a 32K
-       guard of 2,432 samples measured with the receiver clock 30 ppm slow
+       periods across the preambles stay out of the estimates, a 32K
+       guard of 2,432 samples measured with the receiver clock 30 ppm slow,
+       and the 32K guard of 256 samples with the clock 50 ppm slow and fast
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections

@@ -254,6 +254,19 @@ def main():
         ("decode", 5, True, True, None),
     ], init_entry=2, count_periods=True, ppm=30.0)
 
+    # 32K with the shortest guard of 256 samples and the receiver clock 50 ppm
+    # slow, then 50 ppm fast: a sample and its copy are 1.64 samples apart, and
+    # the window of 256 samples must still find a plateau for the guard
+    for label, clock_ppm in (("slow", 50.0), ("fast", -50.0)):
+        make_case(rng, f"clock_{label}_50ppm_32k", 15, t2_list, 0, 2, 6, 0.2, 30.0, [
+            ("decode", 0, True, True, None),
+            ("decode", 1, True, True, None),
+            ("decode", 2, True, True, None),
+            ("decode", 3, True, True, None),
+            ("decode", 4, True, True, None),
+            ("decode", 5, True, True, None),
+        ], init_entry=2, count_periods=True, ppm=clock_ppm)
+
 
 if __name__ == "__main__":
     main()

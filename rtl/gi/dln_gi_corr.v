@@ -72,6 +72,10 @@ module dln_gi_corr #(
   localparam integer FLUSH_W = 5;
   localparam [FLUSH_W-1:0] FLUSH_CYCLES = CORDIC_LAT[FLUSH_W-1:0] + 5'd2;
   localparam [3:0] SMOOTH_LOG2 = 4'd14;  // smallest N whose samples are smoothed
+  localparam [3:0] SMOOTH_WIDE_LOG2 = 4'd15;  // smallest N with the longer filter
+  localparam integer SMOOTH_W = 17;
+  localparam integer TAPS = 6;  // samples held besides the new one
+  localparam signed [SMOOTH_W-1:0] SMOOTH_HALF = 17'sd8;
 
   // slot positions within a sample
   localparam integer SL_RD_NEW = 1;  // read r[n-N]
@@ -113,37 +117,82 @@ module dln_gi_corr #(
   wire [4:0] avg_shift = {1'b0, corr_log2} - 5'd1;  // time constant of half a symbol
 
   // SMOOTHING FROM 16K
-  // Before the rate word is loaded the clock offset moves a sample and its copy
-  // N samples later by up to one sample at 32K, which takes a full-band
-  // correlation down to 0.2. A [1 2 1] / 4 filter narrows the band, so the
-  // correlation stays above 0.65 at one sample. Its delay of one sample is
-  // taken off the index.
+  // Before the rate word is loaded the clock offset moves a sample and its
+  // copy N samples later by N times the offset, 0.82 sample at 16K and 1.64 at
+  // 32K for 50 ppm, which takes a full-band correlation below zero. A low-pass
+  // filter narrows the band so that the correlation stays above 0.76 at that
+  // shift: [1 2 1] / 4 at 16K and [1 2 3 4 3 2 1] / 16 at 32K. The longer
+  // filter stays off at 16K, because random data over a window of 128 samples
+  // would then cross the threshold far more often. The filter's delay of one
+  // or three samples is taken off the index.
   wire smooth_on = (corr_log2 >= SMOOTH_LOG2);
-  reg signed [11:0] smooth_i1_q;
-  reg signed [11:0] smooth_q1_q;
-  reg signed [11:0] smooth_i2_q;
-  reg signed [11:0] smooth_q2_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [13:0] smooth_i_sum = {{2{fe_i[11]}}, fe_i} + {smooth_i1_q[11], smooth_i1_q, 1'b0} +
-      {{2{smooth_i2_q[11]}}, smooth_i2_q} + 14'sd2;
-  wire signed [13:0] smooth_q_sum = {{2{fe_q[11]}}, fe_q} + {smooth_q1_q[11], smooth_q1_q, 1'b0} +
-      {{2{smooth_q2_q[11]}}, smooth_q2_q} + 14'sd2;  // the two low bits are rounded off
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [11:0] in_i = smooth_on ? smooth_i_sum[13:2] : fe_i;
-  wire [11:0] in_q = smooth_on ? smooth_q_sum[13:2] : fe_q;
-  wire [31:0] in_index = smooth_on ? (fe_index - 32'd1) : fe_index;
+  wire smooth_wide = (corr_log2 >= SMOOTH_WIDE_LOG2);
+  reg signed [11:0] smooth_i_q[0:TAPS-1];
+  reg signed [11:0] smooth_q_q[0:TAPS-1];
 
+  function signed [SMOOTH_W-1:0] widen;
+    input signed [11:0] value;
+    begin
+      widen = {{(SMOOTH_W - 12) {value[11]}}, value};
+    end
+  endfunction
+
+  // [1 2 1] scaled to the same sum of 16
+  function signed [SMOOTH_W-1:0] smooth_narrow;
+    input signed [11:0] x0;
+    input signed [11:0] x1;
+    input signed [11:0] x2;
+    begin
+      smooth_narrow = ((widen(x0) + widen(x2)) <<< 2) + (widen(x1) <<< 3);
+    end
+  endfunction
+
+  function signed [SMOOTH_W-1:0] smooth_broad;
+    input signed [11:0] x0;
+    input signed [11:0] x1;
+    input signed [11:0] x2;
+    input signed [11:0] x3;
+    input signed [11:0] x4;
+    input signed [11:0] x5;
+    input signed [11:0] x6;
+    reg signed [SMOOTH_W-1:0] pair_three;
+    begin
+      pair_three = widen(x2) + widen(x4);
+      smooth_broad = widen(x0) + widen(x6) + ((widen(x1) + widen(x5)) <<< 1) + pair_three +
+          (pair_three <<< 1) + (widen(x3) <<< 2);
+    end
+  endfunction
+
+  wire signed [SMOOTH_W-1:0] smooth_i_sum = smooth_wide ?
+      smooth_broad(fe_i, smooth_i_q[0], smooth_i_q[1], smooth_i_q[2], smooth_i_q[3], smooth_i_q[4], smooth_i_q[5]) :
+      smooth_narrow(fe_i, smooth_i_q[0], smooth_i_q[1]);
+  wire signed [SMOOTH_W-1:0] smooth_q_sum = smooth_wide ?
+      smooth_broad(fe_q, smooth_q_q[0], smooth_q_q[1], smooth_q_q[2], smooth_q_q[3], smooth_q_q[4], smooth_q_q[5]) :
+      smooth_narrow(fe_q, smooth_q_q[0], smooth_q_q[1]);
+  // the four low bits are rounded off, and the sum of 16 keeps the result in 12 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SMOOTH_W-1:0] smooth_i_round = smooth_i_sum + SMOOTH_HALF;
+  wire signed [SMOOTH_W-1:0] smooth_q_round = smooth_q_sum + SMOOTH_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [11:0] in_i = smooth_on ? smooth_i_round[15:4] : fe_i;
+  wire [11:0] in_q = smooth_on ? smooth_q_round[15:4] : fe_q;
+  wire [31:0] smooth_delay = smooth_wide ? 32'd3 : smooth_on ? 32'd1 : 32'd0;
+  wire [31:0] in_index = fe_index - smooth_delay;
+
+  integer tap_index;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      smooth_i1_q <= 12'sd0;
-      smooth_q1_q <= 12'sd0;
-      smooth_i2_q <= 12'sd0;
-      smooth_q2_q <= 12'sd0;
+      for (tap_index = 0; tap_index < TAPS; tap_index = tap_index + 1) begin
+        smooth_i_q[tap_index] <= 12'sd0;
+        smooth_q_q[tap_index] <= 12'sd0;
+      end
     end else if (fe_valid && corr_run) begin
-      smooth_i1_q <= fe_i;
-      smooth_q1_q <= fe_q;
-      smooth_i2_q <= smooth_i1_q;
-      smooth_q2_q <= smooth_q1_q;
+      smooth_i_q[0] <= fe_i;
+      smooth_q_q[0] <= fe_q;
+      for (tap_index = 1; tap_index < TAPS; tap_index = tap_index + 1) begin
+        smooth_i_q[tap_index] <= smooth_i_q[tap_index-1];
+        smooth_q_q[tap_index] <= smooth_q_q[tap_index-1];
+      end
     end
   end
 

@@ -4,7 +4,7 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 8;
+  localparam integer CASES = 10;
   localparam integer MAX_SAMPLES = 450000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
@@ -25,7 +25,9 @@ module tb_gi;
       "shortest_guard_8_1k",
       "shortest_guard_16_2k",
       "short_frames_32k",
-      "clock_offset_32k"
+      "clock_offset_32k",
+      "clock_slow_50ppm_32k",
+      "clock_fast_50ppm_32k"
   };
 
   // CLOCK AND RESET
