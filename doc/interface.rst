@@ -318,14 +318,26 @@ filter that narrows the band:
      - ``[1 2 1] / 4``
      - 1
      - 0.76
-   * - 32K
+   * - 32K, window below 2,048 samples
      - ``[1 2 3 4 3 2 1] / 16``
      - 3
      - 0.79
+   * - 32K, window of 2,048 samples or more
+     - ``[1 2 1] / 4``
+     - 1
+     - 0.32
 
 The filter's delay is taken off every symbol peak index. The longer filter
 is used at 32K only, because random data over the 128-sample window of 16K at
-GI 1/128 would cross the threshold more often through it.
+GI 1/128 would cross the threshold more often through it. It is not used for
+a window of 2,048 samples or more either. Such a window's symbol peak is the
+top of a broad triangle, and with the narrower band the magnitude there is
+about half as large and the energy of the data moves its largest sample by
+tens of samples, so the timing would not lock on the long-echo profile. A
+window that long only follows an adopted guard of 1/16 or more at 32K, and
+there the region threshold of 0.46 below holds up to about 40 ppm on a flat
+channel. Before the adoption the window is the shortest listed guard, so the
+guard itself is found at 50 ppm.
 
 From the adoption on, the window is the adopted guard, and each symbol gives
 one peak at the window's exact alignment. A region of the correlator starts
@@ -395,7 +407,10 @@ against its copy by ``N`` times the offset, and the phase then carries that
 shift times the power-weighted mean frequency of the received spectrum. On a
 flat channel that mean is near zero, but on the long-echo profile at 32K and
 30 ppm the estimate was 0.033 carrier off, which only the tracking loops
-remove.
+remove. The shift also lowers the correlation of each sample with its copy,
+and the part that no longer matches adds to the noise of the phase. At 32K
+with the guard of 256 samples, 30 dB and 50 ppm we measured errors of 0.0005
+and 0.0054 carrier for the two signs of the offset, in the unit test.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start

@@ -120,13 +120,16 @@ module dln_gi_corr #(
   // Before the rate word is loaded the clock offset moves a sample and its
   // copy N samples later by N times the offset, 0.82 sample at 16K and 1.64 at
   // 32K for 50 ppm, which takes a full-band correlation below zero. A low-pass
-  // filter narrows the band so that the correlation stays above 0.76 at that
+  // filter narrows the band so that the correlation stays near 0.8 at that
   // shift: [1 2 1] / 4 at 16K and [1 2 3 4 3 2 1] / 16 at 32K. The longer
   // filter stays off at 16K, because random data over a window of 128 samples
-  // would then cross the threshold far more often. The filter's delay of one
+  // would then cross the threshold far more often. It also stays off for a
+  // window of 2,048 samples or more, whose peak is the top of a broad triangle:
+  // the narrower band halves the magnitude there and lets the energy of the
+  // data move the largest sample by tens of samples. The filter's delay of one
   // or three samples is taken off the index.
   wire smooth_on = (corr_log2 >= SMOOTH_LOG2);
-  wire smooth_wide = (corr_log2 >= SMOOTH_WIDE_LOG2);
+  wire smooth_wide = (corr_log2 >= SMOOTH_WIDE_LOG2) && (corr_window < BROAD_WINDOW);
   reg signed [11:0] smooth_i_q[0:TAPS-1];
   reg signed [11:0] smooth_q_q[0:TAPS-1];
 
