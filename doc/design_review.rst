@@ -70,7 +70,10 @@ Findings of the first review
        window moves from the averaged preamble error.
      - ``unit_sync`` (rate estimates at 45 and -38 ppm, passes);
        ``unit_trk`` (four quarters, one pair at 1.49 samples of drift and
-       the closed rate loop at 32K and 45 ppm on taps, passes); ``top_loop_dr6_32k`` in ``make test-long`` (32K extended, GI 1/128, +45 ppm; fails, see the known issues)
+       the closed rate loop at 32K and 45 ppm on taps, passes); ``unit_gi``
+       (the 32K guard of 256 samples found with the clock 50 ppm slow and
+       fast, passes); ``top_loop_dr6_32k`` in ``make test-long`` (32K
+       extended, GI 1/128, +45 ppm; fails, see the known issues)
    * - DR-7
      - 32K with a sink ready 40 % of cycles. A drop-on-full output buffer
        loses most of every symbol while the work buffer sits idle.

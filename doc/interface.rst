@@ -410,7 +410,11 @@ flat channel that mean is near zero, but on the long-echo profile at 32K and
 remove. The shift also lowers the correlation of each sample with its copy,
 and the part that no longer matches adds to the noise of the phase. At 32K
 with the guard of 256 samples, 30 dB and 50 ppm we measured errors of 0.0005
-and 0.0054 carrier for the two signs of the offset, in the unit test.
+and 0.0054 carrier for the two signs of the offset, in the unit test. The
+narrower band of the 32K filter also leaves fewer independent samples in a
+window, so with no clock offset its estimate is noisier than the figures
+above: on the loops-off 32K runs at GI 1/128 the error grew by 0.0004 to
+0.002 carrier against the ``[1 2 1]`` filter.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start

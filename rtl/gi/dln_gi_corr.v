@@ -128,8 +128,10 @@ module dln_gi_corr #(
   // the narrower band halves the magnitude there and lets the energy of the
   // data move the largest sample by tens of samples. The filter's delay of one
   // or three samples is taken off the index.
-  wire smooth_on = (corr_log2 >= SMOOTH_LOG2);
-  wire smooth_wide = (corr_log2 >= SMOOTH_WIDE_LOG2) && (corr_window < BROAD_WINDOW);
+  // a build that stops below 16K carries no filter
+  wire smooth_on = (FFT_MAX_LOG2 >= SMOOTH_LOG2) && (corr_log2 >= SMOOTH_LOG2);
+  wire smooth_wide = (FFT_MAX_LOG2 >= SMOOTH_WIDE_LOG2) && (corr_log2 >= SMOOTH_WIDE_LOG2) &&
+      (corr_window < BROAD_WINDOW);
   reg signed [11:0] smooth_i_q[0:TAPS-1];
   reg signed [11:0] smooth_q_q[0:TAPS-1];
 
