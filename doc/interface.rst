@@ -302,10 +302,42 @@ symbol gives a plateau whose distance from the previous one, less ``N``, is
 one guard estimate. A region of the correlator that is already above its
 threshold when the correlator starts, after a new size or a new window, gives
 no estimate. No rate word is loaded yet, so a clock offset moves a sample and
-its copy ``N`` samples later by up to one sample at 32K and 30 ppm. From 16K
-the correlator therefore takes its samples through a ``[1 2 1] / 4`` filter,
-which keeps the plateau above its threshold at that offset. The filter's delay
-of one sample is taken off every symbol peak index.
+its copy ``N`` samples later by ``N`` times the offset, 0.82 sample at 16K and
+1.64 samples at 32K for 50 ppm. A full-band correlation falls below zero at
+such a shift, so from 16K the correlator takes its samples through a low-pass
+filter that narrows the band:
+
+.. list-table::
+   :header-rows: 1
+
+   * - FFT size
+     - Filter
+     - Delay (samples)
+     - Normalised correlation at 50 ppm, flat channel
+   * - 16K
+     - ``[1 2 1] / 4``
+     - 1
+     - 0.76
+   * - 32K, window below 2,048 samples
+     - ``[1 2 3 4 3 2 1] / 16``
+     - 3
+     - 0.79
+   * - 32K, window of 2,048 samples or more
+     - ``[1 2 1] / 4``
+     - 1
+     - 0.32
+
+The filter's delay is taken off every symbol peak index. The longer filter
+is used at 32K only, because random data over the 128-sample window of 16K at
+GI 1/128 would cross the threshold more often through it. It is not used for
+a window of 2,048 samples or more either. Such a window's symbol peak is the
+top of a broad triangle, and with the narrower band the magnitude there is
+about half as large and the energy of the data moves its largest sample by
+tens of samples, so the timing would not lock on the long-echo profile. A
+window that long only follows an adopted guard of 1/16 or more at 32K, and
+there the region threshold of 0.46 below holds up to about 40 ppm on a flat
+channel. Before the adoption the window is the shortest listed guard, so the
+guard itself is found at 50 ppm.
 
 From the adoption on, the window is the adopted guard, and each symbol gives
 one peak at the window's exact alignment. A region of the correlator starts
@@ -375,7 +407,14 @@ against its copy by ``N`` times the offset, and the phase then carries that
 shift times the power-weighted mean frequency of the received spectrum. On a
 flat channel that mean is near zero, but on the long-echo profile at 32K and
 30 ppm the estimate was 0.033 carrier off, which only the tracking loops
-remove.
+remove. The shift also lowers the correlation of each sample with its copy,
+and the part that no longer matches adds to the noise of the phase. At 32K
+with the guard of 256 samples, 30 dB and 50 ppm we measured errors of 0.0005
+and 0.0054 carrier for the two signs of the offset, in the unit test. The
+narrower band of the 32K filter also leaves fewer independent samples in a
+window, so with no clock offset its estimate is noisier than the figures
+above: on the loops-off 32K runs at GI 1/128 the error grew by 0.0004 to
+0.002 carrier against the ``[1 2 1]`` filter.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start
