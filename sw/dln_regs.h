@@ -56,6 +56,7 @@
 #define DLN_A_NP2 11
 #define DLN_A_SYNC 12
 #define DLN_A_TRACK 13
+#define DLN_A_TRACK_WARM_LSB 20
 #define DLN_A_TRK 14
 #define DLN_A_MER_CTRL 15
 

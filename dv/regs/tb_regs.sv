@@ -217,7 +217,7 @@ module tb_regs;
     add_reg("SIZE_MAP1", 16'h068, KindRw, 32'h0, 32'hFFFFFFFF, 32'hFFFFFFFF);
     add_reg("NP2", 16'h06C, KindRw, 32'h00111111, 32'h00FFFFFF, 32'hFFFFFFFF);
     add_reg("SYNC", 16'h070, KindRw, 32'h00000804, 32'hFFFFFFFF, 32'hFFFFFFFF);
-    add_reg("TRACK", 16'h074, KindRw, 32'h00020040, 32'h000FFFFF, 32'hFFFFFFFF);
+    add_reg("TRACK", 16'h074, KindRw, 32'h00020040, 32'h00FFFFFF, 32'hFFFFFFFF);
     add_reg("TRK", 16'h078, KindRw, 32'h0, 32'hFFFFF33F, 32'hFFFFFFFF);
     add_reg("MER_CTRL", 16'h07C, KindRw, 32'h0, 32'hFFFFFF0F, 32'hFFFFFFFF);
     add_reg("PILOT", 16'h100, KindRw, 32'h0, 32'h013F1F3F, 32'hFFFFFFFF);

@@ -145,7 +145,7 @@ module dln_csr #(
         DLN_A_PRE_THR: acq_mask = 32'hFFFF_FF1F;
         DLN_A_SIG: acq_mask = 32'h7DFF_7F3F;
         DLN_A_NP2: acq_mask = 32'h00FF_FFFF;
-        DLN_A_TRACK: acq_mask = 32'h000F_FFFF;
+        DLN_A_TRACK: acq_mask = 32'h00FF_FFFF;
         DLN_A_TRK: acq_mask = 32'hFFFF_F33F;
         DLN_A_MER_CTRL: acq_mask = 32'hFFFF_FF0F;
         default: acq_mask = 32'hFFFF_FFFF;

@@ -56,7 +56,8 @@ localparam integer DLN_A_SIZE_MAP0 = 9;  // S2 0..7, 4 bits each, log2 size or 0
 localparam integer DLN_A_SIZE_MAP1 = 10;  // S2 8..15
 localparam integer DLN_A_NP2 = 11;  // P2 symbols per frame, 4 bits per size, 1K in [3:0] to 32K in [23:20]
 localparam integer DLN_A_SYNC = 12;  // [7:0] lock count, reset 4; [15:8] tolerance in samples, reset 8; [31:16] window backoff, reset 0
-localparam integer DLN_A_TRACK = 13;  // [15:0] preamble tolerance, reset 64; [19:16] averaging shift, reset 2
+localparam integer DLN_A_TRACK = 13;  // [15:0] preamble tolerance, reset 64; [19:16] averaging shift, reset 2; [23:20] warm frames, reset 0
+localparam integer DLN_A_TRACK_WARM_LSB = 20;  // [23:20] whole warm frames before the output
 localparam integer DLN_A_TRK = 14;  // [5:0] integer search range, reset 0; [8] search enable; [9] loop enable; loop shifts in [31:12]
 localparam integer DLN_A_MER_CTRL = 15;  // [3:0] averaging, 2^x symbols; [23:8] loss threshold; [31:24] loss count, 0 off
 

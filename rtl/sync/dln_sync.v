@@ -87,6 +87,7 @@ module dln_sync #(
   wire [     15:0] cfg_backoff = cfg_sync[31:16];
   wire [     15:0] cfg_track_tol = cfg_acq[32*DLN_A_TRACK+:16];
   wire [      3:0] cfg_avg_shift = cfg_acq[32*DLN_A_TRACK+16+:4];
+  wire [      3:0] cfg_warm_frames = cfg_acq[32*DLN_A_TRACK+DLN_A_TRACK_WARM_LSB+:4];
   wire             cfg_search_en = cfg_acq[32*DLN_A_TRK+8];
 
   // FRAME GEOMETRY
@@ -611,13 +612,15 @@ module dln_sync #(
   reg         ds_pair_q;
   reg         warm_ready_q;  // the words of TRACK have reached the front end
   reg         ds_bank_q;
+  reg  [ 3:0] warm_frames_q;  // whole warm frames begun
   reg         upd_pending_q;  // window done, update due at the next guard
   reg         upd_q;
 
   wire        fl_write = smp_valid_q & fl_enable_q & trk_on_q & grd_run_q & win_inside;
   wire        fl_begin = fl_write & (win_offset == 32'd0);
   wire        fl_end = fl_write & win_last;
-  wire        out_next = fl_out_q | ((grd_sym_q == 12'd0) & (trk_mode_q == DLN_ST_TRACK));
+  wire        out_frame = (grd_sym_q == 12'd0) & (trk_mode_q == DLN_ST_TRACK);
+  wire        out_next = fl_out_q | (out_frame & (warm_frames_q >= cfg_warm_frames));
   wire        sym_p2 = {8'd0, grd_sym_q} < {16'd0, geo_np2_q};
   wire        sym_pair = ({8'd0, grd_sym_q} > {16'd0, geo_np2_q}) & fl_pair_q;
   wire        fl_arm = trk_on_q & rate_ready_q & grd_advance & ~fl_enable_q;
@@ -648,6 +651,7 @@ module dln_sync #(
       ds_pair_q     <= 1'b0;
       warm_ready_q  <= 1'b0;
       ds_bank_q     <= 1'b0;
+      warm_frames_q <= 4'd0;
       upd_pending_q <= 1'b0;
       upd_q         <= 1'b0;
     end else if (sw_rst || trk_lose || !trk_on_q) begin
@@ -660,6 +664,7 @@ module dln_sync #(
       upd_pending_q <= 1'b0;
       upd_q         <= 1'b0;
       warm_ready_q  <= 1'b0;
+      warm_frames_q <= 4'd0;
     end else begin
       upd_q <= upd_due;
       // A window that starts after the first update in TRACK sees the words
@@ -679,6 +684,10 @@ module dln_sync #(
       end
       if (fl_arm) begin
         fl_enable_q <= 1'b1;
+      end
+      // A frame start that does not begin the output begins a whole warm frame.
+      if (fl_begin && out_frame && !out_next) begin
+        warm_frames_q <= warm_frames_q + 4'd1;
       end
       if (fl_begin) begin
         fl_out_q     <= out_next;

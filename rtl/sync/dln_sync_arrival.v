@@ -45,15 +45,17 @@ module dln_sync_arrival (
   );
 
   // BLOCK AVERAGE
-  // The first block after lock holds one measurement, because the window
-  // left by the symbol peaks can be a sample or two late and every frame
-  // output before the first move would carry that error. The symbol peaks
-  // kept the grid within the lock tolerance, so a seed beyond it is a stale
-  // or poor decode and is dropped without ending tracking.
+  // The seed and the first preamble measured in tracking are blocks of one.
+  // The window left by the symbol peaks can be a sample or two late, and
+  // before the rate loop has pulled in the timing drifts with the clock
+  // offset, so a frame left waiting for a whole block would carry that
+  // error. The symbol peaks kept the grid within the lock tolerance, so a
+  // seed beyond it is a stale or poor decode and is dropped without ending
+  // tracking.
   reg [ACC_W-1:0] arr_acc_q;
   reg [15:0] arr_frames_q;
   reg [15:0] arr_move_q;
-  reg arr_primed_q;  // first block done
+  reg arr_primed_q;  // a preamble in tracking has completed a block
 
   wire [15:0] arr_limit = arr_seed2_q ? {8'd0, seed_tolerance} : tolerance;
   wire arr_over = arr_valid2_q & ({1'b0, arr_mag_q} > {{(DIST_W - 16) {1'b0}}, arr_limit});
@@ -112,7 +114,7 @@ module dln_sync_arrival (
       if (block_done) begin
         arr_acc_q    <= {ACC_W{1'b0}};
         arr_frames_q <= 16'd0;
-        arr_primed_q <= 1'b1;
+        arr_primed_q <= arr_primed_q | ~arr_seed2_q;
       end else if (arr_take) begin
         arr_acc_q    <= acc_sum;
         arr_frames_q <= frames_next;

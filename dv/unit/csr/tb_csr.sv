@@ -61,7 +61,7 @@ module tb_csr;
     add_reg(16'h068, RW, 32'h0, 32'hFFFF_FFFF);  // SIZE_MAP1
     add_reg(16'h06C, RW, 32'h0011_1111, 32'h00FF_FFFF);  // NP2
     add_reg(16'h070, RW, 32'h0000_0804, 32'hFFFF_FFFF);  // SYNC
-    add_reg(16'h074, RW, 32'h0002_0040, 32'h000F_FFFF);  // TRACK
+    add_reg(16'h074, RW, 32'h0002_0040, 32'h00FF_FFFF);  // TRACK
     add_reg(16'h078, RW, 32'h0, 32'hFFFF_F33F);  // TRK
     add_reg(16'h07C, RW, 32'h0, 32'hFFFF_FF0F);  // MER_CTRL
     add_reg(16'h100, RW, 32'h0, 32'h013F_1F3F);  // PILOT

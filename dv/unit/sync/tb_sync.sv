@@ -44,6 +44,7 @@ module tb_sync;
     int      sync_tol;
     int      track_tol;
     int      avg_shift;
+    int      warm_frames;       // TRACK[23:20]
     bit      search;
     int      gi_jitter;
     int      gi_bias;           // symbol peaks reported late by this many samples
@@ -184,6 +185,8 @@ module tb_sync;
   int win_frame, win_sym, win_err;
   int prev_frame = -1, prev_sym = -1;
   bit out_armed = 0, out_started = 0;
+  int warm_frames_seen = 0;  // frame starts that began a whole warm frame
+  int out_first_frame = -1;
   // a window is warm when it starts, before the output, after an update sent in TRACK
   bit update_seen = 0, warm_armed = 0, win_warm = 0;
   int warm_windows = 0;
@@ -195,9 +198,11 @@ module tb_sync;
   // Expected window error per frame under the arrival averaging of the
   // specification: blocks of 2^TRACK[19:16] preambles measured in tracking,
   // the rounded block average moving the windows from the next frame on. The
-  // accepted preamble measured at lock is a block of its own before them.
+  // accepted preamble measured at lock and the first preamble measured in
+  // tracking are blocks of their own before them.
   int expect_err[MAX_FRAMES];
   int arrival_sum = 0, arrival_count = 0;
+  bit arrival_primed = 0;
   bit lock_seen = 0, lost_seen = 0, rate_seen = 0;
   longint lost_sample = -1;
   logic [2:0] state_trace[$];
@@ -293,16 +298,18 @@ module tb_sync;
   int     adopt_pulses = 0;
 
   task automatic model_arrival(input int k);
-    int block, move;
-    block = 1 << sc.avg_shift;
+    int shift, block, move;
+    shift = arrival_primed ? sc.avg_shift : 0;
+    block = 1 << shift;
     arrival_sum += -expect_err[k];
     arrival_count++;
     if (arrival_count == block) begin
-      move = (arrival_sum + block / 2) >>> sc.avg_shift;
-      if (sc.avg_shift == 0) move = arrival_sum;
+      move = (arrival_sum + block / 2) >>> shift;
+      if (shift == 0) move = arrival_sum;
       for (int j = k + 1; j < MAX_FRAMES; j++) expect_err[j] += move;
-      arrival_sum   = 0;
-      arrival_count = 0;
+      arrival_sum    = 0;
+      arrival_count  = 0;
+      arrival_primed = 1;
     end
   endtask
 
@@ -648,7 +655,14 @@ module tb_sync;
           locate_window(win_start, win_frame, win_sym, win_err);
           if (windows_checked > 0) check(fe_updates_gap >= 1, "no fe update between windows");
           fe_updates_gap = 0;
-          if (out_armed && win_sym == 0) out_started = 1;
+          if (out_armed && win_sym == 0 && !out_started) begin
+            if (warm_frames_seen == sc.warm_frames) begin
+              out_started = 1;
+              out_first_frame = win_frame;
+            end else begin
+              warm_frames_seen++;
+            end
+          end
           win_warm = warm_armed && !out_started;
         end else begin
           check(win_open && (last_sample - win_start == sync_fill_addr), $sformatf(
@@ -670,6 +684,7 @@ module tb_sync;
       if (sync_lock_lost) begin
         lost_seen   = 1;
         warm_armed  = 0;
+        warm_frames_seen = 0;
         lost_sample = last_sample;
         rate_anchor = -1;
       end
@@ -778,7 +793,7 @@ module tb_sync;
       8'h0, 4'(sc.np2), 4'(sc.np2), 4'(sc.np2), 4'(sc.np2), 4'(sc.np2), 4'(sc.np2)
     };
     cfg_acq[32*A_SYNC+:32] = {16'(sc.backoff), 8'(sc.sync_tol), 8'(sc.lock_count)};
-    cfg_acq[32*A_TRACK+:32] = {12'h0, 4'(sc.avg_shift), 16'(sc.track_tol)};
+    cfg_acq[32*A_TRACK+:32] = {8'h0, 4'(sc.warm_frames), 4'(sc.avg_shift), 16'(sc.track_tol)};
     cfg_acq[32*A_TRK+:32] = {23'h0, sc.search, 8'h0};
   endtask
 
@@ -812,6 +827,8 @@ module tb_sync;
     prev_sym = -1;
     out_armed = 0;
     out_started = 0;
+    warm_frames_seen = 0;
+    out_first_frame = -1;
     update_seen = 0;
     warm_armed = 0;
     win_open = 0;
@@ -824,6 +841,7 @@ module tb_sync;
     max_err_settled = 0;
     arrival_sum = 0;
     arrival_count = 0;
+    arrival_primed = 0;
     lock_seen = 0;
     sync_peaks = 0;
     jump_seen = 0;
@@ -919,9 +937,9 @@ module tb_sync;
       check(state_trace[$] == ST_GUARD || state_trace[$] == ST_FRAME || state_trace[$] == ST_SYNC,
             $sformatf("%s: state %0d after the end of tracking", sc.name, state_trace[$]));
     end
-    $display("  %0d windows checked, %0d output, %0d warm, %0d held, %0d releases checked, largest settled error %0d, rate %0d, states %p",
-             windows_checked, windows_output, warm_windows, holds_seen, releases_checked, max_err_settled, rate_got,
-             state_trace);
+    $display("  %0d windows checked, %0d output from frame %0d, %0d warm, %0d held, %0d releases checked, largest settled error %0d, rate %0d, states %p",
+             windows_checked, windows_output, out_first_frame, warm_windows, holds_seen, releases_checked,
+             max_err_settled, rate_got, state_trace);
   endtask
 
   // acquisition sample-clock estimate as the specification gives it
@@ -956,6 +974,7 @@ module tb_sync;
     s.sync_tol         = 8;
     s.track_tol        = 64;
     s.avg_shift        = 1;
+    s.warm_frames      = 0;
     s.search           = 1;
     s.gi_jitter        = 0;
     s.gi_bias          = 0;
@@ -1151,6 +1170,36 @@ module tb_sync;
     s.ending    = END_SIZE;
     s.end_frame = 7;
     s.ctl_frozen = 1;
+    run_scenario(s);
+
+    // two whole warm frames before the output, where the decode lands after
+    // the first window of each frame, with a missing and a busy preamble
+    // among the warm frames
+    s             = base("warm_frames_1k");
+    s.log2        = 10;
+    s.guard       = 32;
+    s.nsym        = 3;
+    s.np2         = 1;
+    s.search      = 0;
+    s.frames      = 14;
+    s.sig_lat     = 1500;
+    s.warm_frames = 2;
+    s.miss_frame  = 4;
+    s.busy_frame  = 5;
+    run_scenario(s);
+
+    // the same at 2K after the integer search, with a timing miss ending
+    // tracking in the output
+    s             = base("warm_frames_miss");
+    s.log2        = 12;
+    s.guard       = 128;
+    s.nsym        = 4;
+    s.np2         = 1;
+    s.backoff     = 0;
+    s.warm_frames = 3;
+    s.frames      = 13;
+    s.ending      = END_MISS;
+    s.end_frame   = 11;
     run_scenario(s);
 
     $display("tb_sync: %0d checks, %0d errors", checks, errors);
