@@ -185,10 +185,22 @@ endclass
 class dln_fw;
   dln_apb apb;
   bit verify;
+  int warm_pairs;  // pairs that the warm frames give the loops before the output
 
   function new(dln_apb a);
     apb = a;
     verify = 1;
+    warm_pairs = 10;
+  endfunction
+
+  // TRACK[23:20]: with the loops on, the whole warm frames that hold the recommended pairs of the frame's
+  // format; with the loops off none
+  function int warm_frames(dln_cfg cfg);
+    int pairs = cfg.nsym - cfg.np2 - 1;
+    int w;
+    if (cfg.trk_loops[9] == 1'b0 || pairs <= 0) return 0;
+    w = (warm_pairs + pairs - 1) / pairs;
+    return (w > 15) ? 15 : w;
   endfunction
 
   task wr(int addr, int unsigned data);
@@ -232,7 +244,7 @@ class dln_fw;
     wr(A_SIZE_MAP1, map1);
     wr(A_NP2, np2);
     wr(A_SYNC, cfg.sync_lock_count | (8 << 8) | (cfg.backoff << 16));
-    wr(A_TRACK, 32'h00020040);
+    wr(A_TRACK, 32'h00020040 | (warm_frames(cfg) << 20));
     wr(A_TRK, cfg.trk_range | (int'(cfg.trk_search) << 8) | cfg.trk_loops);
     if (cfg.mer_ctrl != 0) wr(A_MER_CTRL, cfg.mer_ctrl);
   endtask
@@ -1177,6 +1189,7 @@ class dln_env;
   bit pre_absent[int];  // frames sent without their preamble
   real mer_margin;
   bit check_words;
+  bit check_out_start;  // the output starts where the warm frames after the first TRACK end
   int rate_from;  // input sample from which the final RATE_WORD check holds
   int unsigned irq_enable;
   bit done;
@@ -1213,6 +1226,7 @@ class dln_env;
     sym_out_slack = 0;
     mer_margin = 1.5;
     check_words = 1;
+    check_out_start = 0;
     irq_enable = 32'h3FF;
     done = 0;
     void'($value$plusargs("TOL_FIXED=%f", sb.tol_fixed));
@@ -1527,6 +1541,45 @@ class dln_env;
     return 0;
   endfunction
 
+  // WARM FRAMES
+  // Frame whose first P2 symbol would start the output after an entry into TRACK at input sample at, with no
+  // warm frame: the first whose P2 window is filled in TRACK. With the integer search the windows are being
+  // filled already; without it the fill starts after the first window to end in TRACK.
+  function int out_frame_after(int at);
+    foreach (tx.syms[i]) begin
+      dln_sym s = tx.syms[i];
+      int advance, lead;
+      if (s.l != 0 || i == 0) continue;
+      advance = s.cfg.g / 4;
+      if (s.cfg.n / 256 < advance) advance = s.cfg.n / 256;
+      if (advance > 32) advance = 32;
+      lead = (advance + s.cfg.backoff > s.cfg.g) ? s.cfg.g : advance + s.cfg.backoff;
+      if (s.cfg.trk_search ? (s.end_rx - s.cfg.n + 1 - lead > at) : (tx.syms[i-1].end_rx - lead > at)) return s.frame;
+    end
+    return -1;
+  endfunction
+
+  // The first output symbol is the first P2 symbol of the frame that follows the warm frames of the first TRACK.
+  // An entry into TRACK near a P2 window, within a poll and the sample index's drift, may take either frame.
+  function void check_output_start();
+    int warm = fw.warm_frames(base);
+    int slack, lo, hi, got;
+    if (mon.track_in_lo.size() == 0 || sb.first_seq < 0) begin
+      if (check_out_start) tb_error("output start: no output after an entry into TRACK");
+      return;
+    end
+    slack = 64 + int'(60.0e-6 * mon.track_in_hi[0]);
+    lo = out_frame_after(mon.track_in_lo[0] - slack);
+    hi = out_frame_after(mon.track_in_hi[0] + slack);
+    got = tx.syms[sb.first_seq].frame;
+    $display("output start: TRACK entered between input samples %0d and %0d, %0d warm frames, output from frame %0d l %0d, expected frame %0d to %0d",
+             mon.track_in_lo[0], mon.track_in_hi[0], warm, got, tx.syms[sb.first_seq].l, lo + warm, hi + warm);
+    if (check_out_start)
+      tb_check(lo >= 0 && got >= lo + warm && got <= hi + warm && tx.syms[sb.first_seq].l == 0, $sformatf(
+               "output starts with frame %0d l %0d, expected the first P2 symbol of frame %0d to %0d after %0d warm frames",
+               got, tx.syms[sb.first_seq].l, lo + warm, hi + warm, warm));
+  endfunction
+
   task final_checks();
     int unsigned st, irq_st, cfg_err, c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll;
     int unsigned freq, rate, trk_off, sig_res, sig_off, glen;
@@ -1535,6 +1588,7 @@ class dln_env;
     real mer_dut, mer_model, mer_dm, exp_freq, exp_rate, carrier_word;
     mon.enabled = 0;
     sb.close();
+    check_output_start();
     apb.read(A_STATE, st);
     apb.read(A_IRQ_STATUS, irq_st);
     apb.read(A_CFG_ERR, cfg_err);

@@ -137,7 +137,8 @@ module tb;
     env.allow_drops = (c.backpressure == 2);
     env.mer_margin = 1.5;
     env.tx.add_idle(env.rng.range(300, 1500));
-    add_frames(c, frames);
+    // the warm frames come on top of the frames that are output
+    add_frames(c, frames + env.fw.warm_frames(c));
     env.tx.add_frame(c, -1, 1);
     run_plan();
     fork
@@ -507,6 +508,7 @@ module tb;
           "loop_dr9": t_loop_dr9();
           "loop_dr13": t_loop_dr13();
           "loop_dr6": t_loop_dr6();
+          "warm_frames": t_warm_frames();
           "chest": t_chest();
           "stall_dr14": t_stall_dr14();
           "overflow_inplace": t_overflow(0);

@@ -157,14 +157,15 @@ task automatic loop_finish(real freq_max, string what);
 endtask
 
 // where sync's rate estimate at the first start of TRACK is 0, as the rule allows, the rate loop starts from the
-// whole clock offset and the first frame's cells may miss the MER figure, so they are compared but not failed
+// whole clock offset and the first output frame's cells may miss the MER figure, so they are compared but not
+// failed; the output begins after the firmware's warm frames
 task automatic mark_first_frame(string what);
   int first_frame = -1;
   while (env.mon.tracks_seen == 0) @(negedge clk);
   if (!env.mon.estimate_zero || env.base.ppm_tenths == 0) return;
   foreach (env.tx.syms[i])
     if (first_frame < 0 && env.tx.syms[i].l == 0 && env.tx.syms[i].start_tx > env.mon.track_start_sent[0])
-      first_frame = env.tx.syms[i].frame;
+      first_frame = env.tx.syms[i].frame + env.fw.warm_frames(env.base);
   foreach (env.tx.syms[i]) if (env.tx.syms[i].frame == first_frame) env.tx.syms[i].suspect = 1;
   $display("%s: frame %0d, the first output, compared without failing", what, first_frame);
 endtask
@@ -196,6 +197,29 @@ task automatic t_loop_ppm(int ppm_tenths);
   join_none
   env.wait_done();
   loop_finish(0.0, $sformatf("%0.1f ppm", ppm_tenths / 10.0));
+endtask
+
+// WARM FRAMES
+// 2K at +20 ppm, where the rate estimate is 0, with six symbols a frame: the firmware's whole warm frames output
+// nothing, the output starts at the first P2 symbol after them, and every output frame is within the MER bound
+task automatic t_warm_frames();
+  dln_cfg c = loop_cfg(11);
+  dln_cfg list[$] = '{c};
+  c.nsym = 6;
+  c.gi_frac = 256;
+  c.ppm_tenths = 200;
+  c.cfo_frac_milli = 120;
+  env.setup(list, 1);
+  env.mer_margin = 0.5;
+  env.check_out_start = 1;
+  env.mon.words_on_track = 0;
+  tb_check(env.fw.warm_frames(c) >= 2, $sformatf("warm frames: %0d, the test needs at least 2",
+                                                  env.fw.warm_frames(c)));
+  env.tx.add_idle(env.rng.range(300, 1500));
+  add_frames(c, frames + env.fw.warm_frames(c));
+  env.tx.add_frame(c, -1, 1);
+  run_plan();
+  env.wait_done();
 endtask
 
 // CARRIER RAMP
