@@ -390,9 +390,10 @@ channel (up to about 15 samples at 32K on the long-echo profile), so the
 timing settles within the tolerance even when single peaks do not.
 
 The integer search outputs no cells and adds its result to the frequency
-word. Output starts with the first P2 symbol of the next frame. The symbols
-windowed in TRACK before it feed the tracking loops without output (Symbols
-before the output).
+word. Output starts with the first P2 symbol of the next frame, or of a later
+one when TRACK[23:20] asks for whole warm frames. The symbols windowed in
+TRACK before it feed the tracking loops without output (Symbols before the
+output).
 
 The search evaluates the ``2R + 1`` offsets of its range ``R`` (TRK[5:0]) one
 at a time, each in at most ``2 * CP + 24`` cycles for a CP list of ``CP``
@@ -523,6 +524,25 @@ bank (Shadow banks, below), whether or not the preamble decodes strong, so
 firmware that writes new values before a frame's preamble sees them used for
 that frame's symbols. One adoption is made per frame start.
 
+The preamble arrival keeps the symbol timing on the preambles. Each preamble
+detected inside its frame's window is measured against the nearer of the
+expected starts of the current and the previous frame, and the errors are
+averaged in blocks. A block's mean, rounded to the nearest sample with halves
+rounded up, moves the symbol timing, and with it every window, by whole
+samples at the next frame start, before that frame's first P2 window. The
+blocks are these:
+
+- At lock the preamble of the accepted decode is measured against the symbol
+  timing and forms a block of its own. When its error exceeds
+  SYNC.TOLERANCE it is dropped and moves nothing.
+- The first preamble measured after lock forms a block of its own too, so
+  its error moves the windows one frame after lock.
+- Every later block holds ``2^x`` preambles, with ``x`` = TRACK[19:16].
+
+A preamble farther from its expected start than TRACK.TOLERANCE joins no
+block (a timing miss when it decodes strong, above). The blocks restart at
+every start of tracking.
+
 Held symbols
 ~~~~~~~~~~~~
 
@@ -566,24 +586,38 @@ Symbols before the output
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A symbol is warm when its window begins in TRACK, after the first
-``sync_fe_update`` given in TRACK and before the window of the first P2
-symbol of the first output frame. That update is the first to carry the
-words with the integer search's result, so every warm window is filled with
-the final acquisition words. With TRK.SEARCH_ENABLE at 0 it is the first
-update after lock. The symbols windowed before it, those of the integer
-search among them, are discarded without a readout. So is a warm window
-completed while its frame would still hold its symbols (Held symbols),
-because its bank may not be adopted yet. Output starts at a frame's first P2
-symbol, so the warm symbols are the rest of the frame in which TRACK began,
-and none of them is the first P2 symbol of a frame.
+``sync_fe_update`` given in TRACK and before the window of the symbol that
+starts the output. That update is the first to carry the words with the
+integer search's result, so every warm window is filled with the final
+acquisition words. With TRK.SEARCH_ENABLE at 0 it is the first update after
+lock. The symbols windowed before it, those of the integer search among them,
+are discarded without a readout. So is a warm window completed while its
+frame would still hold its symbols (Held symbols), because its bank may not
+be adopted yet.
+
+Output starts at a frame's first P2 symbol. We call a frame whose first P2
+window is filled in TRACK, before the output has started, a frame start
+before the output. With TRACK[23:20] at 0 the first of them starts the
+output, so the warm symbols are the rest of the frame in which TRACK began,
+and none of them is the first P2 symbol of a frame. A value ``W`` from 1 to 15
+makes the first ``W`` frame starts before the output whole warm frames, and
+the output starts at the first P2 symbol of the next one. The warm symbols are
+then the rest of the frame in which TRACK began followed by ``W`` whole
+frames, their P2 symbols included. sync counts the warm frames from 0 at every
+start of tracking, so the rule holds after a loss of lock and re-acquisition
+too. It compares the count with TRACK[23:20] at each frame start before the
+output, so a write to the field takes effect at the next one, and a value at
+or below the count starts the output there.
 
 A warm symbol is transformed and read out whole at the full rate through
 pilot marking and channel estimation, so the tracking loops and the
 pilot-based MER measure pairs from it as from an output symbol (Loop pilots
 and pairs). Its cells reach the de-interleaver, which takes them at one a
 cycle whatever the output does and discards them. Channel estimation keeps
-the pilots of warm symbols in its grid, and the first output frame's first P2
-symbol re-initializes the grid as every P2 symbol does.
+the pilots of warm symbols in its grid. The first P2 symbol of a warm frame,
+like that of the first output frame, re-initializes the grid as every P2
+symbol does. Warm P2 symbols are never part of a pair, and the data symbols of
+a warm frame pair among themselves.
 
 A warm symbol counts nowhere:
 
@@ -608,16 +642,35 @@ A warm symbol counts nowhere:
    * - Shadow banks
      - It carries the bank of its frame but keeps no bank in use
 
-The warm symbols belong to one frame whose bank is adopted into again only
-at the start of the second output frame, a whole frame after the last warm
-window, and the readout of a warm symbol ends within a symbol of its window.
-No adoption therefore reaches a bank that a warm symbol still reads.
+A warm frame is a frame in TRACK like any other. Its start is confirmed in
+its preamble window (Preambles in tracking), counted in CNT_FRAMES and, with
+no preamble detected, in CNT_PRE_MISS, and it adopts the live registers into
+the idle bank. Its preamble is measured for the arrival. Its windows are
+never held. A warm window completed before its frame's verdict and adoption
+is discarded without a readout, as above, and is no drop. At 1K, and at 2K
+with the shortest guards, the verdict can come after the frame's first window
+has completed (Decode time), so the first P2 symbol of a warm frame may be
+discarded there. It would give no pair anyway, and the frame's data symbols
+are read out. From 4K up the verdict comes before the first window completes.
+
+Every warm symbol belongs to a frame ``k`` whose bank is adopted into again
+only at the start of frame ``k + 2``, since frame ``k + 1`` adopts the other
+bank. That start is a whole frame after the last window of frame ``k``, and
+the readout of a warm symbol ends within a symbol of its window. No adoption
+therefore reaches a bank that a warm symbol still reads, and a warm symbol
+never makes an adoption wait. This holds for whole warm frames as for the
+rest of the frame in which TRACK began. The first output frame adopts the
+bank of the warm frame two before it, or the bank of the frame in which TRACK
+began when ``W`` is 1, whose symbols were read out a frame earlier.
 
 A software reset in the middle of the warm symbols clears them with every
-other in-flight symbol, and nothing is counted. When tracking ends in the
-middle of them, no further window is filled, the warm symbols whose windows
-are complete finish their readout and are discarded as above, and they give
-no pair, because the loops measure pairs only in TRACK.
+other in-flight symbol and the count of warm frames, and nothing is counted.
+A preamble that is missing, busy or decoded weak in a warm frame changes
+nothing above. When tracking ends in the middle of the warm symbols (a timing
+miss, a size change or a low MER), no further window is filled, the warm
+symbols whose windows are complete finish their readout and are discarded as
+above, and they give no pair, because the loops measure pairs only in TRACK.
+The next start of tracking begins the count of warm frames again.
 
 Decode time
 ~~~~~~~~~~~
@@ -787,7 +840,13 @@ TRK resets to 0, so the loops are off until firmware sets LOOP_ENABLE and the
 shifts. We recommend Kpf = 2, Kif = 6, Kpr = 1, Kir = 0 and Kc = 3 (TRK =
 0x30162200 plus the search fields); the figures below hold for these values.
 The rate path needs no integral, because RATE_WORD already integrates the
-rate error and the clock offset is constant.
+rate error and the clock offset is constant. With these gains we recommend
+``TRACK[23:20] = min(15, ceil(10 / (L - NP2 - 1)))`` for frames of ``L``
+symbols, the fewest whole warm frames (Symbols before the output) whose data
+symbols give the loops 10 pairs before the output. At Kpr = 1 each pair takes
+out 0.3 to 0.4 of the rate residual, so 10 pairs leave less than 1/30 of it,
+below 1 ppm from a rate estimate of 0 at 30 ppm, and the frequency path
+settles in about as many pairs. With the loops off the field stays 0.
 
 .. list-table::
    :header-rows: 1
@@ -860,15 +919,17 @@ frames, for an offset of roughly 20 ppm or more, and the estimate is 0 at 8K
 and below. A lower span floor would let the twelve-tap jitter alone read as
 28 ppm at 8K on a channel with no clock offset. Where the estimate is 0 the
 rate loop starts from the whole clock offset and pulls in on the pairs of the
-warm symbols (Symbols before the output), then on those of the first output
-frame. The loops settle in about 8 to 10 pairs, so the first output frame's
-cells may miss the MER figure when the warm symbols give fewer pairs. Until
-the rate loop has pulled in, the symbol timing drifts with the clock offset,
-and the preamble arrival takes that drift out only at the end of its next
-averaging block (TRACK[19:16]), so the output frames up to that move may also
-miss the MER figure. A longer span would need more acquisition
-time: at 4K with frames of about 30,000 samples, a 5 ppm estimate on the
-twelve-tap channel needs about 20 frames of preamble starts.
+warm symbols (Symbols before the output). The loops settle in about 8 to 10
+pairs, and the warm frames of TRACK[23:20] hold the output back until the
+warm symbols have given the loops the pairs of the recommendation (Filters).
+With fewer warm pairs the first output frame's cells may miss the MER
+figure. Until the rate loop has pulled in, the symbol timing drifts with the
+clock offset. The first preamble measured after lock is an arrival block of
+its own (Preambles in tracking), so that drift is taken out one frame after
+lock, and after that at the end of each averaging block (TRACK[19:16]). A
+longer span would need more acquisition time: at 4K with frames of about
+30,000 samples, a 5 ppm estimate on the twelve-tap channel needs about 20
+frames of preamble starts.
 
 Pilot-based MER
 ~~~~~~~~~~~~~~~
@@ -1235,7 +1296,10 @@ Register map
      - [15:0] TOLERANCE in samples; [19:16] arrival averaging, 2^x frames.
        At lock the preamble of the accepted decode is measured against the
        symbol timing, and its error alone moves the windows from the next
-       frame on; later preambles are averaged in blocks of 2^x
+       frame on. The first preamble measured after lock is a block of one
+       frame too, and later preambles are averaged in blocks of 2^x
+       (Preambles in tracking); [23:20] whole warm frames before the output,
+       0 to 15 (Symbols before the output)
    * - 0x078
      - TRK
      - RW

@@ -37,8 +37,11 @@ Unit tests
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections
        in tracking (decoded weak or finding the banks busy) that end nothing,
-       rate estimates, a rate of 0 from jittered peaks, and the warm mark on
-       the windows in TRACK before the first output frame
+       rate estimates, a rate of 0 from jittered peaks, the warm mark on
+       the windows in TRACK before the first output frame, whole warm frames
+       (TRACK[23:20]) at 1K with a missing and a busy preamble among them and
+       at 4K ended by a timing miss, and the first preamble in tracking as an
+       arrival block of its own
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
@@ -400,9 +403,10 @@ except the eight 8K moving-channel estimator runs, which are in
        RATE_WORD stay within 0.002 carrier and 2 ppm, and every symbol's MER
        is within 0.5 dB of the reference receiver on the same cells.
        RATE_WORD is checked against the acquisition rate rule when TRACK
-       starts at 8K. Where the estimate was 0 the first output frame is
-       compared without failing, as the specification allows when the rate
-       loop starts from the whole offset
+       starts at 8K. Firmware sets the recommended warm frames, as in every
+       test with the loops on. Where the estimate was 0 the first output
+       frame is compared without failing, as the specification allows when
+       the rate loop starts from the whole offset
    * - ``top_loop_ramp``, ``top_loop_ramp_2k``
      - 8K (and 2K) with the carrier drifting 0.002 carrier per symbol from
        the start.
@@ -422,6 +426,13 @@ except the eight 8K moving-channel estimator runs, which are in
        and acquisition restarts and delivers correct cells. Cells between
        the fade and the loss are counted as good only when they are within
        the noise tolerance of the true cells
+   * - ``top_warm_frames``
+     - 2K, GI 1/16, six symbols a frame, loops on at +20 ppm with the rate
+       estimate 0, and the firmware's recommended warm frames (three). The
+       first output symbol is the first P2 symbol of the frame that the
+       transmitter's frame plan gives after the entry into TRACK and the warm
+       frames, no cell of a warm frame is output or counted, and the run's
+       MER is within 0.5 dB of the reference receiver
    * - ``top_chest_8k_*`` (16 runs)
      - 8K, GI 1/32, each of the four estimator combinations (linear or
        cubic, hold or first-order filter) on the long-echo and the
