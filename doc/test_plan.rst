@@ -404,7 +404,9 @@ except the eight 8K moving-channel estimator runs, which are in
        is within 0.5 dB of the reference receiver on the same cells.
        RATE_WORD is checked against the acquisition rate rule when TRACK
        starts at 8K. Firmware sets the recommended warm frames, as in every
-       test with the loops on. Where the estimate was 0 the first output
+       test with the loops on, and every such test without allowed drops
+       checks that the output starts at the first P2 symbol after them. Where
+       the estimate was 0 the first output
        frame is compared without failing, as the specification allows when
        the rate loop starts from the whole offset
    * - ``top_loop_ramp``, ``top_loop_ramp_2k``

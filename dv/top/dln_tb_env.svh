@@ -1189,7 +1189,7 @@ class dln_env;
   bit pre_absent[int];  // frames sent without their preamble
   real mer_margin;
   bit check_words;
-  bit check_out_start;  // the output starts where the warm frames after the first TRACK end
+  bit check_out_start;  // the output starts where the warm frames after the first TRACK end, unless drops are allowed
   int rate_from;  // input sample from which the final RATE_WORD check holds
   int unsigned irq_enable;
   bit done;
@@ -1565,7 +1565,7 @@ class dln_env;
     int warm = fw.warm_frames(base);
     int slack, lo, hi, got;
     if (mon.track_in_lo.size() == 0 || sb.first_seq < 0) begin
-      if (check_out_start) tb_error("output start: no output after an entry into TRACK");
+      if (check_out_start && !allow_drops) tb_error("output start: no output after an entry into TRACK");
       return;
     end
     slack = 64 + int'(60.0e-6 * mon.track_in_hi[0]);
@@ -1574,7 +1574,7 @@ class dln_env;
     got = tx.syms[sb.first_seq].frame;
     $display("output start: TRACK entered between input samples %0d and %0d, %0d warm frames, output from frame %0d l %0d, expected frame %0d to %0d",
              mon.track_in_lo[0], mon.track_in_hi[0], warm, got, tx.syms[sb.first_seq].l, lo + warm, hi + warm);
-    if (check_out_start)
+    if (check_out_start && !allow_drops)
       tb_check(lo >= 0 && got >= lo + warm && got <= hi + warm && tx.syms[sb.first_seq].l == 0, $sformatf(
                "output starts with frame %0d l %0d, expected the first P2 symbol of frame %0d to %0d after %0d warm frames",
                got, tx.syms[sb.first_seq].l, lo + warm, hi + warm, warm));

@@ -130,6 +130,7 @@ module tb;
     // firmware settings: the recommended loop gains and the MER loss of lock
     c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
     c.mer_ctrl = mer_loss_ctrl();
+    env.check_out_start = 1;
     list.push_back(c);
     env.setup(list, env.rng.range(0, 1));
     env.sink.mode = c.backpressure;

@@ -146,6 +146,7 @@ task automatic t_full_mer_loops(int lg, int channel);
   real v2 = 0.0, e_dut = 0.0, e_model = 0.0, worst = 99.0, mer_dut, mer_model;
   c.backoff = 32;
   c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
+  env.check_out_start = 1;
   env.setup(list, 1);
   // the whole-run figure holds the pull-in, which the requirement leaves out
   env.mer_margin = -1.0;

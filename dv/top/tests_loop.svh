@@ -140,6 +140,7 @@ function automatic dln_cfg loop_cfg(int lg);
   c.nsym = 12;
   void'($value$plusargs("LG=%d", c.fft_log2));
   env.ref_from_input = 1;
+  env.check_out_start = 1;
   return c;
 endfunction
 
@@ -211,7 +212,6 @@ task automatic t_warm_frames();
   c.cfo_frac_milli = 120;
   env.setup(list, 1);
   env.mer_margin = 0.5;
-  env.check_out_start = 1;
   env.mon.words_on_track = 0;
   tb_check(env.fw.warm_frames(c) >= 2, $sformatf("warm frames: %0d, the test needs at least 2",
                                                   env.fw.warm_frames(c)));
