@@ -105,7 +105,11 @@ one bit per bank whose frame ended tracking. A descriptor filled while its
 bank's bit of ``sync_open`` is high has DLN_DESC_HOLD set. A warm window
 (Symbols before the output in the specification) has both DLN_DESC_DISCARD
 and DLN_DESC_WARM set, and no hold, since a window done while its frame's
-bit of ``sync_open`` is high is not marked warm. ``sync_rate_valid`` pulses
+bit of ``sync_open`` is high is not marked warm. sync counts the frame
+starts before the output in a 4-bit count that clears with tracking, and the
+output starts at the first frame start that finds the count at or above
+TRACK[23:20], so the windows of the whole warm frames before it are marked
+like the rest. ``sync_rate_valid`` pulses
 with ``sync_rate_est``, the residual rate to add to the rate word, before the
 first fill.
 
