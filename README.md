@@ -39,8 +39,10 @@ Each item runs in `make test` (see the known issues for what fails):
 - Symbol timing, distance detector, lock, a clock estimate from the preamble
   starts, window placement with a fixed advance and a backoff, fill,
   descriptors with shadow-bank tags, the preamble-decode hold with confirmed
-  frame starts, the symbols before the output read out for the loops, and the
-  tracking checks at each preamble (dln_sync).
+  frame starts, the symbols before the output read out for the loops with a
+  programmable number of whole warm frames, the preamble arrival averaged in
+  blocks after a first block of one frame, and the tracking checks at each
+  preamble (dln_sync).
 - Memory-based in-place FFT from 1K to 32K with block floating point, CORDIC
   twiddles, ping-pong buffers and held symbols (dln_fft).
 - Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN, the
@@ -118,7 +120,7 @@ simulator with seed 1 unless a test name says otherwise.
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.93 against 29.13 dB; 28.60 against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.92 against 19.16 dB; 20.86 against 20.96 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.91 against 16.20 dB; 19.37 against 19.60 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.71 / 21.66 / 18.50 dB against 28.91 / 21.83 / 18.73 dB; 28.72 / 19.81 / 22.92 dB against 28.93 / 19.98 / 23.13 dB (twelve taps seed 1 fails the reference receiver's own check) | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.71 / 21.64 / 18.59 dB against 28.91 / 21.83 / 18.86 dB; 28.74 / 19.75 / 22.92 dB against 28.94 / 19.90 / 23.21 dB (twelve taps seed 1 fails the reference receiver's own check) | `make test` (`top_mer_loops_8k_*`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.15 / 28.81 dB against 29.35 / 29.01 dB | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 29.00 against 29.31 dB; 28.98 against 29.19 dB | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 20.02 against 20.61 dB (missed); 18.03 against 18.24 dB | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
@@ -140,7 +142,8 @@ The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
 The loops-off runs keep TRK at 0, so they measure the acquisition estimates
 and the fixed-point chain alone; the loops-on runs use the recommended TRK
-and compare only the symbols after the specification's settling point. The
+and warm frames and compare only the symbols after the specification's
+settling point. The
 reference receiver's own MER is checked in every 3(b) run, and the long-echo
 and twelve-tap figures are low because the profiles' notches set the MER that
 even the true channel allows at 30 dB SNR.
@@ -162,44 +165,42 @@ reported by `make test` without failing it:
 
 In `make test`:
 
-- `top_random`: Verilator's draw (4K twelve taps, Dx 3, -6.1 ppm): CSI errors
-  on a few carriers from frame 7 (l 1 q 2272, carrier 367: CSI 20 against 14),
-  core MER 17.23 dB against 17.27 dB; the simulator's draw passes
-- `top_random_s2`: simulator (4K long echo, G 256, +28.9 ppm): RATE_WORD 0 by
-  the rule, CSI errors from frame 5 l 5 q 2498 (6 against 3) and one wrong
-  cell at frame 9 l 2 q 1025; core MER 18.15 dB against 18.37 dB
-- `top_random_s4`: simulator (4K twelve taps, G 608, -19.3 ppm): CSI errors on
-  a few carriers from frame 7 l 0 q 989 (5 against 2); core MER 17.09 dB
-  against 17.29 dB
-- `top_random_s5`: simulator (2K long echo, G 256, +2.2 ppm): two CSI errors
-  at carrier 520 in frame 6 (16 against 11); core MER 17.97 dB against 18.23
-  dB
+- `top_random`: Verilator's draw (4K twelve taps, Dx 3, -6.1 ppm, ten warm
+  frames): no wrong cell, but CSI errors on a few carriers from frame 17 l 3 q
+  1750 (carrier 1172: 21 against 15); core MER 16.47 dB against 16.27 dB; the
+  simulator's draw passes
+- `top_random_s2`: simulator (4K long echo, G 256, +28.9 ppm, four warm
+  frames): no wrong cell, but CSI errors on a few carriers from frame 10 l 4 q
+  2562 (carrier 1282: 11 against 7); core MER 16.15 dB against 16.86 dB
+- `top_random_s4`: simulator (4K twelve taps, G 608, -19.3 ppm, three warm
+  frames): no wrong cell, but CSI errors on a few carriers from frame 8 l 2 q
+  992 (carrier 1184: 11 against 7); core MER 19.27 dB against 19.79 dB
+- `top_random_s5`: simulator (2K long echo, G 256, +2.2 ppm, five warm
+  frames): no wrong cell, one CSI error at frame 12 l 0 q 569 (carrier 1277: 6
+  against 3); core MER 15.33 dB against 14.92 dB
 - `top_random_small_s6`: simulator (8K long echo, G 256, -25.5 ppm, one pair a
-  frame): RATE_WORD 0 by the rule, wrong cells from frame 7 l 0 q 49 while the
-  rate loop pulls in, data symbols 8.9 dB under the reference in frame 7 and
-  2.1 dB in frame 10; core MER 18.33 dB against 23.45 dB
-- `top_random_small_s8`: simulator (8K twelve taps, G 256, -25.0 ppm, 26 dB):
-  CSI errors and one wrong cell in frame 7, the second output frame (l 2 q
-  3015: CSI 26 against 19); core MER 15.92 dB against 16.08 dB
-- `top_random_small_s9`: simulator (8K flat, G 1,216, Dx 24, -26.7 ppm, 35
-  dB): no wrong cell, but core MER 30.83 dB against 34.42 dB, more than the
-  test's 1.5 dB, while the rate loop pulls in; the input ends before the loops
-  settle
+  frame, ten warm frames): no wrong cell and the data symbols at the reference
+  from the first output frame, but CSI errors on a few carriers from frame 17
+  l 0 q 2217 (carrier 4777: 9 against 5); core MER 17.82 dB against 17.48 dB
+- `top_random_small_s8`: simulator (8K twelve taps, G 256, -25.0 ppm, 26 dB,
+  four warm frames): CSI errors on carriers near the notches from frame 11 l 2
+  q 3161 (carrier 5235: 11 against 7) and two wrong cells at carrier 2164 in
+  frame 12; core MER 13.41 dB against 13.89 dB
+- `top_random_small_s9`: simulator (8K flat, G 1,216, Dx 24, -26.7 ppm, 35 dB,
+  four warm frames): no wrong cell and RATE_WORD 0.05 ppm off at the end, but
+  the data symbols of every output frame are about 4.3 dB under the reference
+  (P2 symbols 0.6 dB), core MER 30.37 dB against 34.42 dB; consistent with the
+  window advance of 32 samples turning the phase by 0.59 rad between pilots 24
+  carriers apart, which linear interpolation does not follow
 - `top_mer_loops_8k_twelve_s1`: a test-design error: the reference receiver's
-  MER is 2.06 dB below the true-channel MER, where the test allows 2.0; core
-  18.50 dB against 18.73 dB
-- `top_loop_ramp`: 8K carrier ramp of 0.002 carrier per symbol: no wrong cell,
-  but core MER 27.88 dB against 28.91 dB over the run, the first output frames
-  low while the loops pull in on the few warm pairs
-- `top_loop_ramp_2k`: 2K carrier ramp: no wrong cell, core MER 27.85 dB
-  against 28.92 dB over the run, as at 8K
+  MER is 2.06 dB below the true-channel MER (18.65 against 20.71 dB), where
+  the test allows 2.0; core 18.59 dB against 18.86 dB after settling
 - `top_loop_dr13`: both simulators: the 0.86-carrier jump ends tracking with
-  LOCK_CAUSE 4 and no wrong cell, but after re-acquisition has settled the P2
-  symbol frame 18 l 0 is 28.75 dB against 29.64 dB
-- `top_stall_dr14`: 8K, 20 symbols of stall with a 2 Hz per symbol drift:
-  drops counted, no wrong cell, the first symbol after the stall within the
-  bound, but core MER 28.11 dB against 28.91 dB over the run, the first output
-  frames low while the loops pull in
+  LOCK_CAUSE 4 and no wrong cell, and after re-acquisition the output starts
+  at frame 13 behind one warm frame, but the P2 symbol of frame 18, the first
+  symbol after the 60-pair settling point, is 28.75 dB against 29.64 dB; the
+  warm frames and the first arrival block leave it unchanged, and its cause
+  is not found
 
 In `make test-long`:
 
@@ -267,16 +268,12 @@ Weaknesses found by tests, probes or reasoning:
   range of 32).
 - The acquisition clock estimate from the preamble starts is 0 at 8K and
   below with frames of a few symbols, and at 32K for offsets under about
-  20 ppm, so the rate loop starts from the whole offset. The warm symbols
-  before the first output frame give the loops one or two pairs when a frame
-  has 4 to 7 symbols, and the loops settle in about 8 to 10, so the first
-  output frames can miss the MER figure (the random, ramp and DR-14 failures
-  above). A programmable number of warm-up frames before output was tried in
-  a copy and made `top_random_s3` and `top_loop_ramp` pass; it is not built.
-- Until the rate loop has pulled in, the symbol timing drifts, and the
-  preamble arrival moves the window only at the end of its first averaging
-  block in TRACK (four frames at reset). A first block of one frame made
-  `top_loop_ppm_m50` pass with margin in a copy; it is not built.
+  20 ppm, so the rate loop starts from the whole offset. Firmware therefore
+  sets TRACK[23:20] to the whole warm frames that give the loops 10 pairs
+  before the output, as the specification recommends and every test with the
+  loops on does; with 4 to 7 symbols a frame that takes 2 to 10 frames of
+  the input. The first preamble after lock is an arrival block of its own, so
+  the timing drift is taken out one frame after lock.
 - The guard correlator's fractional offset is biased at 32K on the long-echo
   channel with a large clock offset (0.033 carrier in `top_random_full_s9`),
   because the sample shift before the rate word is loaded turns the
