@@ -685,7 +685,7 @@ module dln_sync #(
       if (fl_arm) begin
         fl_enable_q <= 1'b1;
       end
-      // A frame start that does not begin the output begins a whole warm frame.
+      // whole warm frames before the output
       if (fl_begin && out_frame && !out_next) begin
         warm_frames_q <= warm_frames_q + 4'd1;
       end
