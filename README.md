@@ -211,10 +211,6 @@ In `make test-long`:
   simulators: RATE_WORD 2.05 ppm under the channel when TRACK starts (inside
   the 5 ppm check), and the residual turns the held pilots until cells are
   wrong from frame 6 (l 1 q 509); core MER 14.71 dB against 18.58 dB
-- `top_random_full_s1`: Verilator's draw (32K flat, Dx 12, -6.1 ppm):
-  RATE_WORD 0 by the rule, a wrong cell and CSI 47 against 67 at frame 7 l 0 q
-  8726 while the rate loop pulls in, core MER 23.89 dB against 27.40 dB; the
-  simulator's draw passes
 - `top_random_full_s6`: simulator (32K long echo, G 2,432, -25.5 ppm):
   RATE_WORD 0 and FREQ_WORD 0.035 carrier off when TRACK starts, every cell
   wrong from frame 6; Verilator (32K flat, G 256, +22.6 ppm): RATE_WORD reads
@@ -233,19 +229,18 @@ In `make test-long`:
   stays GUARD with GUARD_LEN 1,024 and the guard of 256 is never adopted, so
   lock never comes; the correlator smoothing from 16K keeps the plateau at 30
   ppm but not at 45 ppm with no rate word loaded
-- `top_chest_8k_long_moving_linear_hold`: both simulators: core MER 18.40 dB
-  against 18.39 dB, but one CSI value of the last frame is off (frame 10 l 5 q
-  2630, carrier 1886: 21 against 15); not run since before this release's
-  window, warm-symbol and loop changes, so when it began is not known
-- `top_chest_8k_long_moving_cubic_hold`: both simulators: core MER 18.11 dB
-  against 18.13 dB, but two CSI values of the last frame are off (frame 10 l 5
-  q 2630: 21 against 15, q 3123: 4 against 1)
-- `top_chest_8k_twelve_moving_linear_hold`: both simulators: core MER 18.79 dB
-  against 18.79 dB, but two CSI values of the last frame are off (frame 10 l 5
-  q 3143, carrier 6422: 39 against 29)
-- `top_chest_8k_twelve_moving_cubic_hold`: both simulators: core MER 18.59 dB
-  against 18.57 dB, but one CSI value of the last frame is off (frame 10 l 5 q
-  4284, carrier 6410: 35 against 26)
+- `top_chest_8k_long_moving_linear_hold`: simulator, three warm frames: core
+  MER 18.94 dB against 18.29 dB, but one CSI value of the last symbol is off
+  (frame 10 l 5 q 2630, carrier 1886: 21 against 15)
+- `top_chest_8k_long_moving_cubic_hold`: simulator, three warm frames: core
+  MER 18.54 dB against 18.04 dB, but two CSI values of the last symbol are off
+  (frame 10 l 5 q 2630: 21 against 15, q 3123: 4 against 1)
+- `top_chest_8k_twelve_moving_linear_hold`: simulator, three warm frames: core
+  MER 19.35 dB against 19.13 dB, but two CSI values of the last symbol are off
+  (frame 10 l 5 q 3143, carrier 6422: 39 against 29, q 4284: 34 against 25)
+- `top_chest_8k_twelve_moving_cubic_hold`: simulator, three warm frames: core
+  MER 19.16 dB against 18.93 dB, but one CSI value of the last symbol is off
+  (frame 10 l 5 q 4284, carrier 6410: 35 against 26)
 
 Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, five are
 proved equivalent by `make mutants-equiv` (M08, M21, M23, M27, M28), two are
@@ -282,7 +277,10 @@ Weaknesses found by tests, probes or reasoning:
 - The CSI of a few carriers near the notches of the echo profiles comes out
   a few units above the reference receiver's in several random draws and in
   the 8K moving-channel runs with the hold estimator; the CSI tolerance is
-  the testbench's own, and the cause is not found.
+  the testbench's own, and the cause is not found. In the hold runs the
+  errors sit on the last symbol of the plan's last frame: with three more
+  frames in the plan they move to that frame's last symbol, and the four
+  fixed-channel 8K hold runs then fail the same way.
 - In the Verilator draw of `top_random_full_s6` (32K flat, +22.6 ppm) the
   monitor's range for the acquisition clock estimate collapses to one value
   and the estimate read is 1.33 ppm away from it; whether the monitor's
