@@ -143,10 +143,9 @@ would on a channel with echoes, on top of the fixed advance of the window.
 The loops-off runs keep TRK at 0, so they measure the acquisition estimates
 and the fixed-point chain alone; the loops-on runs use the recommended TRK
 and warm frames and compare only the symbols after the specification's
-settling point. The
-reference receiver's own MER is checked in every 3(b) run, and the long-echo
-and twelve-tap figures are low because the profiles' notches set the MER that
-even the true channel allows at 30 dB SNR.
+settling point. The reference receiver's own MER is checked in every 3(b)
+run, and the long-echo and twelve-tap figures are low because the profiles'
+notches set the MER that even the true channel allows at 30 dB SNR.
 
 Run on this tree: `make lint`, `make elab`, `make test` in both simulators,
 `make synth`, `make formal`, `make mutants-ci`, `make mutants-equiv`, and
@@ -211,20 +210,17 @@ In `make test-long`:
   simulators: RATE_WORD 2.05 ppm under the channel when TRACK starts (inside
   the 5 ppm check), and the residual turns the held pilots until cells are
   wrong from frame 6 (l 1 q 509); core MER 14.71 dB against 18.58 dB
-- `top_random_full_s6`: simulator (32K long echo, G 2,432, -25.5 ppm):
-  RATE_WORD 0 and FREQ_WORD 0.035 carrier off when TRACK starts, every cell
-  wrong from frame 6; Verilator (32K flat, G 256, +22.6 ppm): RATE_WORD reads
-  28.58 ppm less 1.33 ppm where the monitor allows only 28.58 ppm, core MER
-  26.25 dB against 27.51 dB
-- `top_random_full_s9`: simulator (32K long echo, G 8,192, -29.5 ppm): lock is
-  reached, but FREQ_WORD is 0.033 carrier off when TRACK starts (the
-  correlator phase takes the clock offset's sample shift before the rate word
-  is loaded), wrong cells in frames 8 and 9, core MER 10.36 dB against 26.80
-  dB; Verilator's draw passes
-- `top_random_full_s13`: Verilator's draw (16K twelve taps, G 128, +20.8 ppm):
-  RATE_WORD 0 by the rule, wrong cells from frame 7 l 0 q 0 while the rate
-  loop pulls in, core MER 14.87 dB against 22.99 dB; the simulator's draw
-  passes
+- `top_random_full_s6`: simulator (32K long echo, G 2,432, -25.5 ppm, ten
+  warm frames): no wrong cell, but CSI errors from frame 16 l 1 q 6316
+  (carrier 20293: 16 against 11), core MER 18.37 dB against 19.14 dB;
+  Verilator (32K flat, G 256, +22.6 ppm, four warm frames): RATE_WORD reads
+  28.58 ppm less 1.33 ppm where the monitor allows only 28.58 ppm, no wrong
+  cell, core MER 27.22 dB against 27.49 dB
+- `top_random_full_s9`: simulator (32K long echo, G 8,192, -29.5 ppm, five
+  warm frames): TRACK starts only in frame 11 of the 16 sent, with FREQ_WORD
+  0.046 carrier off (the correlator phase takes the clock offset's sample
+  shift before the rate word is loaded), and the warm frames take the rest of
+  the input, so no cell is output; Verilator's draw passes
 - `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm, both simulators: STATE
   stays GUARD with GUARD_LEN 1,024 and the guard of 256 is never adopted, so
   lock never comes; the correlator smoothing from 16K keeps the plateau at 30
