@@ -130,6 +130,7 @@ module tb;
     // firmware settings: the recommended loop gains and the MER loss of lock
     c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
     c.mer_ctrl = mer_loss_ctrl();
+    env.check_out_start = 1;
     list.push_back(c);
     env.setup(list, env.rng.range(0, 1));
     env.sink.mode = c.backpressure;
@@ -141,7 +142,8 @@ module tb;
     // differ by the noise alone.
     env.ref_from_input = 1;
     env.tx.add_idle(env.rng.range(300, 1500));
-    add_frames(c, frames);
+    // the warm frames come on top of the frames that are output
+    add_frames(c, frames + env.fw.warm_frames(c));
     env.tx.add_frame(c, -1, 1);
     run_plan();
     fork
@@ -513,6 +515,7 @@ module tb;
           "loop_dr9": t_loop_dr9();
           "loop_dr13": t_loop_dr13();
           "loop_dr6": t_loop_dr6();
+          "warm_frames": t_warm_frames();
           "chest": t_chest();
           "stall_dr14": t_stall_dr14();
           "overflow_inplace": t_overflow(0);
