@@ -273,10 +273,10 @@ Weaknesses found by tests, probes or reasoning:
 - The CSI of a few carriers near the notches of the echo profiles comes out
   a few units above the reference receiver's in several random draws and in
   the 8K moving-channel runs with the hold estimator; the CSI tolerance is
-  the testbench's own, and the cause is not found. In the hold runs the
-  errors sit on the last symbol of the plan's last frame: with three more
-  frames in the plan they move to that frame's last symbol, and the four
-  fixed-channel 8K hold runs then fail the same way.
+  the testbench's own, and the cause is not found. In the 8K hold runs the
+  errors sit on the last symbol of the input, in the plan's tail frame: with
+  three more frames in the plan they stay on the input's last symbol, and the
+  four fixed-channel 8K hold runs then fail the same way.
 - In the Verilator draw of `top_random_full_s6` (32K flat, +22.6 ppm) the
   monitor's range for the acquisition clock estimate collapses to one value
   and the estimate read is 1.33 ppm away from it; whether the monitor's
