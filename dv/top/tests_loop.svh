@@ -455,8 +455,8 @@ task automatic t_chest();
   if (moving) env.ch.doppler = 1.0 / (500.0 * (c.n + c.g));
   env.mer_margin = 0.5;
   env.tx.add_idle(env.rng.range(300, 1500));
-  // From 16K acquisition takes most of the plan's frames, so the warm frames come on top there.
-  add_frames(c, frames + ((c.fft_log2 >= 14) ? env.fw.warm_frames(c) : 0));
+  // the warm frames come on top of the frames that are output
+  add_frames(c, frames + env.fw.warm_frames(c));
   env.tx.add_frame(c, -1, 1);
   $display("chest: cubic %0d, time filter %0d, shift %0d, channel %0d, Doppler %0.3g cycles per sample", c.chest_cubic,
            c.chest_filter, c.chest_shift, c.channel, env.ch.doppler);
