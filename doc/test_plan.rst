@@ -524,6 +524,16 @@ The acquisition, table and hold runs, all in ``make test`` except
        frame, and two stalls of five frames each. Every output symbol is
        matched by its cells to a frame and compared with that frame's
        values (DR-19)
+   * - ``top_hold_overlap``
+     - 1K, GI 1/128, two symbols per frame, one frame sent without its
+       preamble in tracking, and TRACK.TOLERANCE set halfway between the
+       value that puts the frame's miss deadline past the next frame's
+       expected start and the value at which two windows would overlap.
+       The frame's start is confirmed after the next frame has begun, so
+       its first symbol is still held when the fill of its second completes.
+       The test expects exactly the symbols that the specification drops
+       (here the first), counted as drops, every other symbol output, one
+       CNT_PRE_MISS and no loss of lock
 
 Acquisition rate estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -554,6 +554,7 @@ module tb;
           "hold_miss": t_hold_miss();
           "hold_weak": t_hold_weak();
           "hold_stall": t_hold_stall();
+          "hold_overlap": t_hold_overlap();
           default: $fatal(1, "unknown test %s", test);
         endcase
       end

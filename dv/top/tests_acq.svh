@@ -517,3 +517,67 @@
     env.wait_done();
     tb_check(env.sink.stalls_done == 2, $sformatf("%0d of 2 stalls made", env.sink.stalls_done));
   endtask
+
+  // Two symbols per frame at 1K, GI 1/128, and one frame k sent without its preamble, with TRACK.TOLERANCE
+  // set so that k's window ends before the next frame's begins but k's start is confirmed (by the missing
+  // preamble's deadline) only after the next frame has started. The symbols of k still held when the fill
+  // of their next symbol completes are dropped and counted, the others are output, and the lock holds.
+  task automatic t_hold_overlap();
+    localparam int MISS_DEADLINE = 2048 + 640;  // preamble length and detection latency
+    localparam int MARGIN = 256;
+    dln_cfg c = flat_cfg(10);
+    dln_cfg list[$] = '{c};
+    int total = 20;
+    int missing_frame = 14;
+    int frame_len, tolerance, expect_at, verdict_at, next_end, frames_lo, frames_hi, miss_lo, miss_hi;
+    int expect_dropped = 0;
+    int dropped[int];
+    c.gi_frac = 32;
+    c.nsym = 2;
+    env.setup(list, 1);
+    env.tx.add_idle(700);
+    add_frames(c, total);
+    env.tx.add_frame(c, -1, 1);
+    for (int n = env.tx.frame_start[missing_frame]; n < env.tx.frame_start[missing_frame] + 2048; n++) begin
+      env.tx.s_re[n] = 0.0;
+      env.tx.s_im[n] = 0.0;
+    end
+    env.pre_absent[missing_frame] = 1;
+
+    run_plan();
+
+    // tolerance halfway between the two bounds
+    frame_len = env.tx.frame_start[missing_frame + 1] - env.tx.frame_start[missing_frame];
+    tolerance = (frame_len - MISS_DEADLINE + frame_len / 2) / 2;
+    if (!(tolerance + MISS_DEADLINE > frame_len + MARGIN && 2 * tolerance < frame_len - MARGIN))
+      $fatal(1, "overlap: frame of %0d samples leaves no tolerance that makes the windows overlap in time", frame_len);
+
+    // symbols still held at the fill of their next symbol
+    expect_at = frame_end_rx(missing_frame - 1);
+    verdict_at = expect_at + tolerance + MISS_DEADLINE;
+    foreach (env.tx.syms[i]) begin
+      if (env.tx.syms[i].frame != missing_frame || i + 1 >= env.tx.syms.size()) continue;
+      next_end = env.tx.syms[i+1].end_rx;
+      if (next_end > verdict_at - MARGIN && next_end < verdict_at + MARGIN)
+        $fatal(1, "overlap: fill of symbol l %0d ends %0d samples from the verdict", env.tx.syms[i+1].l,
+               next_end - verdict_at);
+      dropped[env.tx.syms[i].seq] = (next_end < verdict_at);
+      expect_dropped += dropped[env.tx.syms[i].seq];
+    end
+    $display("overlap: frame %0d of %0d samples without its preamble, TRACK.TOLERANCE %0d, expected start %0d, verdict at %0d, %0d symbols to drop",
+             missing_frame, frame_len, tolerance, expect_at, verdict_at, expect_dropped);
+
+    env.fw.wr(A_TRACK, (2 << 16) | tolerance);
+    env.allow_drops = 1;
+    env.expect_drops = 1;
+    env.wait_done();
+
+    env.expected_frames(frames_lo, frames_hi, miss_lo, miss_hi);
+    tb_check(miss_lo == 1, $sformatf("the frame without a preamble was not surely in TRACK (%0d to %0d)", miss_lo, miss_hi));
+    tb_check(env.mon.in_track, "tracking did not last to the end");
+    tb_check(env.sb.missing_syms == expect_dropped, $sformatf("%0d symbols missing, expected %0d", env.sb.missing_syms,
+                                                              expect_dropped));
+    foreach (dropped[seq])
+      tb_check(env.sb.done_sent.exists(seq) != dropped[seq], $sformatf("symbol l %0d of frame %0d %s", env.tx.syms[seq].l,
+               missing_frame, dropped[seq] ? "output, expected dropped" : "not output"));
+  endtask
