@@ -37,8 +37,13 @@ Unit tests
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections
        in tracking (decoded weak or finding the banks busy) that end nothing,
-       rate estimates, a rate of 0 from jittered peaks, and the warm mark on
-       the windows in TRACK before the first output frame
+       rate estimates, a rate of 0 from jittered peaks, the warm mark on
+       the windows in TRACK before the first output frame, and the hold of
+       each frame until its verdict and adoption. In ``held_overlap`` a
+       frame without its preamble is confirmed at its miss deadline after
+       the next frame has started (two symbols a frame at 1K and a tracking
+       tolerance just short of overlapping windows), so two frames are held
+       at once and the test checks that it saw them
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),

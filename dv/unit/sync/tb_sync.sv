@@ -441,6 +441,7 @@ module tb_sync;
   int     frame_adoptions[MAX_FRAMES];
   bit     frame_released[MAX_FRAMES];
   int     adopt_acq = 0, pre_misses = 0, holds_seen = 0, releases_checked = 0;
+  int     both_open = 0;  // cycles with two frames held
   longint pre_miss_at = -1;
   logic [1:0] open_q = 2'b00;
   int     pending_frame[$];
@@ -515,13 +516,20 @@ module tb_sync;
               "%s: frames discarded %b, open at the end of tracking %b", sc.name, sync_discard, open_q));
       end
       open_q = sync_open;
+      if (sync_open == 2'b11) both_open++;
 
       if (sync_adopt) begin
         check(!csr_bank_busy[sync_adopt_bank], "adoption into a bank in use");
         if (!sync_tracking) begin
           adopt_acq++;
         end else begin
-          frame_k = frame_of(last_sample + sc.track_tol);
+          // the oldest open frame not yet adopted; with a wide tolerance the next frame may be open too
+          frame_k = -1;
+          for (int b = 0; b < 2; b++)
+            if (sync_open[b] && open_frame[b] >= 0 && frame_adoptions[open_frame[b]] == 0 &&
+                (frame_k < 0 || open_frame[b] < frame_k))
+              frame_k = open_frame[b];
+          if (frame_k < 0) frame_k = frame_of(last_sample + sc.track_tol);
           frame_adoptions[frame_k]++;
           frame_adopt_at[frame_k] = last_sample;
           frame_bank[frame_k] = sync_adopt_bank;
@@ -794,6 +802,7 @@ module tb_sync;
     pre_miss_at = -1;
     holds_seen = 0;
     releases_checked = 0;
+    both_open = 0;
     open_q = 2'b00;
     open_frame[0] = -1;
     open_frame[1] = -1;
@@ -887,6 +896,10 @@ module tb_sync;
       check(pre_misses == 1 && near(pre_miss_at, confirm_at(sc.miss_frame), 4), $sformatf(
             "%s: %0d missing preambles counted, last at %0d, expected one at %0d", sc.name,
             pre_misses, pre_miss_at, confirm_at(sc.miss_frame)));
+      // released after the next frame has started, so both frames are held for a while
+      if (sc.miss_frame + 1 < sc.frames && release_at(sc.miss_frame) > pre_start[sc.miss_frame+1])
+        check(both_open > 0, $sformatf("%s: frame %0d released at %0d after frame %0d started at %0d, but never two frames held",
+              sc.name, sc.miss_frame, release_at(sc.miss_frame), sc.miss_frame + 1, pre_start[sc.miss_frame+1]));
     end else begin
       check(pre_misses == 0, $sformatf("%s: %0d missing preambles counted", sc.name, pre_misses));
     end
@@ -919,9 +932,9 @@ module tb_sync;
       check(state_trace[$] == ST_GUARD || state_trace[$] == ST_FRAME || state_trace[$] == ST_SYNC,
             $sformatf("%s: state %0d after the end of tracking", sc.name, state_trace[$]));
     end
-    $display("  %0d windows checked, %0d output, %0d warm, %0d held, %0d releases checked, largest settled error %0d, rate %0d, states %p",
-             windows_checked, windows_output, warm_windows, holds_seen, releases_checked, max_err_settled, rate_got,
-             state_trace);
+    $display("  %0d windows checked, %0d output, %0d warm, %0d held, %0d releases checked, %0d cycles with two frames held, largest settled error %0d, rate %0d, states %p",
+             windows_checked, windows_output, warm_windows, holds_seen, releases_checked, both_open, max_err_settled,
+             rate_got, state_trace);
   endtask
 
   // acquisition sample-clock estimate as the specification gives it
@@ -1136,6 +1149,20 @@ module tb_sync;
     s.nodecode_frame  = 10;
     s.bank_busy_frame = 11;
     s.bank_busy_until = 3900;
+    run_scenario(s);
+
+    // two symbols a frame and a missing preamble whose miss deadline, with a
+    // tolerance short of overlapping windows, falls after the next frame's
+    // start, so two frames are open at once
+    s                = base("held_overlap");
+    s.log2           = 10;
+    s.guard          = 32;
+    s.nsym           = 2;
+    s.np2            = 1;
+    s.search         = 0;
+    s.frames         = 12;
+    s.track_tol      = 1776;
+    s.miss_frame     = 8;
     run_scenario(s);
 
     // a size change whose decode lands after the first window: that window
