@@ -66,8 +66,11 @@ formal:
 	    $$(basename $$file) $$task); \
 	done
 
-# line, branch and cover-point counts of every test in Verilator (outside CI)
+# line, branch and cover-point counts of the coverage set in Verilator, one build per test bench
+COVERAGE_LIST = dv/tests_coverage.list
+COVERAGE_JOBS ?= $(shell nproc)
+
 coverage:
 	rm -rf $(BUILD)/coverage
-	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage
-	python3 dv/py/coverage_report.py $(BUILD)/coverage/coverage/*.dat
+	python3 dv/run_tests.py --coverage --select $(COVERAGE_LIST) --jobs $(COVERAGE_JOBS) --build $(BUILD)/coverage
+	python3 dv/py/coverage_report.py --tests $(COVERAGE_LIST) $(BUILD)/coverage/coverage

@@ -630,18 +630,35 @@ that ``make coverage`` requires to be hit at least once.
 Line and branch coverage
 ------------------------
 
-``make coverage`` builds every test of ``dv/tests.list`` in Verilator with
-line and branch counting and the cover properties, runs each on its fixed
-seed, merges the counts of all runs and both builds, and reports each file
-of ``rtl/``. A line counts as covered when any block on it ran in any
-instance, and a branch (each arm of an ``if``, ``case`` or conditional
-expression) when it was taken in any instance. The target fails below 90 %
-of the lines or of the branches, or when a cover property was never hit.
-A run that fails ends before Verilator writes its counts, so only passing
-runs add to the figures. No line or branch is excluded today; an exclusion
-would go into a list given to ``dv/py/coverage_report.py`` with its reason.
-The uncovered lines and branches are listed in ``holes.txt`` beside the
-counts.
+``make coverage`` runs the coverage set, the tests named in
+``dv/tests_coverage.list``, in Verilator with line and branch counting and
+the cover properties. Each test bench of the set is built once with coverage
+and shared by its runs, which take ``COVERAGE_JOBS`` processes (``nproc`` by
+default), and a run starts as soon as its build is done. The target merges
+the counts of all runs and builds and reports each file of ``rtl/``. A line
+counts as covered when any block on it ran in any instance, and a branch
+(each arm of an ``if``, ``case`` or conditional expression) when it was
+taken in any instance. The target fails below 90 % of the lines or of the
+branches, or when a cover property was never hit. It also fails when a test
+of the set fails, known failure or not, when a test leaves no count file,
+when a build or run exceeds its time limit, and on any line of the counts
+that the report cannot read, so nothing that did not run counts as covered
+or as zero.
+
+The set holds every unit test with the register tests, which reach the
+lines and branches of each unit directly, and a few 1K top-level runs: the
+plain chain, backpressure with drops, a software reset under traffic and
+``top_hold_overlap``. The bound checkers of ``dv/sva/`` are compiled into the
+unit and register test benches only, so every cover property is counted from
+those tests (``cover_two_open`` from the ``held_overlap`` scenario of
+``unit_sync``). The set leaves out the small build's top level, which would
+add a second build of the whole core (the small build's register and CSR
+tests are in the set), and the reference model, which has no RTL. The
+figures of ``make coverage`` are those of this set only. A test joins the set
+when it reaches a line, a branch or a cover point that the set misses. No
+line or branch is excluded today; an exclusion would go into a list given to
+``dv/py/coverage_report.py`` with its reason. The uncovered lines and
+branches are listed in ``holes.txt`` beside the counts.
 
 Planned cases
 -------------

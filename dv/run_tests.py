@@ -27,6 +27,15 @@ def read_list(path):
     return tests
 
 
+def read_names(path):
+    names = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.append(line.split()[0])
+    return names
+
+
 def read_known(path):
     known = {}
     if path.exists():
@@ -38,16 +47,33 @@ def read_known(path):
     return known
 
 
+# processor seconds of each command and the processes it waited for, by log file
+CPU = {}
+
+
 def run(cmd, log, timeout):
     start = time.time()
     with open(log, "w") as out:
-        try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
-                                  shell=isinstance(cmd, str))
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            out.write("\nwall-clock time-out\n")
-            code = -1
+        # exec, so that a time-out ends the simulator and not only its shell
+        shell = isinstance(cmd, str)
+        proc = subprocess.Popen("exec " + cmd if shell else cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                shell=shell)
+        # wait4 gives the child's own processor time, which the other threads' children do not disturb
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                proc.returncode = code
+                break
+            if time.time() - start > timeout:
+                proc.kill()
+                pid, status, usage = os.wait4(proc.pid, 0)
+                proc.returncode = -1
+                out.write("\nwall-clock time-out\n")
+                code = -1
+                break
+            time.sleep(0.2)
+    CPU[pathlib.Path(log)] = usage.ru_utime + usage.ru_stime
     return code, time.time() - start
 
 
@@ -75,10 +101,18 @@ def verilator_run(test, build, seed, timeout, built, coverage=None):
         return False, secs, log
     run_log = build / f"{test['name']}.verilator.log"
     plus = [f"+verilator+seed+{seed}"] + test["plusargs"]
+    counts = None
     if coverage:
-        plus.append(f"+verilator+coverage+file+{coverage / (test['name'] + '.dat')}")
+        counts = coverage / (test["name"] + ".dat")
+        counts.unlink(missing_ok=True)
+        plus.append(f"+verilator+coverage+file+{counts}")
     code, more = run([str(obj / "sim")] + plus, run_log, timeout)
-    return passed(code, run_log), more, run_log
+    ok = passed(code, run_log)
+    if ok and counts and not counts.exists():
+        with open(run_log, "a") as out:
+            out.write(f"\nno coverage file {counts.name}\n")
+        ok = False
+    return ok, more, run_log
 
 
 def simulator_run(test, build, seed, timeout, built=None, coverage=None):
@@ -99,19 +133,30 @@ def main():
     parser.add_argument("--known", default="dv/known_failing.list")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds a run may take")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds a Verilator build may take")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--coverage", action="store_true",
-                        help="run every test in Verilator with line, branch and cover-point counts")
+                        help="run every test in Verilator with line, branch and cover-point counts; "
+                             "any failure fails, known or not, since its counts are missing")
+    parser.add_argument("--select", help="file naming the tests of the list to run, one a line")
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
 
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     tests = read_list(ROOT / args.list)
+    if args.select:
+        names = read_names(ROOT / args.select)
+        known_names = {t["name"] for t in tests}
+        unknown = [n for n in names if n not in known_names]
+        if unknown:
+            sys.exit(f"{args.select}: not in {args.list}: {' '.join(unknown)}")
+        order = {n: i for i, n in enumerate(names)}
+        tests = sorted((t for t in tests if t["name"] in order), key=lambda t: order[t["name"]])
     if args.only:
         tests = [t for t in tests if t["name"] in args.only]
-    known = read_known(ROOT / args.known)
+    known = {} if args.coverage else read_known(ROOT / args.known)
     coverage = None
     if args.coverage:
         coverage = build / "coverage"
@@ -120,26 +165,40 @@ def main():
             test["sims"] = ["verilator"]
     runners = {"verilator": verilator_run, "sim": simulator_run}
 
+    # A Verilator run is queued only once its build is done, so no worker waits on a build.
     jobs = []
     builds = {}
+    waiting = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         vdir = build / "verilator"
         vdir.mkdir(exist_ok=True)
         for test in tests:
             key = (test["flist"], test["top"])
             if "verilator" in test["sims"] and key not in builds:
-                builds[key] = pool.submit(verilator_build, test["flist"], test["top"], vdir, args.timeout,
+                builds[key] = pool.submit(verilator_build, test["flist"], test["top"], vdir, args.build_timeout,
                                           args.coverage)
-        for test in tests:
+        for order, test in enumerate(tests):
             for sim in test["sims"]:
                 if sim not in runners:
                     sys.exit(f"unknown simulator {sim} in {test['name']}")
                 sub = build / sim
                 sub.mkdir(exist_ok=True)
-                built = builds.get((test["flist"], test["top"]))
-                jobs.append((test, sim, pool.submit(runners[sim], test, sub, args.seed, args.timeout, built,
-                                                     coverage)))
+                if sim == "verilator":
+                    waiting.setdefault((test["flist"], test["top"]), []).append((order, test, sub))
+                else:
+                    jobs.append((order, test, sim, pool.submit(runners[sim], test, sub, args.seed, args.timeout,
+                                                                None, coverage)))
+        keys = {future: key for key, future in builds.items()}
+        for built in concurrent.futures.as_completed(keys):
+            for order, test, sub in waiting.get(keys[built], []):
+                jobs.append((order, test, "verilator", pool.submit(verilator_run, test, sub, args.seed, args.timeout,
+                                                                   built, coverage)))
+    jobs = [job[1:] for job in sorted(jobs, key=lambda job: (job[0], job[2] != "verilator"))]
 
+    for (flist, top), future in builds.items():
+        ok, secs, obj, log = future.result()
+        print(f"{'BUILT' if ok else 'NO BUILD':10s} {flist + ' ' + top:40s} {secs:7.1f} s {CPU.get(log, 0):7.1f} s cpu"
+              f"  {log.relative_to(ROOT)}")
     good = bad = known_bad = 0
     for test, sim, future in jobs:
         ok, secs, log = future.result()
@@ -153,7 +212,7 @@ def main():
         else:
             bad += 1
             state = "FAIL"
-        print(f"{state:10s} {name:40s} {secs:7.1f} s  {log.relative_to(ROOT)}")
+        print(f"{state:10s} {name:40s} {secs:7.1f} s {CPU.get(pathlib.Path(log), 0):7.1f} s cpu  {log.relative_to(ROOT)}")
     print(f"failures listed as known issues in the README: {known_bad}; new failures: {bad}")
     print(f"{good} passed, {bad + known_bad} failed")
     return 1 if bad or not jobs else 0

@@ -25,7 +25,7 @@ def read_points(paths):
             page = fields.get("page", "")
             count = int(match.group(2))
             if page.startswith("v_user/"):
-                key = (fields.get("f"), fields.get("o"))
+                key = (fields.get("f"), int(fields.get("l", "0")), fields.get("o"))
                 users[key] = users.get(key, 0) + count
             elif page.startswith("v_branch/"):
                 key = (fields.get("f"), int(fields.get("l", "0")), fields.get("S"), fields.get("o"))
@@ -52,6 +52,15 @@ def read_info(path):
     return files
 
 
+def read_names(path):
+    names = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.append(line.split()[0])
+    return names
+
+
 def read_exclusions(path):
     excluded = set()
     if path is None:
@@ -71,17 +80,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--exclusions", type=pathlib.Path)
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("files", nargs="+", type=pathlib.Path)
+    parser.add_argument("--tests", type=pathlib.Path, required=True, help="the tests measured, one a line")
+    parser.add_argument("directory", type=pathlib.Path, help="folder of the tests' coverage files")
     args = parser.parse_args()
 
-    missing = [str(f) for f in args.files if not f.exists()]
+    names = read_names(args.tests)
+    if not names:
+        sys.exit(f"{args.tests}: no test")
+    paths = [args.directory / f"{name}.dat" for name in names]
+    missing = [str(f) for f in paths if not f.exists()]
     if missing:
         sys.exit("missing coverage file: " + " ".join(missing))
-    out_dir = args.files[0].parent
+    print(f"coverage of {len(names)} tests of {args.tests}: {' '.join(names)}")
+    out_dir = args.directory
     info = out_dir / "merged.info"
-    subprocess.run(["verilator_coverage", "--write-info", str(info)] + [str(f) for f in args.files], check=True)
+    subprocess.run(["verilator_coverage", "--write-info", str(info)] + [str(f) for f in paths], check=True)
     files = read_info(info)
-    users, all_branches = read_points(args.files)
+    users, all_branches = read_points(paths)
     excluded = read_exclusions(args.exclusions)
 
     # PER FILE FIGURES
@@ -109,12 +124,15 @@ def main():
     print(f"uncovered lines and branches: {out_dir / 'holes.txt'}")
 
     # COVER POINTS
-    failed = line_pct < args.target or branch_pct < args.target
-    for (name, label), count in sorted(users.items()):
-        print(f"cover {name}:{label:32s} {count:10d}{'' if count else '  never hit'}")
-        failed = failed or not count
-    print(f"coverage {'below' if failed else 'meets'} the target of {args.target:.0f} % "
-          f"(lines {line_pct:.1f} %, branches {branch_pct:.1f} %, every cover point hit)")
+    never = 0
+    for (name, line, label), count in sorted(users.items()):
+        print(f"cover {name}:{line}:{label:32s} {count:10d}{'' if count else '  never hit'}")
+        never += not count
+    if not users:
+        sys.exit("no cover point in the coverage files")
+    failed = line_pct < args.target or branch_pct < args.target or never > 0
+    print(f"coverage {'misses' if failed else 'meets'} the target of {args.target:.0f} % and every cover point "
+          f"(lines {line_pct:.1f} %, branches {branch_pct:.1f} %, {len(users) - never} of {len(users)} cover points hit)")
     return 1 if failed else 0
 
 
