@@ -93,7 +93,7 @@ make synth          # resource count and synthesis of both builds (outside CI)
 make formal         # the proofs (outside CI)
 make mutants        # every mutant row
 make mutants-equiv  # the equivalence proofs of surviving mutant rows (outside CI)
-make coverage       # line, branch and cover-point counts of every test in Verilator (outside CI)
+make coverage       # line, branch and cover-point counts of the coverage set in Verilator (outside CI)
 ```
 
 `.ci/run` runs lint, elab, test and mutants-ci. `make test` runs the 1K and
@@ -134,7 +134,7 @@ simulator with seed 1 unless a test name says otherwise.
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.5 % of 4,498, branches 96.9 % of 1,419; `cover_two_open` never hit, so the target fails (measured before the last loop, guard, window and readout changes) | `make coverage` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.6 % of 4,687, branches 97.0 % of 1,471, 32 of 32 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs) | `make coverage` |
 
 The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
@@ -150,10 +150,9 @@ Run on this tree: `make lint`, `make elab`, `make test` in both simulators,
 from `make test-long` the 16K and 32K MER, guard, rounding, rate,
 extended-carrier, full-size random, estimator and plateau runs (the rate and
 extended-carrier runs in the simulator only); the four 8K moving-channel
-runs with the hold estimator now fail on one or two CSI values. Not run on this tree: the
-500-preamble runs of `make test-long` and `make coverage`, whose figure above
-is from the tree before this release's RTL changes. `make pnr` is not
-written.
+runs with the hold estimator now fail on one or two CSI values. `make coverage`
+was run on the coverage set alone. Not run on this tree: the 500-preamble
+runs of `make test-long`. `make pnr` is not written.
 
 ## Known issues
 
@@ -293,8 +292,6 @@ Weaknesses found by tests, probes or reasoning:
 - A timing miss in tracking ends tracking at the preamble's strong decode,
   about 1,700 samples after its peak at 1K to 8K, so up to about two 1K
   symbols windowed on the old timing are output.
-- The cover property `cover_two_open` of the sync checker was never hit in
-  the coverage run.
 - Synthesis meets 64 MHz by 0.46 ns (large) and 0.26 ns (small) only by its
   estimate before layout; the small build's figure moved between 0.007 and
   0.26 ns across this release's merges. Nothing has been placed or routed.
