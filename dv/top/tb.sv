@@ -566,6 +566,7 @@ module tb;
           "intoff_1k": t_intoff(10);
           "intoff_8k": t_intoff(13);
           "intoff_32k": t_intoff(15);
+          "hold_overlap": t_hold_overlap();
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
