@@ -136,6 +136,7 @@ module dln_top #(
   wire                    sync_lock_lost;
   wire [             2:0] sync_lock_cause;
   wire                    sync_stop;
+  wire [            14:0] sync_advance;
 
   // MER AND STATISTICS
   wire [            15:0] trk_mer;
@@ -491,7 +492,8 @@ module dln_top #(
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
       .sync_lock_cause(sync_lock_cause),
-      .sync_stop      (sync_stop)
+      .sync_stop      (sync_stop),
+      .sync_advance   (sync_advance)
   );
 
   dln_fft #(
@@ -645,6 +647,7 @@ module dln_top #(
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),
       .sync_tracking    (sync_tracking),
+      .sync_advance     (sync_advance),
       .fft_work_valid   (fft_work_valid),
       .fft_work_desc    (fft_work_desc),
       .fft_rd_data      (fft_rd_data),

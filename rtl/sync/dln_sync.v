@@ -62,7 +62,8 @@ module dln_sync #(
     output wire        sync_lock,
     output wire        sync_lock_lost,
     output wire [ 2:0] sync_lock_cause,
-    output wire        sync_stop
+    output wire        sync_stop,
+    output wire [14:0] sync_advance
 );
 
   `include "dln_defs.vh"
@@ -805,6 +806,7 @@ module dln_sync #(
   assign sync_lock_lost  = trk_end_q;
   assign sync_lock_cause = lock_cause_q;
   assign sync_stop       = trk_end_q;
+  assign sync_advance    = geo_b_q[14:0];
 
   // The fft reports its own drops downstream; sync keeps no state on them.
   wire unused_ok = &{1'b0, fft_drop, cfg_acq, 1'b0};

@@ -6,9 +6,10 @@ module dln_trk_search #(
     input wire rst_n,
     input wire sw_rst,
 
-    input wire       start,
-    input wire       cancel,
-    input wire [5:0] range,
+    input wire        start,
+    input wire        cancel,
+    input wire [ 5:0] range,
+    input wire [14:0] advance, // window advance plus backoff, samples
 
     input wire [32*18-1:0] cfg_sym0,
     input wire [32*18-1:0] cfg_sym1,
@@ -47,13 +48,17 @@ module dln_trk_search #(
   localparam [3:0] ST_RELEASE = 4'd8;
   localparam [3:0] ST_END = 4'd9;
 
-  localparam integer ACC_W = 36;
-  localparam integer MAG_W = 37;
+  localparam integer ACC_W = 37;
+  localparam integer MAG_W = 38;
+  localparam integer CELL_W = 13;  // a turned 12-bit cell needs one more bit
+  localparam integer PROD_W = 2 * CELL_W;
+  localparam integer SPAN_LOG2 = 5;  // pairs more than N / 32 apart are left out
   localparam integer ELAPSED_W = 20;
   localparam [5:0] RANGE_MAX = 6'd32;
   localparam [ELAPSED_W-1:0] PASS_OVERHEAD = 20'd24;  // pipeline fill and evaluation
   localparam [6:0] ALIGN_LIMIT = 7'd40;  // exponent shift beyond which a metric is zero
-  localparam integer PIPE_LEN = 9;
+  localparam integer PIPE_LEN = 16;
+  localparam integer TURN_LEN = 12;  // stage of the turned cell
 
   localparam integer W_CARRIERS = 32 * DLN_S_CARRIERS;
   localparam integer W_TABLES = 32 * DLN_S_TABLES;
@@ -89,15 +94,28 @@ module dln_trk_search #(
   reg [PIPE_LEN-1:0] pipe_ok_q;
   reg [PIPE_LEN-1:0] pipe_ref_q;
   reg [PIPE_LEN-1:0] pipe_sign_q;
+  reg [PIPE_LEN-1:0] pipe_near_q;
   reg ref_prev_q;
-  reg signed [11:0] cur_i_q;
-  reg signed [11:0] cur_q_q;
-  reg signed [11:0] prev_i_q;
-  reg signed [11:0] prev_q_q;
-  reg signed [23:0] prod_a0_q;
-  reg signed [23:0] prod_a1_q;
-  reg signed [23:0] prod_b0_q;
-  reg signed [23:0] prod_b1_q;
+  reg signed [CELL_W-1:0] cur_i_q;
+  reg signed [CELL_W-1:0] cur_q_q;
+  reg signed [CELL_W-1:0] prev_i_q;
+  reg signed [CELL_W-1:0] prev_q_q;
+  reg signed [PROD_W-1:0] prod_a0_q;
+  reg signed [PROD_W-1:0] prod_a1_q;
+  reg signed [PROD_W-1:0] prod_b0_q;
+  reg signed [PROD_W-1:0] prod_b1_q;
+
+  // WINDOW ADVANCE
+  reg [3:0] adv_mant_q;
+  reg [3:0] adv_exp_q;
+  reg [3:0] srch_mantissa_q;
+  reg [4:0] srch_scale_q;
+  reg [14:0] carrier_prev_q;
+  reg [15:0] turn_part_a_q;
+  reg [15:0] turn_part_b_q;
+  reg [15:0] turn_prod_q;
+  reg [15:0] turn_angle_q;
+  reg [15:0] turn_angle_in_q;
   reg signed [ACC_W-1:0] acc_re_q;
   reg signed [ACC_W-1:0] acc_im_q;
 
@@ -126,21 +144,94 @@ module dln_trk_search #(
   // A read in the cycle the buffer is taken back is not sent.
   assign rd_en = rd_en_q && fft_work_valid;
 
+  // PAIR SPACING AND TURN ANGLE
+  // Each cell is turned forward by 2 pi k a / N, with a the window advance held to four
+  // significant bits, so that the product of neighbours loses the slope of the advance.
+  wire [14:0] cp_carrier = cp_data[14:0];
+  wire [14:0] pair_gap = cp_carrier - carrier_prev_q;
+  wire [14:0] span_limit = 15'd1 << (srch_log2_q - SPAN_LOG2[3:0]);
+  wire pair_near = (pair_gap <= span_limit);
+  // Only the angle modulo one turn is needed, so the product keeps its low 16 bits.
+  wire [15:0] carrier_ext = {1'b0, cp_carrier};
+  wire [15:0] part_a = (srch_mantissa_q[3] ? (carrier_ext << 3) : 16'd0) +
+                       (srch_mantissa_q[2] ? (carrier_ext << 2) : 16'd0);
+  wire [15:0] part_b = (srch_mantissa_q[1] ? (carrier_ext << 1) : 16'd0) +
+                       (srch_mantissa_q[0] ? carrier_ext : 16'd0);
+  wire [31:0] turn_wide = {16'd0, turn_prod_q} << srch_scale_q;
+
+  // advance as mantissa and exponent, rounded to nearest
+  function automatic [7:0] advance_float;
+    input [14:0] value;
+    integer bit_i;
+    reg [3:0] top;
+    reg [3:0] scale;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [14:0] shifted;  // the leading one and the four bits below it
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [4:0] rounded;
+    begin
+      top = 4'd0;
+      for (bit_i = 0; bit_i < 15; bit_i = bit_i + 1) begin
+        if (value[bit_i]) top = bit_i[3:0];
+      end
+      if (top < 4'd4) begin
+        advance_float = {4'd0, value[3:0]};
+      end else begin
+        scale = top - 4'd3;
+        shifted = value >> (scale - 4'd1);
+        rounded = {1'b0, shifted[4:1]} + {4'd0, shifted[0]};
+        advance_float = rounded[4] ? {scale + 4'd1, 4'd8} : {scale, rounded[3:0]};
+      end
+    end
+  endfunction
+
+  wire [7:0] adv_float = advance_float(advance);
+
+  // TURNING CORDIC
+  wire signed [CELL_W-1:0] cell_i = pipe_ok_q[5] ? {fft_rd_data[11], fft_rd_data[11:0]} :
+                                                  {CELL_W{1'b0}};
+  wire signed [CELL_W-1:0] cell_q = pipe_ok_q[5] ? {fft_rd_data[23], fft_rd_data[23:12]} :
+                                                  {CELL_W{1'b0}};
+  wire turn_valid;
+  wire signed [CELL_W-1:0] turn_i;
+  wire signed [CELL_W-1:0] turn_q;
+  wire signed [15:0] turn_rest;
+
+  dln_cordic #(
+      .WIDTH    (CELL_W),
+      .ANGLE_W  (16),
+      .ITER     (10),
+      .PER_STAGE(2),
+      .VECTORING(0),
+      .GAIN_COMP(1)
+  ) u_turn (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pipe_valid_q[5]),
+      .in_x     (cell_i),
+      .in_y     (cell_q),
+      .in_angle (turn_angle_in_q),
+      .out_valid(turn_valid),
+      .out_x    (turn_i),
+      .out_y    (turn_q),
+      .out_angle(turn_rest)
+  );
+
   // MULTIPLIERS
   // Two multipliers serve both halves of the conjugate product, one pilot per two cycles.
-  wire mul_phase_b = pipe_valid_q[7];
-  wire signed [11:0] mul0_a = mul_phase_b ? cur_q_q : cur_i_q;
-  wire signed [11:0] mul0_b = prev_i_q;
-  wire signed [11:0] mul1_a = mul_phase_b ? cur_i_q : cur_q_q;
-  wire signed [11:0] mul1_b = prev_q_q;
-  wire signed [23:0] mul0_p = mul0_a * mul0_b;
-  wire signed [23:0] mul1_p = mul1_a * mul1_b;
+  wire mul_phase_b = pipe_valid_q[TURN_LEN+2];
+  wire signed [CELL_W-1:0] mul0_a = mul_phase_b ? cur_q_q : cur_i_q;
+  wire signed [CELL_W-1:0] mul0_b = prev_i_q;
+  wire signed [CELL_W-1:0] mul1_a = mul_phase_b ? cur_i_q : cur_q_q;
+  wire signed [CELL_W-1:0] mul1_b = prev_q_q;
+  wire signed [PROD_W-1:0] mul0_p = mul0_a * mul0_b;
+  wire signed [PROD_W-1:0] mul1_p = mul1_a * mul1_b;
 
   // SIGN EXTENSION
-  wire signed [ACC_W-1:0] wide_a0 = {{(ACC_W - 24) {prod_a0_q[23]}}, prod_a0_q};
-  wire signed [ACC_W-1:0] wide_a1 = {{(ACC_W - 24) {prod_a1_q[23]}}, prod_a1_q};
-  wire signed [ACC_W-1:0] wide_b0 = {{(ACC_W - 24) {prod_b0_q[23]}}, prod_b0_q};
-  wire signed [ACC_W-1:0] wide_b1 = {{(ACC_W - 24) {prod_b1_q[23]}}, prod_b1_q};
+  wire signed [ACC_W-1:0] wide_a0 = {{(ACC_W - PROD_W) {prod_a0_q[PROD_W-1]}}, prod_a0_q};
+  wire signed [ACC_W-1:0] wide_a1 = {{(ACC_W - PROD_W) {prod_a1_q[PROD_W-1]}}, prod_a1_q};
+  wire signed [ACC_W-1:0] wide_b0 = {{(ACC_W - PROD_W) {prod_b0_q[PROD_W-1]}}, prod_b0_q};
+  wire signed [ACC_W-1:0] wide_b1 = {{(ACC_W - PROD_W) {prod_b1_q[PROD_W-1]}}, prod_b1_q};
   wire signed [ACC_W-1:0] term_re = wide_a0 + wide_a1;
   wire signed [ACC_W-1:0] term_im = wide_b0 - wide_b1;
 
@@ -173,7 +264,8 @@ module dln_trk_search #(
                  (srch_state_q != ST_WAIT) && (srch_state_q != ST_RELEASE) &&
                  (srch_state_q != ST_END);
 
-  wire unused_search = &{1'b0, load_cfg, pipe_ok_q[PIPE_LEN-1], pipe_ref_q[PIPE_LEN-1]};
+  wire unused_search = &{1'b0, load_cfg, pipe_ok_q[PIPE_LEN-1], pipe_ref_q[PIPE_LEN-1], turn_valid,
+                         turn_rest, turn_wide[31:16]};
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -191,6 +283,10 @@ module dln_trk_search #(
       srch_budget_q   <= {ELAPSED_W{1'b0}};
       srch_pilot_q    <= 12'd0;
       srch_phase_q    <= 1'b0;
+      adv_mant_q      <= 4'd0;
+      adv_exp_q       <= 4'd0;
+      srch_mantissa_q <= 4'd0;
+      srch_scale_q    <= 5'd0;
       best_mag_q      <= {MAG_W{1'b0}};
       best_exp_q      <= 5'd0;
       best_offset_q   <= 7'd0;
@@ -215,9 +311,11 @@ module dln_trk_search #(
       offset          <= 7'd0;
       offset_word     <= 32'd0;
     end else begin
-      work_done <= 1'b0;
-      done      <= 1'b0;
-      cp_en     <= 1'b0;
+      work_done  <= 1'b0;
+      done       <= 1'b0;
+      cp_en      <= 1'b0;
+      adv_mant_q <= adv_float[3:0];
+      adv_exp_q  <= adv_float[7:4];
       if (!fft_work_valid) begin
         srch_wait_low_q <= 1'b0;
       end
@@ -243,6 +341,8 @@ module dln_trk_search #(
             srch_exp_q <= fft_work_desc[DLN_DESC_EXP_LSB+:DLN_EXP_W];
             srch_k0_q <= load_cfg[W_CARRIERS+0+:15];
             srch_cp_len_q <= load_cp_len;
+            srch_mantissa_q <= adv_mant_q;
+            srch_scale_q <= {1'b0, adv_exp_q} + 5'd16 - {1'b0, load_log2};
             srch_elapsed_q <= {ELAPSED_W{1'b0}};
             // four and a half symbol lengths after the transform
             srch_budget_q  <= ({{(ELAPSED_W - 1) {1'b0}}, 1'b1} << ({1'b0, load_log2} + 5'd2)) +
@@ -352,71 +452,91 @@ module dln_trk_search #(
   end
 
   // METRIC PIPE
-  // Counted from the table read: cycle 2 has the entry, 3 reads the cell, 6 has it, 7 and 8
-  // multiply, 9 accumulates.
+  // Counted from the table read: cycle 2 has the entry, 3 reads the cell, 6 has it and starts
+  // its turn, 13 has the turned cell, 14 and 15 multiply, 16 accumulates.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_valid_q <= {PIPE_LEN{1'b0}};
-      pipe_first_q <= {PIPE_LEN{1'b0}};
-      pipe_ok_q    <= {PIPE_LEN{1'b0}};
-      pipe_ref_q   <= {PIPE_LEN{1'b0}};
-      rd_en_q      <= 1'b0;
-      rd_addr      <= 15'd0;
-      pipe_sign_q  <= {PIPE_LEN{1'b0}};
-      ref_prev_q   <= 1'b0;
-      cur_i_q      <= 12'sd0;
-      cur_q_q      <= 12'sd0;
-      prev_i_q     <= 12'sd0;
-      prev_q_q     <= 12'sd0;
-      prod_a0_q    <= 24'sd0;
-      prod_a1_q    <= 24'sd0;
-      prod_b0_q    <= 24'sd0;
-      prod_b1_q    <= 24'sd0;
-      acc_re_q     <= {ACC_W{1'b0}};
-      acc_im_q     <= {ACC_W{1'b0}};
+      pipe_valid_q    <= {PIPE_LEN{1'b0}};
+      pipe_first_q    <= {PIPE_LEN{1'b0}};
+      pipe_ok_q       <= {PIPE_LEN{1'b0}};
+      pipe_ref_q      <= {PIPE_LEN{1'b0}};
+      pipe_near_q     <= {PIPE_LEN{1'b0}};
+      rd_en_q         <= 1'b0;
+      rd_addr         <= 15'd0;
+      pipe_sign_q     <= {PIPE_LEN{1'b0}};
+      ref_prev_q      <= 1'b0;
+      carrier_prev_q  <= 15'd0;
+      turn_part_a_q   <= 16'd0;
+      turn_part_b_q   <= 16'd0;
+      turn_prod_q     <= 16'd0;
+      turn_angle_q    <= 16'd0;
+      turn_angle_in_q <= 16'd0;
+      cur_i_q         <= {CELL_W{1'b0}};
+      cur_q_q         <= {CELL_W{1'b0}};
+      prev_i_q        <= {CELL_W{1'b0}};
+      prev_q_q        <= {CELL_W{1'b0}};
+      prod_a0_q       <= {PROD_W{1'b0}};
+      prod_a1_q       <= {PROD_W{1'b0}};
+      prod_b0_q       <= {PROD_W{1'b0}};
+      prod_b1_q       <= {PROD_W{1'b0}};
+      acc_re_q        <= {ACC_W{1'b0}};
+      acc_im_q        <= {ACC_W{1'b0}};
     end else if (sw_rst || !fft_work_valid) begin
       pipe_valid_q <= {PIPE_LEN{1'b0}};
       rd_en_q      <= 1'b0;
     end else begin
-      pipe_valid_q  <= {pipe_valid_q[PIPE_LEN-2:0], cp_en};
-      pipe_first_q  <= {pipe_first_q[PIPE_LEN-2:0], (cp_addr == 11'd0)};
-      pipe_ok_q     <= {pipe_ok_q[PIPE_LEN-2:0], 1'b0};
-      pipe_ref_q    <= {pipe_ref_q[PIPE_LEN-2:0], 1'b0};
-      pipe_sign_q   <= {pipe_sign_q[PIPE_LEN-2:0], 1'b0};
+      pipe_valid_q   <= {pipe_valid_q[PIPE_LEN-2:0], cp_en};
+      pipe_first_q   <= {pipe_first_q[PIPE_LEN-2:0], (cp_addr == 11'd0)};
+      pipe_ok_q      <= {pipe_ok_q[PIPE_LEN-2:0], 1'b0};
+      pipe_ref_q     <= {pipe_ref_q[PIPE_LEN-2:0], 1'b0};
+      pipe_near_q    <= {pipe_near_q[PIPE_LEN-2:0], 1'b0};
+      pipe_sign_q    <= {pipe_sign_q[PIPE_LEN-2:0], 1'b0};
 
       // table entry
-      rd_en_q       <= pipe_valid_q[1] && addr_ok;
-      rd_addr       <= addr_full[14:0];
-      pipe_ok_q[2]  <= addr_ok;
-      pipe_ref_q[2] <= cp_data[15];
+      rd_en_q        <= pipe_valid_q[1] && addr_ok;
+      rd_addr        <= addr_full[14:0];
+      pipe_ok_q[2]   <= addr_ok;
+      pipe_ref_q[2]  <= cp_data[15];
+      pipe_near_q[2] <= pair_near;
+      if (pipe_valid_q[1]) begin
+        carrier_prev_q <= cp_carrier;
+      end
 
-      // cell
-      if (pipe_valid_q[5]) begin
-        cur_i_q    <= pipe_ok_q[5] ? $signed(fft_rd_data[11:0]) : 12'sd0;
-        cur_q_q    <= pipe_ok_q[5] ? $signed(fft_rd_data[23:12]) : 12'sd0;
-        prev_i_q   <= cur_i_q;
-        prev_q_q   <= cur_q_q;
-        pipe_sign_q[6] <= pipe_ref_q[5] ^ ref_prev_q;
-        ref_prev_q <= pipe_ref_q[5];
+      // turn angle, ready with the cell
+      turn_part_a_q   <= part_a;
+      turn_part_b_q   <= part_b;
+      turn_prod_q     <= turn_part_a_q + turn_part_b_q;
+      turn_angle_q    <= turn_wide[15:0];
+      turn_angle_in_q <= turn_angle_q;
+
+      // turned cell
+      if (pipe_valid_q[TURN_LEN]) begin
+        cur_i_q                 <= turn_i;
+        cur_q_q                 <= turn_q;
+        prev_i_q                <= cur_i_q;
+        prev_q_q                <= cur_q_q;
+        pipe_sign_q[TURN_LEN+1] <= pipe_ref_q[TURN_LEN] ^ ref_prev_q;
+        ref_prev_q              <= pipe_ref_q[TURN_LEN];
       end
 
       // products
-      if (pipe_valid_q[6]) begin
+      if (pipe_valid_q[TURN_LEN+1]) begin
         prod_a0_q <= mul0_p;
         prod_a1_q <= mul1_p;
       end
-      if (pipe_valid_q[7]) begin
+      if (pipe_valid_q[TURN_LEN+2]) begin
         prod_b0_q <= mul0_p;
         prod_b1_q <= mul1_p;
       end
 
-      // accumulate
+      // accumulate the pairs that are close enough
       if (srch_state_q == ST_PASS) begin
         acc_re_q <= {ACC_W{1'b0}};
         acc_im_q <= {ACC_W{1'b0}};
-      end else if (pipe_valid_q[8] && !pipe_first_q[8]) begin
-        acc_re_q <= pipe_sign_q[8] ? acc_re_q - term_re : acc_re_q + term_re;
-        acc_im_q <= pipe_sign_q[8] ? acc_im_q - term_im : acc_im_q + term_im;
+      end else if (pipe_valid_q[TURN_LEN+3] && !pipe_first_q[TURN_LEN+3] &&
+                   pipe_near_q[TURN_LEN+3]) begin
+        acc_re_q <= pipe_sign_q[TURN_LEN+3] ? acc_re_q - term_re : acc_re_q + term_re;
+        acc_im_q <= pipe_sign_q[TURN_LEN+3] ? acc_im_q - term_im : acc_im_q + term_im;
       end
     end
   end
