@@ -63,7 +63,9 @@ Unit tests
        taken back, in hold and in the time filter
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
-       two symbols wherever the specification's list-length rule holds; each
+       two symbols wherever the specification's list-length rule holds, and
+       on the twelve-tap channel at 1K, 8K and 32K with offsets across the
+       full range and window advances from 4 to 288 samples; each
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
        pairs held back by their quarter ratio (noise alone, loss threshold)

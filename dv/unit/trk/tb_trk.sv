@@ -13,6 +13,12 @@ module tb_trk;
   localparam int PILOT_AMP = 560;
   localparam int DATA_AMP = 400;
   localparam int NOISE_AMP = 40;
+  // twelve-tap channel: cells of unit mean power at this amplitude, pilots boosted by 4/3
+  localparam int CELL_AMP = 360;
+  localparam int TAP_COUNT = 12;
+  localparam int TAP_DELAY[TAP_COUNT] = '{0, 1, 3, 4, 5, 7, 8, 12, 17, 24, 29, 49};
+  localparam real TAP_POWER[TAP_COUNT] = '{0.2478, 0.1287, 0.3088, 0.4252, 0.49, 0.0365, 0.1197, 0.1948,
+                                           0.4187, 0.317, 0.2055, 0.1846};
 
   // DUT SIGNALS
   logic                  clk = 1'b0;
@@ -32,6 +38,7 @@ module tb_trk;
   logic [          23:0] sync_rate_est = '0;
   logic [           2:0] sync_state = DLN_ST_SYNC;
   logic                  sync_tracking = 1'b0;
+  logic [          14:0] sync_advance = '0;
   logic                  fft_work_valid = 1'b0;
   logic [DLN_DESC_W-1:0] fft_work_desc = '0;
   logic [          23:0] fft_rd_data;
@@ -78,6 +85,7 @@ module tb_trk;
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),
       .sync_tracking    (sync_tracking),
+      .sync_advance     (sync_advance),
       .fft_work_valid   (fft_work_valid),
       .fft_work_desc    (fft_work_desc),
       .fft_rd_data      (fft_rd_data),
@@ -210,9 +218,88 @@ module tb_trk;
     return real'($urandom_range(2 * NOISE_AMP, 0)) - real'(NOISE_AMP);
   endfunction
 
+  function automatic real uniform();
+    return real'($urandom_range(999_999, 0)) / 1_000_000.0;
+  endfunction
+
+  // CP list off the scattered grid, and the bank registers
+  task automatic make_cp_list(input int c, input int cp_count, output int list[$]);
+    bit taken[int];
+    list.delete();
+    while (list.size() < cp_count) begin
+      int k = $urandom_range(c - 2, 1);
+      if (!taken.exists(k) && (k % 3 != 0)) begin
+        taken[k] = 1'b1;
+        list.push_back(k);
+      end
+    end
+    list.sort();
+  endtask
+
+  task automatic set_bank(input int k0, input int c, input int cp_count);
+    logic [DLN_SYM_W-1:0] w = '0;
+    for (int i = 0; i < DLN_SYM_WORDS; i++) w[32*i+:32] = $urandom();
+    w[32*DLN_S_CARRIERS+:32] = {1'b0, 15'(c), 1'b0, 15'(k0)};
+    w[32*DLN_S_TABLES+:32] = {16'd0, 4'd0, 12'(cp_count)};
+    cfg_sym1 = w;
+    cfg_sym0 = ~w;
+  endtask
+
+  // Symbol through the twelve-tap profile with tap phases drawn once, seen through a window
+  // that starts advance samples early and a timing up to six samples after the first path.
+  // Carriers hold 16-QAM data, scattered pilots every 12 carriers and the continual pilots,
+  // moved by offset bins; the guard bands hold noise only.
+  task automatic build_twelve(input int log2n, input int k0, input int c, input int cp_count,
+                              input int offset, input int advance);
+    int n = 1 << log2n;
+    int list[$];
+    bit is_cp[int];
+    real tap_re[TAP_COUNT], tap_im[TAP_COUNT];
+    real power = 0.0;
+    real lead = real'($urandom_range(6, 0));
+    int sp_phase = 3 * $urandom_range(3, 0);
+    bit pn = $urandom_range(1, 0);
+    foreach (TAP_POWER[p]) power += TAP_POWER[p];
+    foreach (TAP_POWER[p]) begin
+      real turns = uniform();
+      tap_re[p] = $sqrt(TAP_POWER[p] / power) * $cos(2.0 * PI * turns);
+      tap_im[p] = $sqrt(TAP_POWER[p] / power) * $sin(2.0 * PI * turns);
+    end
+    make_cp_list(c, cp_count, list);
+    cp_entry.delete();
+    foreach (list[i]) begin
+      bit wk = $urandom_range(1, 0);
+      is_cp[list[i]] = wk ^ pn;
+      cp_entry.push_back({wk, 15'(list[i])});
+    end
+    for (int b = 0; b < n; b++) buffer[b] = {to12(noise()), to12(noise())};
+    for (int k = 0; k < c; k++) begin
+      real xr, xi, hr = 0.0, hi = 0.0;
+      if (is_cp.exists(k)) begin
+        xr = is_cp[k] ? -4.0 / 3.0 : 4.0 / 3.0;
+        xi = 0.0;
+      end else if (k % 12 == sp_phase) begin
+        xr = $urandom_range(1, 0) ? -4.0 / 3.0 : 4.0 / 3.0;
+        xi = 0.0;
+      end else begin
+        xr = (2.0 * real'($urandom_range(3, 0)) - 3.0) / $sqrt(10.0);
+        xi = (2.0 * real'($urandom_range(3, 0)) - 3.0) / $sqrt(10.0);
+      end
+      foreach (tap_re[p]) begin
+        real a = -2.0 * PI * real'(k) * (real'(TAP_DELAY[p] + advance) - lead) / real'(n);
+        hr += tap_re[p] * $cos(a) - tap_im[p] * $sin(a);
+        hi += tap_re[p] * $sin(a) + tap_im[p] * $cos(a);
+      end
+      buffer[k0+k+offset] = {to12(CELL_AMP * (xr * hi + xi * hr) + noise()),
+                             to12(CELL_AMP * (xr * hr - xi * hi) + noise())};
+    end
+    set_bank(k0, c, cp_count);
+  endtask
+
   // CP list, symbol with its spectrum moved by offset bins, and the bank registers
   task automatic build_symbol(input int log2n, input int k0, input int c, input int cp_count,
-                              input int offset, input real delay);
+                              input int offset, input real delay, input bit twelve = 1'b0,
+                              input int advance = 0);
     int n = 1 << log2n;
     bit taken[int];
     int list[$];
@@ -220,6 +307,10 @@ module tb_trk;
     bit pn = $urandom_range(1, 0);
     logic [DLN_SYM_W-1:0] w;
     for (int b = 0; b < (1 << 15); b++) buffer[b] = 24'hFFFFFF;
+    if (twelve) begin
+      build_twelve(log2n, k0, c, cp_count, offset, advance);
+      return;
+    end
     for (int b = 0; b < n; b++) begin
       real di = $urandom_range(1, 0) ? real'(DATA_AMP) : -real'(DATA_AMP);
       real dq = $urandom_range(1, 0) ? real'(DATA_AMP) : -real'(DATA_AMP);
@@ -328,7 +419,8 @@ module tb_trk;
 
   // one integer search from the OFFSET state
   task automatic run_search(input int log2n, input int c, input int cp_count, input int range,
-                            input int offset, input int take_early);
+                            input int offset, input int take_early, input bit twelve = 1'b0,
+                            input int advance = 0);
     int n = 1 << log2n;
     int k0 = (c < 0) ? 4 : (n - c) / 2;
     int start_done = done_count;
@@ -337,7 +429,9 @@ module tb_trk;
     if (log2n > FFT_MAX_LOG2 || cp_count > DLN_CP_MAX) return;
     // a negative carrier count asks for the spectrum at the low edge of the buffer
     if (c < 0) c = -c;
-    build_symbol(log2n, k0, c, cp_count, offset, real'($urandom_range(20, 0)) / 10.0);
+    build_symbol(log2n, k0, c, cp_count, offset, real'($urandom_range(20, 0)) / 10.0, twelve,
+                 advance);
+    sync_advance = 15'(advance);
     cfg_acq[32*DLN_A_TRK+:32] = 32'(range) | (32'd1 << 8);
     feed_log2 = log2n;
     // the buffer comes back when the next fill completes, about five symbol lengths later
@@ -360,8 +454,9 @@ module tb_trk;
     end
     if (trk_search_active) fail("search still active after done");
     check_words("search");
-    $display("%0dK, %0d CPs, range %0d: offset %0d found %0d in %0d cycles, %0d buffers", n / 1024,
-             cp_count, range, offset, $signed(trk_int_offset), t,
+    $display("%0dK%s, %0d CPs, range %0d, advance %0d: offset %0d found %0d in %0d cycles, %0d buffers",
+             n / 1024, twelve ? " twelve taps" : "", cp_count, range, advance, offset,
+             $signed(trk_int_offset), t,
              buffers_released - start_released + ((take_early >= 0) ? 1 : 0));
     // at most two symbols while a symbol's 4.5 N cycles hold range + 1 passes of 2 CP + 24 cycles
     if (take_early < 0 && (9 * n / 2) / (2 * cp_count + 24) >= range + 1 &&
@@ -910,6 +1005,21 @@ module tb_trk;
     // low edge: candidates below the first bin are read as zero, never outside the buffer
     run_search(11, -1700, 60, 32, $urandom_range(20, 0), -1);
     word_rules();
+
+    // twelve-tap channel: offsets across the range, windows without and with a backoff
+    begin
+      int offsets_1k[8] = '{-32, -19, -6, 0, 6, 13, 27, 32};
+      foreach (offsets_1k[i]) run_search(10, 853, 57, 32, offsets_1k[i], -1, 1'b1, (i % 2) ? 36 : 4);
+      for (int i = 0; i < 4; i++) run_search(10, 853, 39, 32, $urandom_range(64, 0) - 32, -1, 1'b1, 36);
+      for (int i = 0; i < 4; i++) begin
+        off = (i == 0) ? -32 : (i == 1) ? 32 : $urandom_range(64, 0) - 32;
+        run_search(13, 6817, 284, 32, off, -1, 1'b1, (i % 2) ? 100 : 36);
+      end
+      for (int i = 0; i < 3; i++) begin
+        off = (i == 0) ? 32 : $urandom_range(64, 0) - 32;
+        run_search(15, 27841, 1160, 32, off, -1, 1'b1, (i % 2) ? 288 : 64);
+      end
+    end
 
     // leaving OFFSET in mid-search releases the buffer and reports nothing
     begin
