@@ -131,7 +131,9 @@ symbol met by the next swap is dropped like any other, without
 When ``trk_search_active`` is high, pmap reads nothing and passes
 ``trk_rd_en`` and ``trk_rd_addr`` to the readout port, and ``trk_cp_en`` with
 ``trk_cp_addr`` to its CP list (``pmap_cp_data`` after ``DLN_TBL_LAT``
-cycles). trk then releases the buffer with ``trk_work_done``.
+cycles). trk then releases the buffer with ``trk_work_done``. sync gives the
+search its window advance plus backoff in ``sync_advance`` (samples, at most
+the guard), which stays constant while the guard does not change.
 
 Carrier stream
 ~~~~~~~~~~~~~~

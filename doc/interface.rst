@@ -422,6 +422,62 @@ full range of 32 the list lengths that keep two symbols are:
 
 A longer list is allowed and only makes the search take more symbols.
 
+For a candidate ``m`` the search reads the cells at ``k0 + k + m`` for the
+carriers ``k`` of the CP list, in list order. Every cell is first turned by
+``2 pi k a / N``, where ``a`` is the window advance ``A + B`` (FFT window,
+below) rounded to four significant bits. Each turned cell is multiplied by the
+conjugate of the one before it, and the product is negated when the two
+entries' PRBS bits differ. Only neighbours at most ``N / 32`` carriers apart
+contribute, and a cell outside the buffer reads as zero. The metric is the
+magnitude of the sum of the products, taken as the larger absolute part plus
+half the smaller, and the candidate with the largest metric is the result (the
+earlier one in the order 0, +1, -1, +2, ... on a tie). Metrics from two
+buffers are compared at the larger of their exponents.
+
+The window advance and the delay of the echoes give the cells a phase slope
+across the band, and since continual pilots are spaced irregularly, the
+products of a whole band add with scattered phases and the true offset can lose
+to an alias (seen at 1K on the twelve-tap channel with a backoff of 32).
+Turning the cells takes out the known part of the slope, and the limit of
+``N / 32`` leaves out the neighbours that the echoes decorrelate.
+
+We compared the two metrics in a NumPy model of the search
+(``dv/py/search_metric.py``) on the twelve-tap channel at 20 dB, with random
+tap phases, the timing up to 6 samples after the first path, pilots boosted
+by 1.2 to 2, CP lists of the testbench's density (``C / 24`` entries off the
+scattered grid and four on it) or of 57 entries at 1K, and offsets across a
+range of 32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size, CP entries, ``a``
+     - Wrong, whole-band sum
+     - Wrong, turned neighbours within ``N / 32``
+   * - 1K, 39, 4
+     - 10 of 1,000
+     - 7 of 1,000
+   * - 1K, 39, 36
+     - 472 of 1,000
+     - 5 of 1,000
+   * - 1K, 57, 4
+     - 0 of 1,000
+     - 0 of 1,000
+   * - 1K, 57, 36
+     - 199 of 1,000
+     - 0 of 1,000
+   * - 8K, 288, 64
+     - 0 of 200
+     - 0 of 200
+   * - 32K, 1,141, 64
+     - 0 of 40
+     - 0 of 40
+
+At 1K with 39 entries the search still errs in under one draw in a hundred,
+because few neighbours are close enough to stay coherent over echoes of up to
+49 samples. Firmware that needs the offset at 1K on such channels should load
+a longer list, up to the 57 entries that keep two symbols.
+
 FFT window
 ~~~~~~~~~~
 
