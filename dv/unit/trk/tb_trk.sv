@@ -1010,7 +1010,9 @@ module tb_trk;
     begin
       int offsets_1k[8] = '{-32, -19, -6, 0, 6, 13, 27, 32};
       foreach (offsets_1k[i]) run_search(10, 853, 57, 32, offsets_1k[i], -1, 1'b1, (i % 2) ? 36 : 4);
-      for (int i = 0; i < 4; i++) run_search(10, 853, 39, 32, $urandom_range(64, 0) - 32, -1, 1'b1, 36);
+      for (int i = 0; i < 4; i++) begin
+        run_search(10, 853, 39, 32, $urandom_range(64, 0) - 32, -1, 1'b1, (i == 3) ? 31 : 36);
+      end
       for (int i = 0; i < 4; i++) begin
         off = (i == 0) ? -32 : (i == 1) ? 32 : $urandom_range(64, 0) - 32;
         run_search(13, 6817, 284, 32, off, -1, 1'b1, (i % 2) ? 100 : 36);
