@@ -423,11 +423,11 @@ full range of 32 the list lengths that keep two symbols are:
 A longer list is allowed and only makes the search take more symbols.
 
 For a candidate ``m`` the search reads the cells at ``k0 + k + m`` for the
-carriers ``k`` of the CP list, in list order. Every cell is first turned by
-``2 pi k a / N``, where ``a`` is the window advance ``A + B`` (FFT window,
-below) rounded to four significant bits. Each turned cell is multiplied by the
-conjugate of the one before it, and the product is negated when the two
-entries' PRBS bits differ. Only neighbours at most ``N / 32`` carriers apart
+carriers ``k`` of the CP list, in list order. Every cell is first multiplied
+by ``exp(j*2*pi*k*a/N)``, where ``a`` is the window advance ``A + B`` (FFT
+window, below) rounded to four significant bits. Each turned cell is then
+multiplied by the conjugate of the one before it, and the product is negated
+when the two entries' PRBS bits differ. Only neighbours at most ``N / 32`` carriers apart
 contribute, and a cell outside the buffer reads as zero. The metric is the
 magnitude of the sum of the products, taken as the larger absolute part plus
 half the smaller, and the candidate with the largest metric is the result (the
