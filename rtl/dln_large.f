@@ -38,6 +38,7 @@ rtl/chest/dln_chest_eq.v
 rtl/chest/dln_chest_interp.v
 rtl/chest/dln_chest_pilot.v
 rtl/trk/dln_trk.v
+rtl/trk/dln_trk_turn.v
 rtl/trk/dln_trk_search.v
 rtl/trk/dln_trk_pair.v
 rtl/trk/dln_trk_eval.v

@@ -111,11 +111,6 @@ module dln_trk_search #(
   reg [3:0] srch_mantissa_q;
   reg [4:0] srch_scale_q;
   reg [14:0] carrier_prev_q;
-  reg [15:0] turn_part_a_q;
-  reg [15:0] turn_part_b_q;
-  reg [15:0] turn_prod_q;
-  reg [15:0] turn_angle_q;
-  reg [15:0] turn_angle_in_q;
   reg signed [ACC_W-1:0] acc_re_q;
   reg signed [ACC_W-1:0] acc_im_q;
 
@@ -144,22 +139,14 @@ module dln_trk_search #(
   // A read in the cycle the buffer is taken back is not sent.
   assign rd_en = rd_en_q && fft_work_valid;
 
-  // PAIR SPACING AND TURN ANGLE
-  // Each cell is turned forward by 2 pi k a / N, with a the window advance held to four
-  // significant bits, so that the product of neighbours loses the slope of the advance.
+  // PAIR SPACING
   wire [14:0] cp_carrier = cp_data[14:0];
   wire [14:0] pair_gap = cp_carrier - carrier_prev_q;
   wire [14:0] span_limit = 15'd1 << (srch_log2_q - SPAN_LOG2[3:0]);
   wire pair_near = (pair_gap <= span_limit);
-  // Only the angle modulo one turn is needed, so the product keeps its low 16 bits.
-  wire [15:0] carrier_ext = {1'b0, cp_carrier};
-  wire [15:0] part_a = (srch_mantissa_q[3] ? (carrier_ext << 3) : 16'd0) +
-                       (srch_mantissa_q[2] ? (carrier_ext << 2) : 16'd0);
-  wire [15:0] part_b = (srch_mantissa_q[1] ? (carrier_ext << 1) : 16'd0) +
-                       (srch_mantissa_q[0] ? carrier_ext : 16'd0);
-  wire [31:0] turn_wide = {16'd0, turn_prod_q} << srch_scale_q;
 
-  // advance as mantissa and exponent, rounded to nearest
+  // WINDOW ADVANCE
+  // as mantissa and exponent, rounded to nearest
   function automatic [7:0] advance_float;
     input [14:0] value;
     integer bit_i;
@@ -187,34 +174,25 @@ module dln_trk_search #(
 
   wire [7:0] adv_float = advance_float(advance);
 
-  // TURNING CORDIC
-  wire signed [CELL_W-1:0] cell_i = pipe_ok_q[5] ? {fft_rd_data[11], fft_rd_data[11:0]} :
-                                                  {CELL_W{1'b0}};
-  wire signed [CELL_W-1:0] cell_q = pipe_ok_q[5] ? {fft_rd_data[23], fft_rd_data[23:12]} :
-                                                  {CELL_W{1'b0}};
-  wire turn_valid;
+  // TURN
+  // Each cell is turned forward by 2 pi k a / N, with a the window advance held to four
+  // significant bits, so that the product of neighbours loses the slope of the advance.
+  wire signed [11:0] cell_i = pipe_ok_q[5] ? fft_rd_data[11:0] : 12'sd0;
+  wire signed [11:0] cell_q = pipe_ok_q[5] ? fft_rd_data[23:12] : 12'sd0;
   wire signed [CELL_W-1:0] turn_i;
   wire signed [CELL_W-1:0] turn_q;
-  wire signed [15:0] turn_rest;
 
-  dln_cordic #(
-      .WIDTH    (CELL_W),
-      .ANGLE_W  (16),
-      .ITER     (10),
-      .PER_STAGE(2),
-      .VECTORING(0),
-      .GAIN_COMP(1)
-  ) u_turn (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pipe_valid_q[5]),
-      .in_x     (cell_i),
-      .in_y     (cell_q),
-      .in_angle (turn_angle_in_q),
-      .out_valid(turn_valid),
-      .out_x    (turn_i),
-      .out_y    (turn_q),
-      .out_angle(turn_rest)
+  dln_trk_turn u_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mantissa  (srch_mantissa_q),
+      .scale     (srch_scale_q),
+      .carrier   (cp_carrier),
+      .cell_valid(pipe_valid_q[5]),
+      .cell_i    (cell_i),
+      .cell_q    (cell_q),
+      .turned_i  (turn_i),
+      .turned_q  (turn_q)
   );
 
   // MULTIPLIERS
@@ -264,8 +242,7 @@ module dln_trk_search #(
                  (srch_state_q != ST_WAIT) && (srch_state_q != ST_RELEASE) &&
                  (srch_state_q != ST_END);
 
-  wire unused_search = &{1'b0, load_cfg, pipe_ok_q[PIPE_LEN-1], pipe_ref_q[PIPE_LEN-1], turn_valid,
-                         turn_rest, turn_wide[31:16]};
+  wire unused_search = &{1'b0, load_cfg, pipe_ok_q[PIPE_LEN-1], pipe_ref_q[PIPE_LEN-1]};
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -456,31 +433,26 @@ module dln_trk_search #(
   // its turn, 13 has the turned cell, 14 and 15 multiply, 16 accumulates.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_valid_q    <= {PIPE_LEN{1'b0}};
-      pipe_first_q    <= {PIPE_LEN{1'b0}};
-      pipe_ok_q       <= {PIPE_LEN{1'b0}};
-      pipe_ref_q      <= {PIPE_LEN{1'b0}};
-      pipe_near_q     <= {PIPE_LEN{1'b0}};
-      rd_en_q         <= 1'b0;
-      rd_addr         <= 15'd0;
-      pipe_sign_q     <= {PIPE_LEN{1'b0}};
-      ref_prev_q      <= 1'b0;
-      carrier_prev_q  <= 15'd0;
-      turn_part_a_q   <= 16'd0;
-      turn_part_b_q   <= 16'd0;
-      turn_prod_q     <= 16'd0;
-      turn_angle_q    <= 16'd0;
-      turn_angle_in_q <= 16'd0;
-      cur_i_q         <= {CELL_W{1'b0}};
-      cur_q_q         <= {CELL_W{1'b0}};
-      prev_i_q        <= {CELL_W{1'b0}};
-      prev_q_q        <= {CELL_W{1'b0}};
-      prod_a0_q       <= {PROD_W{1'b0}};
-      prod_a1_q       <= {PROD_W{1'b0}};
-      prod_b0_q       <= {PROD_W{1'b0}};
-      prod_b1_q       <= {PROD_W{1'b0}};
-      acc_re_q        <= {ACC_W{1'b0}};
-      acc_im_q        <= {ACC_W{1'b0}};
+      pipe_valid_q   <= {PIPE_LEN{1'b0}};
+      pipe_first_q   <= {PIPE_LEN{1'b0}};
+      pipe_ok_q      <= {PIPE_LEN{1'b0}};
+      pipe_ref_q     <= {PIPE_LEN{1'b0}};
+      pipe_near_q    <= {PIPE_LEN{1'b0}};
+      rd_en_q        <= 1'b0;
+      rd_addr        <= 15'd0;
+      pipe_sign_q    <= {PIPE_LEN{1'b0}};
+      ref_prev_q     <= 1'b0;
+      carrier_prev_q <= 15'd0;
+      cur_i_q        <= {CELL_W{1'b0}};
+      cur_q_q        <= {CELL_W{1'b0}};
+      prev_i_q       <= {CELL_W{1'b0}};
+      prev_q_q       <= {CELL_W{1'b0}};
+      prod_a0_q      <= {PROD_W{1'b0}};
+      prod_a1_q      <= {PROD_W{1'b0}};
+      prod_b0_q      <= {PROD_W{1'b0}};
+      prod_b1_q      <= {PROD_W{1'b0}};
+      acc_re_q       <= {ACC_W{1'b0}};
+      acc_im_q       <= {ACC_W{1'b0}};
     end else if (sw_rst || !fft_work_valid) begin
       pipe_valid_q <= {PIPE_LEN{1'b0}};
       rd_en_q      <= 1'b0;
@@ -501,13 +473,6 @@ module dln_trk_search #(
       if (pipe_valid_q[1]) begin
         carrier_prev_q <= cp_carrier;
       end
-
-      // turn angle, ready with the cell
-      turn_part_a_q   <= part_a;
-      turn_part_b_q   <= part_b;
-      turn_prod_q     <= turn_part_a_q + turn_part_b_q;
-      turn_angle_q    <= turn_wide[15:0];
-      turn_angle_in_q <= turn_angle_q;
 
       // turned cell
       if (pipe_valid_q[TURN_LEN]) begin

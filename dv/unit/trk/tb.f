@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/dln_ram_sp.v
 rtl/common/dln_ram_flops.v
+rtl/trk/dln_trk_turn.v
 rtl/trk/dln_trk_search.v
 rtl/trk/dln_trk_pair.v
 rtl/trk/dln_trk_eval.v
