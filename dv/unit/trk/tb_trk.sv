@@ -1023,8 +1023,9 @@ module tb_trk;
       end
     end
 
-    // leaving OFFSET in mid-search releases the buffer and reports nothing
-    begin
+    // leaving OFFSET in mid-search releases the buffer and reports nothing, in either cycle
+    // of a table read
+    for (int lag = 0; lag < 2; lag++) begin
       int start_done;
       start_done = done_count;
       build_symbol(12, 3409, 3409, 90, 3, 0.0);
@@ -1034,7 +1035,7 @@ module tb_trk;
       @(negedge clk);
       sync_state   = DLN_ST_OFFSET;
       feed_buffers = 1'b1;
-      repeat (3000) @(negedge clk);
+      repeat (3000 + lag) @(negedge clk);
       sync_state = DLN_ST_SYNC;
       repeat (10) @(negedge clk);
       feed_buffers = 1'b0;
