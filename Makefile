@@ -6,7 +6,7 @@ BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
 export SIM_CMD SIM_ELAB_CMD
 
-.PHONY: all lint test test-long crosscheck elab synth formal mutants mutants-ci mutants-equiv coverage clean
+.PHONY: all lint test test-long crosscheck elab synth formal mutants mutants-equiv coverage clean
 
 all: lint test elab
 
@@ -44,9 +44,6 @@ synth:
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
-
-mutants-ci:
-	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --units dv/mutants/ci_units.list
 
 # equivalence proofs of the surviving rows that dv/mutants/equiv.list names
 mutants-equiv:

@@ -234,3 +234,90 @@ Findings of the review of the preamble-decode hold
        and the narrow search range, and the hold deadline per size.
      - ``unit_sig`` (full and narrow decodes against the bound with the
        measured preamble transform, the narrow range in one pass)
+
+Findings of the review of the warm frames and the search turn
+-------------------------------------------------------------
+
+One reviewer read the requirements, the plan and the specification, and
+worked cases through two changes: whole warm frames before the output
+(TRACK[23:20]) with the first preamble in tracking as an arrival block of its
+own, and the turn of each cell by the window advance in the integer search.
+Where the fix column says none, the case stays open and is in the README's
+known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - 1K, GI 1/128, two warm frames. A warm frame's first P2 window
+       completes before its preamble's decode, so it is held. If it were
+       released at the verdict it would be output before the output starts,
+       and if it were discarded while its bank counts as in use, every later
+       adoption into that bank would wait.
+     - major
+     - The specification discards such a window unread and counts it in no
+       bank.
+     - ``top_warm_frames_1k`` (RESULT_N1)
+   * - DR-22
+     - 1K, one symbol a frame, TRACK.TOLERANCE of 3,300 samples. The window
+       of frame k+2 opens before the last warm symbol of frame k is read out,
+       so a detection there adopts into the bank that symbol still reads.
+     - minor
+     - None yet. Warm symbols keep no bank in use, which is safe only while
+       TRACK.TOLERANCE is below about half a frame.
+     - None
+   * - DR-23
+     - 1K, GI 1/128. A false detection 40 samples early takes the capture, the
+       real preamble finds the banks busy, and the false one, decoded weak
+       inside the window, is the first arrival block of one and moves every
+       window 40 samples early until the next block.
+     - major
+     - None yet. Measuring only preambles that decode strong with the current
+       size would close it.
+     - None
+   * - DR-24
+     - 32K, GI 1/128, three symbols a frame, twelve taps, 45 ppm, with the
+       clock estimate 0 and MER_CTRL's loss threshold at 15 dB. Every warm
+       pair's quarter ratio is above the threshold, so no pair moves the words
+       and tracking ends after LOSS_COUNT pairs, again at every
+       re-acquisition.
+     - major
+     - None yet. Warm pairs could update the words whatever their quarter
+       ratio and stay out of the loss count.
+     - None (``top_loop_dr6_32k`` passes at 45 ppm with a nonzero estimate)
+   * - DR-25
+     - 1K, SYNC.BACKOFF written from 0 to 32 after lock. If the window follows
+       the write but the search's turn keeps the old advance, the turn is 32
+       samples off, where the whole-band metric failed in about half the
+       draws.
+     - major
+     - None yet. Both should take the backoff at one stated point.
+     - None
+   * - DR-26
+     - 8K, 20 continual pilots about 340 carriers apart and a residual of one
+       carrier. No two pilots are within N/32 carriers, every metric is 0, the
+       search returns 0, and no flag is raised.
+     - minor
+     - None yet. A configuration error, or a fall-back to the whole band, for
+       a list with too few close pairs.
+     - None
+   * - DR-27
+     - 1K with one or two symbols a frame. The warm-frame recommendation
+       divides by zero or goes negative.
+     - minor
+     - The recommendation applies from L = NP2 + 2; below that the field is
+       0 and the frames give the loops and the MER no pair.
+     - Specification (Filters)
+   * - DR-28
+     - The name of the warm-frame count clashed with the decode deadline, and
+       the TRACK row spoke of frames where the text counts measured
+       preambles.
+     - minor
+     - Renamed, and the row says measured preambles.
+     - Specification (Register map)

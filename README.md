@@ -32,10 +32,10 @@ Each item runs in `make test` (see the known issues for what fails):
   minus 32 preamble carriers and a narrow range once a decode is accepted,
   differential decode, descrambling and minimum Hamming distance over
   loadable signatures (dln_sig).
-- Guard-interval correlator on the FFT buffers (smoothed from 16K against the
-  clock offset), guard median, fractional offset from the vector sum of the
-  symbol peaks, symbol counter with rounding and the frame-parameter
-  controller (dln_gi).
+- Guard-interval correlator on the FFT buffers (smoothed from 16K, and over
+  more samples at 32K, against the clock offset), guard median, fractional
+  offset from the vector sum of the symbol peaks, symbol counter with rounding
+  and the frame-parameter controller (dln_gi).
 - Symbol timing, distance detector, lock, a clock estimate from the preamble
   starts, window placement with a fixed advance and a backoff, fill,
   descriptors with shadow-bank tags, the preamble-decode hold with confirmed
@@ -51,7 +51,8 @@ Each item runs in `make test` (see the known issues for what fails):
 - Least-squares pilots, a per-carrier hold or first-order time filter on the
   Dx grid, linear or Catmull-Rom cubic interpolation, one shared reciprocal
   and CSI (dln_chest).
-- Integer carrier search on continual pilots, additive offset words,
+- Integer carrier search on neighbouring continual pilots, each cell turned
+  back by the window advance, additive offset words,
   fine-frequency, common-phase and sample-clock loops with PI filters on
   pairs of consecutive data symbols, pilot-based MER and the loss of lock on
   a low MER (dln_trk).
@@ -88,20 +89,20 @@ Both builds come from one source: `rtl/dln_large.f` (1K to 32K) and
 ```
 make lint           # Verilator -Wall and slang on both builds
 make test           # NumPy cross-check, header check, unit and top-level tests (dv/tests.list)
-make test-long      # the 16K and 32K runs and the slowest ones (dv/tests_long.list), outside CI
 make elab           # elaboration check of both builds: latches, loops, drivers
-make mutants-ci     # the mutant rows of the units whose own tests pass
+make coverage       # line, branch and cover-point counts of the coverage set (dv/tests_coverage.list) in Verilator
+make formal         # the proofs
+make mutants        # every mutant row of dv/mutants/mutants.tsv against its test
+make test-long      # the 16K and 32K runs and the slowest ones (dv/tests_long.list), outside CI
 make synth          # resource count and synthesis of both builds (outside CI)
-make formal         # the proofs (outside CI)
-make mutants        # every mutant row
 make mutants-equiv  # the equivalence proofs of surviving mutant rows (outside CI)
-make coverage       # line, branch and cover-point counts of the coverage set in Verilator (outside CI)
 ```
 
-`.ci/run` runs lint, elab, test and mutants-ci. `make test` runs the 1K and
-2K tests in Verilator and the simulator and the 4K and 8K top-level runs in
-the simulator only. Failures listed in `dv/known_failing.list` are reported
-but do not fail `make test`; each is in the known-issues list below.
+`.ci/run` runs lint, elab, test, coverage, formal and mutants. `make test`
+runs the 1K and 2K tests in Verilator and the simulator and the 4K and 8K
+top-level runs in the simulator only, with every unit's bound checkers.
+Failures listed in `dv/known_failing.list` are reported but do not fail
+`make test`; each is in the known-issues list below.
 
 ## Measured results
 
