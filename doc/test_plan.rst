@@ -445,7 +445,14 @@ except the eight 8K moving-channel estimator runs, which are in
        transmitter's frame plan gives after the entry into TRACK and the warm
        frames, no cell of a warm frame is output or counted, and the run's
        MER is within 0.5 dB of the reference receiver
-   * - ``top_chest_8k_*`` (16 runs)
+   * - ``top_warm_frames_1k``
+     - 1K, GI 1/128, six symbols a frame, loops on at +20 ppm with the rate
+       estimate 0, and the recommended warm frames (three), whose first P2
+       windows complete before their frames' verdicts. A second register set
+       with its own PN, boosts and interleaver is written in the preamble of
+       a frame after the output has started. The output starts as in
+       ``top_warm_frames``, every later symbol is output and matched with no
+       drop, and the cells from that frame on are those of the second set
      - 8K, GI 1/32, each of the four estimator combinations (linear or
        cubic, hold or first-order filter) on the long-echo and the
        twelve-tap profiles, fixed or slowly moving (every tap turning by at

@@ -516,6 +516,7 @@ module tb;
           "loop_dr13": t_loop_dr13();
           "loop_dr6": t_loop_dr6();
           "warm_frames": t_warm_frames();
+          "warm_frames_1k": t_warm_frames_1k();
           "chest": t_chest();
           "stall_dr14": t_stall_dr14();
           "overflow_inplace": t_overflow(0);

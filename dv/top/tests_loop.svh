@@ -222,6 +222,59 @@ task automatic t_warm_frames();
   env.wait_done();
 endtask
 
+// 1K, GI 1/128, with six symbols a frame at +20 ppm, where the rate estimate is 0. The first P2 window of each
+// warm frame completes before that frame's preamble is decoded, so it is discarded unread. After the warm frames a
+// new register set is written for a later frame, whose start must adopt it: a shadow bank left in use by a
+// discarded window would show as that frame's cells computed with the old set or as missing symbols.
+task automatic t_warm_frames_1k();
+  dln_cfg a = loop_cfg(10);
+  dln_cfg b = loop_cfg(10);
+  dln_cfg list[$];
+  int warm, change_frame, first_frame;
+  bit b_seen = 0;
+  a.nsym = 6;
+  b.nsym = 6;
+  a.gi_frac = 32;
+  b.gi_frac = 32;
+  a.ppm_tenths = 200;
+  b.ppm_tenths = 200;
+  a.cfo_frac_milli = 120;
+  b.cfo_frac_milli = 120;
+  list = '{a, b};
+  env.setup(list, 1);
+  env.mer_margin = 0.5;
+  env.mon.words_on_track = 0;
+  warm = env.fw.warm_frames(a);
+  tb_check(warm >= 2, $sformatf("warm frames: %0d, the test needs at least 2", warm));
+  change_frame = frames + warm;
+  env.tx.add_idle(env.rng.range(300, 1500));
+  add_frames(a, change_frame);
+  add_frames(b, 3);
+  env.tx.add_frame(b, -1, 1);
+  run_plan();
+  fork
+    begin
+      while (!(env.drv.sent >= frame_end_rx(change_frame - 1) + 20)) @(negedge clk);
+      $display("warm 1k: second register set written at input sample %0d for frame %0d", env.drv.sent, change_frame);
+      env.fw.load_banked(b);
+    end
+  join_none
+  env.wait_done();
+  tb_check(env.mon.tracks_seen > 0 && env.mon.estimate_zero, "the rate estimate at the first TRACK is not 0");
+  tb_check(env.sb.first_seq >= 0, "no symbol output");
+  if (env.sb.first_seq >= 0) begin
+    first_frame = env.tx.syms[env.sb.first_seq].frame;
+    tb_check(first_frame < change_frame, $sformatf(
+             "output starts with frame %0d, not before frame %0d of the second register set", first_frame,
+             change_frame));
+  end
+  foreach (env.tx.syms[i])
+    if (env.tx.syms[i].frame == change_frame && env.tx.syms[i].l == 0)
+      b_seen = env.tx.syms[i].seq <= env.sb.last_seq;
+  tb_check(b_seen, $sformatf("the first symbol of frame %0d, the first of the second register set, is not output",
+                             change_frame));
+endtask
+
 // CARRIER RAMP
 // the carrier drifts at the largest rate the loops follow, from the start of the input
 task automatic t_loop_ramp();
