@@ -635,8 +635,10 @@ blocks are these:
 - Every later block holds ``2^x`` preambles, with ``x`` = TRACK[19:16].
 
 A preamble farther from its expected start than TRACK.TOLERANCE joins no
-block (a timing miss when it decodes strong, above). The blocks restart at
-every start of tracking.
+block (a timing miss when it decodes strong, above). A frame whose preamble is
+not detected adds nothing to a block, so a block of ``2^x`` measured preambles
+may span more than ``2^x`` frames. The blocks restart at every start of
+tracking.
 
 Held symbols
 ~~~~~~~~~~~~
@@ -694,10 +696,10 @@ Output starts at a frame's first P2 symbol. We call a frame whose first P2
 window is filled in TRACK, before the output has started, a frame start
 before the output. With TRACK[23:20] at 0 the first of them starts the
 output, so the warm symbols are the rest of the frame in which TRACK began,
-and none of them is the first P2 symbol of a frame. A value ``W`` from 1 to 15
-makes the first ``W`` frame starts before the output whole warm frames, and
+and none of them is the first P2 symbol of a frame. A value ``Nw`` from 1 to 15
+makes the first ``Nw`` frame starts before the output whole warm frames, and
 the output starts at the first P2 symbol of the next one. The warm symbols are
-then the rest of the frame in which TRACK began followed by ``W`` whole
+then the rest of the frame in which TRACK began followed by ``Nw`` whole
 frames, their P2 symbols included. sync counts the warm frames from 0 at every
 start of tracking, so the rule holds after a loss of lock and re-acquisition
 too. It compares the count with TRACK[23:20] at each frame start before the
@@ -756,7 +758,7 @@ therefore reaches a bank that a warm symbol still reads, and a warm symbol
 never makes an adoption wait. This holds for whole warm frames as for the
 rest of the frame in which TRACK began. The first output frame adopts the
 bank of the warm frame two before it, or the bank of the frame in which TRACK
-began when ``W`` is 1, whose symbols were read out a frame earlier.
+began when ``Nw`` is 1, whose symbols were read out a frame earlier.
 
 A software reset in the middle of the warm symbols clears them with every
 other in-flight symbol and the count of warm frames, and nothing is counted.
@@ -938,10 +940,12 @@ The rate path needs no integral, because RATE_WORD already integrates the
 rate error and the clock offset is constant. With these gains we recommend
 ``TRACK[23:20] = min(15, ceil(10 / (L - NP2 - 1)))`` for frames of ``L``
 symbols, the fewest whole warm frames (Symbols before the output) whose data
-symbols give the loops 10 pairs before the output. At Kpr = 1 each pair takes
-out 0.3 to 0.4 of the rate residual, so 10 pairs leave less than 1/30 of it,
-below 1 ppm from a rate estimate of 0 at 30 ppm, and the frequency path
-settles in about as many pairs. With the loops off the field stays 0.
+symbols give the loops 10 pairs before the output. The rule applies for
+``L >= NP2 + 2``. A frame of fewer symbols holds at most one data symbol, so it
+gives the loops and the MER no pair, and the field should then be 0. At Kpr = 1
+each pair takes out 0.3 to 0.4 of the rate residual, so 10 pairs leave less
+than 1/30 of it, below 1 ppm from a rate estimate of 0 at 30 ppm, and the
+frequency path settles in about as many pairs. With the loops off the field stays 0.
 
 .. list-table::
    :header-rows: 1
@@ -1390,11 +1394,12 @@ Register map
      - TRACK
      - RW
      - 0x00020040
-     - [15:0] TOLERANCE in samples; [19:16] arrival averaging, 2^x frames.
+     - [15:0] TOLERANCE in samples; [19:16] arrival averaging, 2^x measured
+       preambles.
        At lock the preamble of the accepted decode is measured against the
        symbol timing, and its error alone moves the windows from the next
        frame on. The first preamble measured after lock is a block of one
-       frame too, and later preambles are averaged in blocks of 2^x
+       preamble too, and later preambles are averaged in blocks of 2^x
        (Preambles in tracking); [23:20] whole warm frames before the output,
        0 to 15 (Symbols before the output)
    * - 0x078

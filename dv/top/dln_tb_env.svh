@@ -194,7 +194,7 @@ class dln_fw;
   endfunction
 
   // TRACK[23:20]: with the loops on, the whole warm frames that hold the recommended pairs of the frame's
-  // format; with the loops off none
+  // format; with the loops off, or frames too short for a pair, none
   function int warm_frames(dln_cfg cfg);
     int pairs = cfg.nsym - cfg.np2 - 1;
     int w;
