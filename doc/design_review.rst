@@ -73,7 +73,7 @@ Findings of the first review
        the closed rate loop at 32K and 45 ppm on taps, passes); ``unit_gi``
        (the 32K guard of 256 samples found with the clock 50 ppm slow and
        fast, passes); ``top_loop_dr6_32k`` in ``make test-long`` (32K
-       extended, GI 1/128, +45 ppm; fails, see the known issues)
+       extended, GI 1/128, +45 ppm, DR6_RESULT)
    * - DR-7
      - 32K with a sink ready 40 % of cycles. A drop-on-full output buffer
        loses most of every symbol while the work buffer sits idle.
@@ -87,7 +87,10 @@ Findings of the first review
      - major
      - The search walks the continual-pilot list, whose entries carry their
        PRBS bits, within one symbol.
-     - ``unit_trk`` (passes)
+     - ``unit_trk`` (twelve-tap channel at 1K, 8K and 32K, offsets across the
+       range, passes); ``top_intoff_*`` (twelve taps at 1K and 8K in
+       ``make test`` and 32K in ``make test-long``, with and without a
+       backoff and with carrier jumps)
    * - DR-9
      - 1K, GI 1/16. The pair of the last data symbol and the next P2 is three
        times further apart than a normal pair, so the loops read too high.
@@ -263,7 +266,9 @@ known issues.
      - major
      - The specification discards such a window unread and counts it in no
        bank.
-     - ``top_warm_frames_1k`` (RESULT_N1)
+     - ``top_warm_frames_1k`` (1K, GI 1/128, three warm frames and an
+       adoption after them: output starts at the expected frame and the new
+       bank is used from its frame, passes)
    * - DR-22
      - 1K, one symbol a frame, TRACK.TOLERANCE of 3,300 samples. The window
        of frame k+2 opens before the last warm symbol of frame k is read out,
