@@ -765,9 +765,11 @@ The set holds every unit test with the register tests, which reach the
 lines and branches of each unit directly, and a few 1K top-level runs: the
 plain chain, backpressure with drops, a software reset under traffic and
 ``top_hold_overlap``. The bound checkers of ``dv/sva/`` are compiled into the
-unit and register test benches only, so every cover property is counted from
-those tests (``cover_two_open`` from the ``held_overlap`` scenario of
-``unit_sync``). The set leaves out the small build's top level, which would
+unit, register and top-level test benches, except that the top level leaves
+out the sig checker: its decode bound is counted from the capture, which holds
+only where the engine is idle, as in the unit bench, and not at 16K and 32K
+where the specification counts from the end of the running symbol transform
+(``cover_two_open`` is hit by the ``held_overlap`` scenario of ``unit_sync``). The set leaves out the small build's top level, which would
 add a second build of the whole core (the small build's register and CSR
 tests are in the set), and the reference model, which has no RTL. The
 figures of ``make coverage`` are those of this set only. A test joins the set
