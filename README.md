@@ -115,20 +115,22 @@ simulator with seed 1 unless a test name says otherwise.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz | met by 0.46 ns, 259,777 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz | met by 0.26 ns, 276,194 cells (estimate before layout) | `make synth` |
-| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.87 / 28.96 / 28.97 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
+| Clock, large build, slow corner | 64 MHz | met by 0.32 ns, 267,601 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz | met by 0.37 ns, 282,525 cells (estimate before layout) | `make synth` |
+| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.86 / 28.96 / 28.97 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.93 against 29.13 dB; 28.60 against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.92 against 19.16 dB; 20.86 against 20.96 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.91 against 16.20 dB; 19.37 against 19.60 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.71 / 21.64 / 18.59 dB against 28.91 / 21.83 / 18.86 dB; 28.74 / 19.75 / 22.92 dB against 28.94 / 19.90 / 23.21 dB (twelve taps seed 1 fails the reference receiver's own check) | `make test` (`top_mer_loops_8k_*`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.15 / 28.81 dB against 29.35 / 29.01 dB | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 29.00 against 29.31 dB; 28.98 against 29.19 dB | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 20.02 against 20.61 dB (missed); 18.03 against 18.24 dB | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 23.83 against 24.10 dB; 22.96 against 23.20 dB | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
-| Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.86 / 28.72 dB against 29.05 / 28.92 dB | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 19.00 against 19.16 dB; 20.71 against 20.96 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.80 against 16.20 dB; 19.38 against 19.60 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.71 / 21.64 / 18.47 dB against 28.91 / 21.85 / 18.73 dB; 28.73 / 19.80 / 22.88 dB against 28.93 / 19.97 / 23.12 dB, over the whole output (twelve taps seed 1 fails the reference receiver's own check) | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.15 / 28.81 dB against 29.35 / 29.01 dB, before this release's guard-correlator change at 32K (not rerun) | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 28.83 against 29.31 dB; 28.85 against 29.19 dB (simulator) | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 19.40 against 20.61 dB (missed); 18.23 against 18.38 dB (simulator) | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | TWELVE32 | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
+| Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.86 / 28.72 dB against 29.05 / 28.92 dB (the 32K figure before this release's guard-correlator change, not rerun) | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
+| Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K / 32K | the right offset in every trial | 64 / 35 / 12 of 64 / 35 / 12 trials (32K in the simulator) | `make test`, `make test-long` (`top_intoff_*`) |
+| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | DR6ROW | `make test-long` (`top_loop_dr6_32k`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (250 and 250 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
-| The same on the twelve-tap profile at 1K | no bound | 499 of 500 (250 and 249), before the last guard-correlator and window changes | `make test-long` (`top_acq_twelve_1`, `_2`) |
+| The same on the twelve-tap profile at 1K | no bound | 499 of 500 (250 and 249), before this release's search, guard-correlator and window changes (not rerun) | `make test-long` (`top_acq_twelve_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,221 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
 | 32K at GI 1/128, last input sample to `tlast`, drained mode, tready high | within one symbol period | 169,433 cycles (73.3 %), no drop, growth 14 cycles | `make test-long` (`top_rate_32k_drained`) |
 | 32K at GI 1/128, last input sample to `tlast` less one symbol period, in-place mode, tready high | within one symbol period | 123,929 cycles (53.6 %), no drop, growth 12 cycles | `make test-long` (`top_rate_32k_inplace`) |
@@ -137,7 +139,7 @@ simulator with seed 1 unless a test name says otherwise.
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.6 % of 4,687, branches 97.0 % of 1,471, 32 of 32 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs) | `make coverage` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.6 % of 4,762, branches 97.0 % of 1,488, 32 of 32 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs) | `make coverage` |
 
 The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
@@ -149,13 +151,17 @@ run, and the long-echo and twelve-tap figures are low because the profiles'
 notches set the MER that even the true channel allows at 30 dB SNR.
 
 Run on this tree: `make lint`, `make elab`, `make test` in both simulators,
-`make synth`, `make formal`, `make mutants-ci`, `make mutants-equiv`, and
-from `make test-long` the 16K and 32K MER, guard, rounding, rate,
-extended-carrier, full-size random, estimator and plateau runs (the rate and
-extended-carrier runs in the simulator only); the four 8K moving-channel
-runs with the hold estimator now fail on one or two CSI values. `make coverage`
-was run on the coverage set alone. Not run on this tree: the 500-preamble
-runs of `make test-long`. `make pnr` is not written.
+`make coverage`, `make formal`, `make mutants` (22 killed, the 8 others as
+listed below), `make synth`, and from `make test-long` the 32K runs of DR-6,
+the integer offset, the guard and MER on the twelve-tap profile, the flat and
+long-echo MER, the rounding run and four full-size random seeds in the
+simulator, with DR-6 and three random seeds (1, 6 and 13, which pass) also
+in Verilator, and the eight 8K moving-channel estimator runs in the
+simulator on the tree before the search change. Not run on this tree: the
+rest of `make test-long` (the 16K runs, the 32K extended-carrier, rate and
+estimator runs, the 500-preamble runs), whose figures above say so, and
+`make mutants-equiv`, which now fails on M27 as described below. `make pnr`
+is not written.
 
 ## Known issues
 
@@ -164,96 +170,72 @@ reported by `make test` without failing it:
 
 In `make test`:
 
-- `top_random`: Verilator's draw (4K twelve taps, Dx 3, -6.1 ppm, ten warm
-  frames): no wrong cell, but CSI errors on a few carriers from frame 17 l 3 q
-  1750 (carrier 1172: 21 against 15); core MER 16.47 dB against 16.27 dB; the
-  simulator's draw passes
-- `top_random_s2`: simulator (4K long echo, G 256, +28.9 ppm, four warm
-  frames): no wrong cell, but CSI errors on a few carriers from frame 10 l 4 q
-  2562 (carrier 1282: 11 against 7); core MER 16.15 dB against 16.86 dB
-- `top_random_s4`: simulator (4K twelve taps, G 608, -19.3 ppm, three warm
-  frames): no wrong cell, but CSI errors on a few carriers from frame 8 l 2 q
-  992 (carrier 1184: 11 against 7); core MER 19.27 dB against 19.79 dB
-- `top_random_s5`: simulator (2K long echo, G 256, +2.2 ppm, five warm
-  frames): no wrong cell, one CSI error at frame 12 l 0 q 569 (carrier 1277: 6
-  against 3); core MER 15.33 dB against 14.92 dB
-- `top_random_small_s6`: simulator (8K long echo, G 256, -25.5 ppm, one pair a
-  frame, ten warm frames): no wrong cell and the data symbols at the reference
-  from the first output frame, but CSI errors on a few carriers from frame 17
-  l 0 q 2217 (carrier 4777: 9 against 5); core MER 17.82 dB against 17.48 dB
-- `top_random_small_s8`: simulator (8K twelve taps, G 256, -25.0 ppm, 26 dB,
-  four warm frames): CSI errors on carriers near the notches from frame 11 l 2
-  q 3161 (carrier 5235: 11 against 7) and two wrong cells at carrier 2164 in
-  frame 12; core MER 13.41 dB against 13.89 dB
 - `top_random_small_s9`: simulator (8K flat, G 1,216, Dx 24, -26.7 ppm, 35 dB,
-  four warm frames): no wrong cell and RATE_WORD 0.05 ppm off at the end, but
-  the data symbols of every output frame are about 4.3 dB under the reference
-  (P2 symbols 0.6 dB), core MER 30.37 dB against 34.42 dB; consistent with the
-  window advance of 32 samples turning the phase by 0.59 rad between pilots 24
-  carriers apart, which linear interpolation does not follow
-- `top_mer_loops_8k_twelve_s1`: a test-design error: the reference receiver's
-  MER is 2.06 dB below the true-channel MER (18.65 against 20.71 dB), where
-  the test allows 2.0; core 18.59 dB against 18.86 dB after settling
+  four warm frames): no wrong cell, but the data symbols of every output frame
+  are about 4.3 dB under the reference receiver (P2 symbols 0.6 dB), core MER
+  30.37 dB against 34.39 dB; inferred, not confirmed: the window advance of 32
+  samples turns the phase by 0.59 rad between pilots 24 carriers apart, which
+  linear interpolation does not follow
+- `top_mer_loops_8k_twelve_s1`: the reference receiver's own check: its MER is
+  2.06 dB below the true-channel MER where the test allows 2.0, a limit from a
+  1.5 dB budget that holds only for interpolated cells (the cells on held
+  carriers lose about 1.4 dB with Dx 3, Dy 4); core 18.47 dB against 18.73 dB
 - `top_loop_dr13`: both simulators: the 0.86-carrier jump ends tracking with
   LOCK_CAUSE 4 and no wrong cell, and after re-acquisition the output starts
-  at frame 13 behind one warm frame, but the P2 symbol of frame 18, the first
-  symbol after the 60-pair settling point, is 28.75 dB against 29.64 dB; the
-  warm frames and the first arrival block leave it unchanged, and its cause
-  is not found
+  behind one warm frame, but the P2 symbol of frame 18, the first symbol after
+  the 60-pair settling point, is 28.75 dB against 29.64 dB (words within
+  0.0001 carrier and 0.02 ppm of the channel); the cause is not found
 
 In `make test-long`:
 
-- `top_mer_32k_long_s1`: 32K long echo, seed 1, loops off, both simulators:
-  acquisition leaves FREQ_WORD 0.004 carrier off on this channel; core MER
-  20.02 dB against 20.61 dB
-- `top_round_32k`: 32K GI 1/128 long echo at +20 ppm, loops off, both
-  simulators: RATE_WORD 2.05 ppm under the channel when TRACK starts (inside
-  the 5 ppm check), and the residual turns the held pilots until cells are
-  wrong from frame 6 (l 1 q 509); core MER 14.71 dB against 18.58 dB
-- `top_random_full_s6`: simulator (32K long echo, G 2,432, -25.5 ppm, ten
-  warm frames): no wrong cell, but CSI errors from frame 16 l 1 q 6316
-  (carrier 20293: 16 against 11), core MER 18.37 dB against 19.14 dB;
-  Verilator (32K flat, G 256, +22.6 ppm, four warm frames): RATE_WORD reads
-  28.58 ppm less 1.33 ppm where the monitor allows only 28.58 ppm, no wrong
-  cell, core MER 27.22 dB against 27.49 dB
+- `top_mer_32k_long_s1`: 32K long echo, seed 1, loops off: acquisition leaves
+  FREQ_WORD about 0.006 carrier off on this channel; core MER 19.40 dB against
+  20.61 dB (simulator)
+- `top_round_32k`: 32K GI 1/128 long echo at +20 ppm, loops off: RATE_WORD
+  2.05 ppm under the channel when TRACK starts (inside the 5 ppm check), and
+  the residual turns the held pilots until CSI and cells are wrong from frame
+  6 (l 0 q 3515: CSI 16 against 11; l 1 q 509); core MER 14.88 dB against
+  18.58 dB (simulator)
 - `top_random_full_s9`: simulator (32K long echo, G 8,192, -29.5 ppm, five
-  warm frames): TRACK starts only in frame 11 of the 16 sent, with FREQ_WORD
-  0.046 carrier off (the correlator phase takes the clock offset's sample
-  shift before the rate word is loaded), and the warm frames take the rest of
-  the input, so no cell is output; Verilator's draw passes
-- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm, both simulators: STATE
-  stays GUARD with GUARD_LEN 1,024 and the guard of 256 is never adopted, so
-  lock never comes; the correlator smoothing from 16K keeps the plateau at 30
-  ppm but not at 45 ppm with no rate word loaded
-- `top_chest_8k_long_moving_linear_hold`: simulator, three warm frames: core
-  MER 18.94 dB against 18.29 dB, but one CSI value of the last symbol is off
-  (frame 10 l 5 q 2630, carrier 1886: 21 against 15)
-- `top_chest_8k_long_moving_cubic_hold`: simulator, three warm frames: core
-  MER 18.54 dB against 18.04 dB, but two CSI values of the last symbol are off
-  (frame 10 l 5 q 2630: 21 against 15, q 3123: 4 against 1)
-- `top_chest_8k_twelve_moving_linear_hold`: simulator, three warm frames: core
-  MER 19.35 dB against 19.13 dB, but two CSI values of the last symbol are off
-  (frame 10 l 5 q 3143, carrier 6422: 39 against 29, q 4284: 34 against 25)
-- `top_chest_8k_twelve_moving_cubic_hold`: simulator, three warm frames: core
-  MER 19.16 dB against 18.93 dB, but one CSI value of the last symbol is off
-  (frame 10 l 5 q 4284, carrier 6410: 35 against 26)
+  warm frames): output from frame 10, wrong cells from frame 10 l 3 q 34
+  (carrier 10166), core MER 22.68 dB against 24.41 dB; the guard correlator's
+  fractional offset takes the clock offset's sample shift before the rate word
+  is loaded (0.033 carrier off when TRACK started before the warm frames);
+  Verilator's draw passed before the warm frames and was not rerun
+- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm, both simulators: the
+  guard is adopted and lock comes, and TRACK starts with RATE_WORD 1.95 ppm
+  off (inside the rule; whole-sample preamble starts two frames apart) and
+  only a symbol before the first output frame, so the loops pull in on that
+  frame: wrong cells in frame 4 l 1 to l 6 (3,658), core MER 26.60 dB against
+  29.32 dB; after the settling point every symbol is within 0.5 dB
 
-Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, five are
-proved equivalent by `make mutants-equiv` (M08, M21, M23, M27, M28), two are
-waived (M13, M17) and M34 is open: csr reads that bank select only with its
-adoption strobe, and the miter compares the select on its own. Rows M10 and
-M20 left the table when their lines were rewritten; M33 and M34 were drawn
-in their place.
+Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, four are
+proved equivalent by `make mutants-equiv` (M08, M21, M23, M28), two are
+waived (M13, M17) and two are open. M34: csr reads that bank select only with
+its adoption strobe, and the miter compares the select on its own. M27: the
+proof that held for the search before the cell turn was added no longer ends
+within its 40-minute limit on the larger search, so `make mutants-equiv`
+fails on it until a stronger lemma is written. Rows M10 and M20 left the
+table when their lines were rewritten; M33 and M34 were drawn in their
+place.
 
-Weaknesses found by tests, probes or reasoning:
+Weaknesses found by tests, probes, reviews or reasoning:
 
-- The integer carrier search can settle on a wrong offset on the twelve-tap
-  channel (seen once at 1K, +6 carriers where 0 was right). Its metric
-  multiplies neighbouring continual pilots of one symbol, and with 49 samples
-  of delay spread, or the window away from the channel's delay centre,
-  neighbours tens of carriers apart are no longer coherent. A NumPy study at
-  1K and 25 dB found a wrong result in 4 % of draws with 30 pilots and none
-  with 45. The search is unchanged.
+- Open findings of the review of the warm frames and the search turn
+  (`doc/design_review.rst`, DR-22 to DR-26): warm symbols keep no bank in use,
+  which is safe only while TRACK.TOLERANCE is below about half a frame; the
+  first arrival block of one takes any preamble detected in its window, so a
+  false early detection moves the windows until the next block; with the
+  clock estimate 0 at 32K and a MER loss threshold of 15 dB the warm pairs
+  may all be held back by their quarter ratio, so the rate loop never pulls
+  in; a SYNC.BACKOFF write after lock is not defined against the search's
+  turn; and a CP list with no two pilots within N/32 carriers gives the
+  search nothing and raises no flag.
+- The integer search now turns each cell back by the window advance and uses
+  only neighbouring continual pilots within N/32 carriers. A NumPy model of
+  the metric (`dv/py/search_metric.py`) still finds a wrong result in about
+  0.5 to 0.7 % of draws at 1K with 39 CP entries at 20 dB; with 57 entries,
+  and at 8K and 32K, it found none.
 - The integer search takes more than two symbols with a CP list longer than
   the specification's table (57 entries at 1K up to 1,105 at 16K, at the full
   range of 32).
@@ -263,38 +245,46 @@ Weaknesses found by tests, probes or reasoning:
   sets TRACK[23:20] to the whole warm frames that give the loops 10 pairs
   before the output, as the specification recommends and every test with the
   loops on does; with 4 to 7 symbols a frame that takes 2 to 10 frames of
-  the input. The first preamble after lock is an arrival block of its own, so
-  the timing drift is taken out one frame after lock.
-- The guard correlator's fractional offset is biased at 32K on the long-echo
-  channel with a large clock offset (0.033 carrier in `top_random_full_s9`),
-  because the sample shift before the rate word is loaded turns the
-  correlation phase. With the loops off a residual of 0.004 carrier stays on
-  the long echo at 32K (`top_mer_32k_long_s1`).
-- The CSI of a few carriers near the notches of the echo profiles comes out
-  a few units above the reference receiver's in several random draws and in
-  the 8K moving-channel runs with the hold estimator; the CSI tolerance is
-  the testbench's own, and the cause is not found. In the 8K hold runs the
-  errors sit on the last symbol of the input, in the plan's tail frame: with
-  three more frames in the plan they stay on the input's last symbol, and the
-  four fixed-channel 8K hold runs then fail the same way.
-- In the Verilator draw of `top_random_full_s6` (32K flat, +22.6 ppm) the
-  monitor's range for the acquisition clock estimate collapses to one value
-  and the estimate read is 1.33 ppm away from it; whether the monitor's
-  range or the RTL is wrong is not settled.
+  the input.
+- The guard correlator's filter at 32K keeps the plateau at 50 ppm but about
+  doubles the noise of the fractional offset with no clock offset: the 32K
+  loops-off flat run `top_mer_32k_flat_s1` is now 0.48 dB under the reference
+  against the 0.5 dB bound. At 32K with GI 1/16 or longer the shorter filter
+  is kept, and timing did not lock above about 40 ppm at GI 1/8. The
+  fractional offset is biased at 32K on the long echo with a large clock
+  offset (`top_random_full_s9`), because the sample shift before the rate word
+  is loaded turns the correlation phase, and a residual of 0.006 carrier
+  stays with the loops off on the long echo at 32K (`top_mer_32k_long_s1`).
+- At Dx 24 the fixed window advance of 32 samples turns the phase by about
+  0.59 rad between neighbouring pilots, which linear interpolation does not
+  follow; `top_random_small_s9` loses about 4 dB on its data symbols, and the
+  cause is inferred from that figure, not confirmed.
+- The random test's reference receiver now takes the core's own input with
+  the channel's offsets removed, as the loop and estimator tests do, because
+  with a noise draw of its own the per-cell CSI check near the echo notches
+  compared two noise draws. The per-cell tolerance (6 sigma from the SNR and
+  channel plus three times the reference receiver's error) and the CSI
+  tolerance (2 plus 25 %, and 255 accepted from an expected 200) are the
+  testbench's own; the specification states no CSI accuracy.
+- The 3(b) self-check of the reference receiver allows 2.0 dB under the
+  true-channel MER, from a budget of 1.5 dB that holds for interpolated cells
+  only; with Dx 3 and Dy 4 the cells on held carriers lose about 1.4 dB on a
+  channel with no notch, so `top_mer_loops_8k_twelve_s1` fails that check.
+- The top-level benches bind every unit's checkers except the sig checker,
+  whose decode bound is counted from the capture and holds only with the
+  engine idle, as in its unit bench.
 - A timing miss in tracking ends tracking at the preamble's strong decode,
   about 1,700 samples after its peak at 1K to 8K, so up to about two 1K
   symbols windowed on the old timing are output.
-- Synthesis meets 64 MHz by 0.46 ns (large) and 0.26 ns (small) only by its
-  estimate before layout; the small build's figure moved between 0.007 and
-  0.26 ns across this release's merges. Nothing has been placed or routed.
+- Synthesis meets 64 MHz by 0.32 ns (large) and 0.37 ns (small) only by its
+  estimate before layout, and the figure moved between a few hundredths and
+  0.46 ns across this release's merges with little change in the logic.
+  Nothing has been placed or routed.
 - The small build's SRAM is 845,824 bits against its 850,000 limit, because
   the Dx-grid store grew from 24 to 32 bits for the time filter.
 - FFT SQNR is 45 to 50 dB; the unit test's threshold of 42 dB was set from
   the MER budget after the first runs missed 45 dB.
 - S1 distance saturates at 127 in SIG_RESULT.
-- The top-level scoreboard's per-cell and CSI tolerances are the testbench's
-  own choice (6 sigma from the SNR and channel plus three times the reference
-  receiver's error).
 - The register test allows at most one wait state, not exactly none, for a
   setup phase in the second cycle after `rst_n` rises.
 - The fdi no-loss proof with output stalls is bounded at depth 184, which
