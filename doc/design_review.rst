@@ -73,7 +73,9 @@ Findings of the first review
        the closed rate loop at 32K and 45 ppm on taps, passes); ``unit_gi``
        (the 32K guard of 256 samples found with the clock 50 ppm slow and
        fast, passes); ``top_loop_dr6_32k`` in ``make test-long`` (32K
-       extended, GI 1/128, +45 ppm, DR6_RESULT)
+       extended, GI 1/128, +45 ppm: guard adopted, lock, and every
+       symbol after the settling point within 0.5 dB, passes in both
+       simulators)
    * - DR-7
      - 32K with a sink ready 40 % of cycles. A drop-on-full output buffer
        loses most of every symbol while the work buffer sits idle.

@@ -125,15 +125,15 @@ simulator with seed 1 unless a test name says otherwise.
 | Equalized-cell MER, flat channel, 30 dB SNR, 16K / 32K | within 0.5 dB | 29.15 / 28.81 dB against 29.35 / 29.01 dB, before this release's guard-correlator change at 32K (not rerun) | `make test-long` (`top_e2e_16k`, `top_e2e_32k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 28.83 against 29.31 dB; 28.85 against 29.19 dB (simulator) | `make test-long` (`top_mer_32k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 19.40 against 20.61 dB (missed); 18.23 against 18.38 dB (simulator) | `make test-long` (`top_mer_32k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | TWELVE32 | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 32K, GI 1/128, loops off | within 0.5 dB | 23.70 against 24.10 dB (simulator); 22.96 against 23.20 dB before this release's guard-correlator change (not rerun) | `make test-long` (`top_mer_32k_twelve_s1`, `_s2`) |
 | Extended carriers, offset at the edge of the preamble search, 8K / 32K | within 0.5 dB | 28.86 / 28.72 dB against 29.05 / 28.92 dB (the 32K figure before this release's guard-correlator change, not rerun) | `make test`, `make test-long` (`top_e2e_8k_ext`, `top_e2e_32k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K / 32K | the right offset in every trial | 64 / 35 / 12 of 64 / 35 / 12 trials (32K in the simulator) | `make test`, `make test-long` (`top_intoff_*`) |
-| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | DR6ROW | `make test-long` (`top_loop_dr6_32k`) |
+| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB of the real-arithmetic receiver after the settling point | locks; 28.98 against 29.32 dB over the output, and the 44 symbols after the settling point within 0.41 dB (both simulators) | `make test-long` (`top_loop_dr6_32k`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (250 and 250 of two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
 | The same on the twelve-tap profile at 1K | no bound | 499 of 500 (250 and 249), before this release's search, guard-correlator and window changes (not rerun) | `make test-long` (`top_acq_twelve_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,221 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| 32K at GI 1/128, last input sample to `tlast`, drained mode, tready high | within one symbol period | 169,433 cycles (73.3 %), no drop, growth 14 cycles | `make test-long` (`top_rate_32k_drained`) |
-| 32K at GI 1/128, last input sample to `tlast` less one symbol period, in-place mode, tready high | within one symbol period | 123,929 cycles (53.6 %), no drop, growth 12 cycles | `make test-long` (`top_rate_32k_inplace`) |
+| 32K at GI 1/128, last input sample to `tlast`, drained mode, tready high | within one symbol period | 169,433 cycles (73.3 %), no drop, growth 14 cycles, before this release's changes (not rerun) | `make test-long` (`top_rate_32k_drained`) |
+| 32K at GI 1/128, last input sample to `tlast` less one symbol period, in-place mode, tready high | within one symbol period | 123,929 cycles (53.6 %), no drop, growth 12 cycles, before this release's changes (not rerun) | `make test-long` (`top_rate_32k_inplace`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
 | Resampler and derotator MER | 40 dB (unit threshold) | 42.2 to 50.8 dB | `make test` (`unit_fe`) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
@@ -155,8 +155,8 @@ Run on this tree: `make lint`, `make elab`, `make test` in both simulators,
 listed below), `make synth`, and from `make test-long` the 32K runs of DR-6,
 the integer offset, the guard and MER on the twelve-tap profile, the flat and
 long-echo MER, the rounding run and four full-size random seeds in the
-simulator, with DR-6 and three random seeds (1, 6 and 13, which pass) also
-in Verilator, and the eight 8K moving-channel estimator runs in the
+simulator, with DR-6 and three random seeds (1, 6 and 13, all passing)
+also in Verilator, and the eight 8K moving-channel estimator runs in the
 simulator on the tree before the search change. Not run on this tree: the
 rest of `make test-long` (the 16K runs, the 32K extended-carrier, rate and
 estimator runs, the 500-preamble runs), whose figures above say so, and
@@ -202,12 +202,6 @@ In `make test-long`:
   fractional offset takes the clock offset's sample shift before the rate word
   is loaded (0.033 carrier off when TRACK started before the warm frames);
   Verilator's draw passed before the warm frames and was not rerun
-- `top_loop_dr6_32k`: 32K extended, GI 1/128, +45 ppm, both simulators: the
-  guard is adopted and lock comes, and TRACK starts with RATE_WORD 1.95 ppm
-  off (inside the rule; whole-sample preamble starts two frames apart) and
-  only a symbol before the first output frame, so the loops pull in on that
-  frame: wrong cells in frame 4 l 1 to l 6 (3,658), core MER 26.60 dB against
-  29.32 dB; after the settling point every symbol is within 0.5 dB
 
 Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, four are
 proved equivalent by `make mutants-equiv` (M08, M21, M23, M28), two are
