@@ -145,7 +145,10 @@ Findings of the second review
      - major
      - Tracking ends when the pilot-based MER stays under a threshold for a
        number of measured pairs.
-     - ``unit_trk`` (the loss count, passes); ``top_loop_dr13`` (a jump of 0.86 carrier in a fade; no wrong cell, but a P2 symbol after re-acquisition misses the MER bound; see the known issues)
+     - ``unit_trk`` (the loss count, passes); ``top_loop_dr13`` (a jump of
+       0.86 carrier in a fade ends tracking, no wrong cell, and no symbol
+       windowed after the loss is output, but one P2 symbol after
+       re-acquisition misses the MER bound; see the known issues)
    * - DR-14
      - Long backpressure stalls the readout, so chest and trk see no pilots
        while the carrier drifts, and the first cells after the stall are
@@ -155,7 +158,9 @@ Findings of the second review
        fdi's input while its readout continues at full rate, so every symbol's
        pilots reach chest and trk. pmap finds the late readout from the fill
        of the other buffer, and fdi takes and discards the abandoned cells.
-     - ``unit_pmap`` and ``unit_fdi`` (pass); ``top_stall_dr14_2k`` (passes) and ``top_stall_dr14`` (no wrong cell, but the run's MER misses while the loops pull in; see the known issues); ``top_overflow_*`` (both modes at 2K and 8K, pass)
+     - ``unit_pmap`` and ``unit_fdi`` (pass); ``top_stall_dr14_2k`` and
+       ``top_stall_dr14`` (the 8K run with the recommended warm frames, pass);
+       ``top_overflow_*`` (both modes at 2K and 8K, pass)
    * - DR-15
      - A one-sample window move turns the outer carriers by up to 153
        degrees, and grid positions still hold estimates for the old window.
