@@ -6,6 +6,9 @@ import re
 import subprocess
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from run_tests import read_names  # noqa: E402
+
 FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -50,15 +53,6 @@ def read_info(path):
         else:
             sys.exit(f"{path}:{number}: unparsed line")
     return files
-
-
-def read_names(path):
-    names = []
-    for line in path.read_text().splitlines():
-        line = line.split("#", 1)[0].strip()
-        if line:
-            names.append(line.split()[0])
-    return names
 
 
 def read_exclusions(path):
