@@ -117,17 +117,12 @@ module dln_gi_corr #(
   wire [4:0] avg_shift = {1'b0, corr_log2} - 5'd1;  // time constant of half a symbol
 
   // SMOOTHING FROM 16K
-  // Before the rate word is loaded the clock offset moves a sample and its
-  // copy N samples later by N times the offset, 0.82 sample at 16K and 1.64 at
-  // 32K for 50 ppm, which takes a full-band correlation below zero. A low-pass
-  // filter narrows the band so that the correlation stays near 0.8 at that
-  // shift: [1 2 1] / 4 at 16K and [1 2 3 4 3 2 1] / 16 at 32K. The longer
-  // filter stays off at 16K, because random data over a window of 128 samples
-  // would then cross the threshold far more often. It also stays off for a
-  // window of 2,048 samples or more, whose peak is the top of a broad triangle:
-  // the narrower band halves the magnitude there and lets the energy of the
-  // data move the largest sample by tens of samples. The filter's delay of one
-  // or three samples is taken off the index.
+  // Before the rate word is loaded the clock offset shifts a sample against
+  // its copy N samples later (1.64 samples at 32K and 50 ppm), so the band is
+  // narrowed to keep the correlation near 0.8: [1 2 1] / 4 from 16K and
+  // [1 2 3 4 3 2 1] / 16 at 32K. Windows of 2,048 samples or more keep the
+  // short filter, because the long one lets the data move the top of their
+  // broad peak by tens of samples. The filter delay is taken off the index.
   // a build that stops below 16K carries no filter
   wire smooth_on = (FFT_MAX_LOG2 >= SMOOTH_LOG2) && (corr_log2 >= SMOOTH_LOG2);
   wire smooth_wide = (FFT_MAX_LOG2 >= SMOOTH_WIDE_LOG2) && (corr_log2 >= SMOOTH_WIDE_LOG2) &&
