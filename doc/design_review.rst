@@ -148,7 +148,8 @@ Findings of the second review
      - ``unit_trk`` (the loss count, passes); ``top_loop_dr13`` (a jump of
        0.86 carrier in a fade ends tracking, no wrong cell, and no symbol
        windowed after the loss is output, but one P2 symbol after
-       re-acquisition misses the MER bound; see the known issues)
+       re-acquisition misses the MER bound, because the front end clips one
+       derotated sample of it; see the known issues)
    * - DR-14
      - Long backpressure stalls the readout, so chest and trk see no pilots
        while the carrier drifts, and the first cells after the stall are

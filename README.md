@@ -183,8 +183,10 @@ In `make test`:
 - `top_loop_dr13`: both simulators: the 0.86-carrier jump ends tracking with
   LOCK_CAUSE 4 and no wrong cell, and after re-acquisition the output starts
   behind one warm frame, but the P2 symbol of frame 18, the first symbol after
-  the 60-pair settling point, is 28.75 dB against 29.64 dB (words within
-  0.0001 carrier and 0.02 ppm of the channel); the cause is not found
+  the 60-pair settling point, is 28.74 dB against 29.64 dB: the front end's
+  derotator saturates one sample of its window (input magnitude about 2,285,
+  rotated part 2,262 clipped to 2,047), because the specification keeps the
+  derotated sample in 12 bits at the input's scale
 
 In `make test-long`:
 
@@ -230,6 +232,12 @@ Weaknesses found by tests, probes, reviews or reasoning:
   the metric (`dv/py/search_metric.py`) still finds a wrong result in about
   0.5 to 0.7 % of draws at 1K with 39 CP entries at 20 dB; with 57 entries,
   and at 8K and 32K, it found none.
+- The front end keeps the derotated sample in 12 bits at the input's scale,
+  so an input sample whose magnitude is above 2,047 (possible for any 12-bit
+  I and Q pair) is clipped once it is rotated. In `top_loop_dr13` four
+  samples clipped over the run, all in P2 symbols, and one of them costs
+  frame 18's P2 symbol 0.9 dB. A wider front-end output or a scaled one
+  would need a change of the specification's internal format and CSI scale.
 - The integer search takes more than two symbols with a CP list longer than
   the specification's table (57 entries at 1K up to 1,105 at 16K, at the full
   range of 32).
