@@ -1,0 +1,16 @@
++incdir+dv/top
+dv/top/dln_tb_if.sv
+dv/top/dln_tb_pkg.sv
+dv/top/dln_tb_env_pkg.sv
+dv/sva/dln_chest_interp_sva.sv
+dv/sva/dln_chest_sva.sv
+dv/sva/dln_csr_sva.sv
+dv/sva/dln_fdi_sva.sv
+dv/sva/dln_fe_sva.sv
+dv/sva/dln_fft_sva.sv
+dv/sva/dln_gi_sva.sv
+dv/sva/dln_pmap_sva.sv
+dv/sva/dln_pre_sva.sv
+dv/sva/dln_sync_sva.sv
+dv/sva/dln_trk_sva.sv
+dv/top/tb.sv
