@@ -103,6 +103,13 @@ module dln_pre_sva (
   a_push_has_room :
   assert property (p_push_has_room);
 
+  // the detector's shift and arming are registered from the count of the step before
+  property p_pop_spacing;
+    @(posedge clk) disable iff (!rst_n) (queue_pop || restart) |=> !queue_pop;
+  endproperty
+  a_pop_spacing :
+  assert property (p_pop_spacing);
+
   c_busy_miss :
   cover property (@(posedge clk) disable iff (!rst_n) pre_busy_miss);
   c_restart_in_capture :

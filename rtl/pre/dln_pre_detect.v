@@ -184,9 +184,25 @@ module dln_pre_detect #(
     end
   end
 
-  wire [4:0] det_shift = (det_count_done || (cfg_shift < det_level)) ? cfg_shift : det_level;
-  wire det_armed = det_filled && (det_count_done || (det_level >= cfg_shift)
-                                  || (det_level >= ARM_LEVEL));
+  wire [4:0] det_shift_next = (det_count_done || (cfg_shift < det_level)) ? cfg_shift : det_level;
+  wire det_armed_next = det_filled && (det_count_done || (det_level >= cfg_shift)
+                                       || (det_level >= ARM_LEVEL));
+
+  // Shift and arming follow the count one cycle late, to keep the level search out of the
+  // average's path. Steps are at least six cycles apart, so a step always sees them settled.
+  reg [4:0] det_shift;
+  reg det_armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_shift <= 5'd0;
+      det_armed <= 1'b0;
+    end else begin
+      det_shift <= det_shift_next;
+      det_armed <= det_armed_next;
+    end
+  end
+
 
   wire signed [AVG_W:0] det_avg_diff = $signed(
       {1'b0, det_m, {AVG_FRAC{1'b0}}}
