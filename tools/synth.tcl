@@ -1,6 +1,6 @@
 # Synthesis of one build, with the latest paths of the layout estimate in the log.
 # Words: netlist, top module, constraints, file list, then -lef, -lib (macros last) and -src
-# each followed by files.
+# each followed by files, and -aim followed by the share of the period to build for.
 set netlist [lindex $argv 0]
 set top [lindex $argv 1]
 set sdc [lindex $argv 2]
@@ -8,6 +8,7 @@ set file_list [lindex $argv 3]
 set lefs {}
 set libs {}
 set sources {}
+set aim 1
 set kind ""
 foreach word [lrange $argv 4 end] {
   if {[string match "-*" $word]} {
@@ -18,6 +19,8 @@ foreach word [lrange $argv 4 end] {
     lappend libs $word
   } elseif {$kind eq "-src"} {
     lappend sources $word
+  } elseif {$kind eq "-aim"} {
+    set aim $word
   } else {
     error "unknown word $word"
   }
@@ -40,6 +43,7 @@ close $channel
 
 # SYNTHESIS
 set_thread_count 8
+set_layout_estimate -figures [list aim $aim]
 foreach lib $libs {
   read_liberty $lib
 }
