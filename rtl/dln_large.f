@@ -3,7 +3,6 @@
 +define+DLN_FFT_MAX_LOG2=15
 rtl/common/dln_cordic.v
 rtl/common/dln_fifo.v
-rtl/common/dln_fifo_peek.v
 rtl/common/dln_ram_flops.v
 rtl/common/dln_ram_sp.v
 rtl/common/dln_rst_sync.v

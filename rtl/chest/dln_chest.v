@@ -281,16 +281,18 @@ module dln_chest #(
       .WIDTH(DLN_DESC_W),
       .DEPTH(4)
   ) u_symbols (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (fr_start && !pm_cfg_bad),
-      .in_ready (sym_in_ready),
-      .in_data  (pm_desc),
-      .out_valid(sym_valid),
-      .out_ready(sym_pop),
-      .out_data (sym_head),
-      .count    (sym_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .in_valid  (fr_start && !pm_cfg_bad),
+      .in_ready  (sym_in_ready),
+      .in_data   (pm_desc),
+      .out_valid (sym_valid),
+      .out_ready (sym_pop),
+      .out_data  (sym_head),
+      .next_valid(),
+      .next_data (),
+      .count     (sym_count)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -122,10 +122,12 @@ module dln_chest_interp #(
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data(queue_head),
+      .next_valid(),
+      .next_data(),
       .count(queue_count)
   );
 
-  dln_fifo_peek #(
+  dln_fifo #(
       .WIDTH(ANCHOR_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_anchors (

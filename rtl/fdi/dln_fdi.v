@@ -85,16 +85,18 @@ module dln_fdi #(
       .WIDTH(BEAT_W),
       .DEPTH(2)
   ) u_in_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (ch_valid && !sw_rst),
-      .in_ready (in_ready),
-      .in_data  ({ch_abort, ch_last, ch_first, ch_desc, ch_csi, ch_q, ch_i}),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head_beat),
-      .count    (in_fifo_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .in_valid  (ch_valid && !sw_rst),
+      .in_ready  (in_ready),
+      .in_data   ({ch_abort, ch_last, ch_first, ch_desc, ch_csi, ch_q, ch_i}),
+      .out_valid (head_valid),
+      .out_ready (head_pop),
+      .out_data  (head_beat),
+      .next_valid(),
+      .next_data (),
+      .count     (in_fifo_count)
   );
 
   // SETTINGS OF THE ARRIVING SYMBOL

@@ -137,16 +137,18 @@ module dln_fdi_gen #(
       .WIDTH(ADDR_W),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr || start),
-      .in_valid (gen_push),
-      .in_ready (gen_fifo_in_ready),
-      .in_data  (gen_cand_s1[ADDR_W-1:0]),
-      .out_valid(addr_valid),
-      .out_ready(addr_ready),
-      .out_data (addr),
-      .count    (gen_fifo_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (clr || start),
+      .in_valid  (gen_push),
+      .in_ready  (gen_fifo_in_ready),
+      .in_data   (gen_cand_s1[ADDR_W-1:0]),
+      .out_valid (addr_valid),
+      .out_ready (addr_ready),
+      .out_data  (addr),
+      .next_valid(),
+      .next_data (),
+      .count     (gen_fifo_count)
   );
 
 endmodule

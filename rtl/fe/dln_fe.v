@@ -50,16 +50,18 @@ module dln_fe (
       .WIDTH(DLN_CPLX_W),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (fe_fifo_push),
-      .in_ready (fe_fifo_in_ready),
-      .in_data  ({in_q, in_i}),
-      .out_valid(fe_fifo_out_valid),
-      .out_ready(fe_fifo_pop),
-      .out_data (fe_fifo_out_data),
-      .count    (fe_fifo_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .in_valid  (fe_fifo_push),
+      .in_ready  (fe_fifo_in_ready),
+      .in_data   ({in_q, in_i}),
+      .out_valid (fe_fifo_out_valid),
+      .out_ready (fe_fifo_pop),
+      .out_data  (fe_fifo_out_data),
+      .next_valid(),
+      .next_data (),
+      .count     (fe_fifo_count)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -58,16 +58,18 @@ module dln_pmap_list #(
       .WIDTH(15),
       .DEPTH(DEPTH)
   ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr),
-      .in_valid (list_inflight_q),
-      .in_ready (list_in_ready),
-      .in_data  (rd_data),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head_carrier),
-      .count    (list_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (clr),
+      .in_valid  (list_inflight_q),
+      .in_ready  (list_in_ready),
+      .in_data   (rd_data),
+      .out_valid (head_valid),
+      .out_ready (head_pop),
+      .out_data  (head_carrier),
+      .next_valid(),
+      .next_data (),
+      .count     (list_count)
   );
 
   wire unused_in_ready = list_in_ready;  // prefetch never exceeds the depth

@@ -99,16 +99,18 @@ module dln_pmap_read #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (pipe_push || abort_push),
-      .in_ready (out_in_ready),
-      .in_data  (out_in_data),
-      .out_valid(out_valid),
-      .out_ready(pm_ready),
-      .out_data (out_data),
-      .count    (out_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .in_valid  (pipe_push || abort_push),
+      .in_ready  (out_in_ready),
+      .in_data   (out_in_data),
+      .out_valid (out_valid),
+      .out_ready (pm_ready),
+      .out_data  (out_data),
+      .next_valid(),
+      .next_data (),
+      .count     (out_count)
   );
 
   assign pm_valid   = out_valid;

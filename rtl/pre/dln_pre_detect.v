@@ -122,16 +122,18 @@ module dln_pre_detect #(
       .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (restart),
-      .in_valid (det_queue_push),
-      .in_ready (det_queue_in_ready),
-      .in_data  ({det_angle_new, det_low_new, det_metric_new}),
-      .out_valid(det_queue_valid),
-      .out_ready(det_queue_pop),
-      .out_data (det_queue_data),
-      .count    (det_queue_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (restart),
+      .in_valid  (det_queue_push),
+      .in_ready  (det_queue_in_ready),
+      .in_data   ({det_angle_new, det_low_new, det_metric_new}),
+      .out_valid (det_queue_valid),
+      .out_ready (det_queue_pop),
+      .out_data  (det_queue_data),
+      .next_valid(),
+      .next_data (),
+      .count     (det_queue_count)
   );
 
   wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
@@ -202,7 +204,6 @@ module dln_pre_detect #(
       det_armed <= det_armed_next;
     end
   end
-
 
   wire signed [AVG_W:0] det_avg_diff = $signed(
       {1'b0, det_m, {AVG_FRAC{1'b0}}}

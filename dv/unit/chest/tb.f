@@ -1,6 +1,5 @@
 +incdir+rtl/include
 rtl/common/dln_fifo.v
-rtl/common/dln_fifo_peek.v
 rtl/common/dln_ram_flops.v
 rtl/common/dln_ram_sp.v
 rtl/chest/dln_chest_div.v
