@@ -106,18 +106,9 @@ module dln_fft_engine #(
     end
   endfunction
 
-  function [3:0] top_bit;
-    input [METRIC_W-1:0] value;
-    integer b;
-    begin
-      top_bit = 4'd0;
-      for (b = 0; b < METRIC_W; b = b + 1) begin
-        if (value[b]) begin
-          top_bit = b[3:0];
-        end
-      end
-    end
-  endfunction
+  localparam integer LEADING_IN_W = METRIC_W;
+  localparam integer LEADING_PLACE_W = 4;
+  `include "dln_leading_one.vh"
 
   // CONTROL STATE
   reg [2:0] eng_state_q;
@@ -182,7 +173,7 @@ module dln_fft_engine #(
     // 4 times and a radix-2 pass 2 times.
     // Small data are scaled up, and the last pass brings the exponent back
     // to zero or above, so that the symbol exponent is never negative.
-    setup_hb = top_bit(eng_metric_q);
+    setup_hb = leading_one(eng_metric_q);
     setup_last = (setup_type == PASS_R4_LAST) || (setup_type == PASS_R2)
                || (setup_type == PASS_PRE && eng_s_q == 5'sd0);
     if (setup_type == PASS_SCAN) begin

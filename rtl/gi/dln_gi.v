@@ -556,16 +556,11 @@ module dln_gi #(
   wire [FRAC_ACC_W-2:0] frac_re_abs = frac_re_q[FRAC_ACC_W-2:0] ^ {(FRAC_ACC_W - 1) {frac_re_q[FRAC_ACC_W-1]}};
   wire [FRAC_ACC_W-2:0] frac_im_abs = frac_im_q[FRAC_ACC_W-2:0] ^ {(FRAC_ACC_W - 1) {frac_im_q[FRAC_ACC_W-1]}};
   wire [FRAC_ACC_W-2:0] frac_bits = frac_re_abs | frac_im_abs;
-  reg [5:0] frac_shift;
-  integer bit_index;
-  always @* begin
-    frac_shift = 6'd0;
-    for (bit_index = VECTOR_TOP + 1; bit_index < FRAC_ACC_W - 1; bit_index = bit_index + 1) begin
-      if (frac_bits[bit_index]) begin
-        frac_shift = bit_index[5:0] - VECTOR_TOP[5:0];
-      end
-    end
-  end
+  localparam integer LEADING_IN_W = FRAC_ACC_W - 1;
+  localparam integer LEADING_PLACE_W = 6;
+  `include "dln_leading_one.vh"
+  wire [5:0] frac_top = leading_one(frac_bits);
+  wire [5:0] frac_shift = (frac_top > VECTOR_TOP[5:0]) ? frac_top - VECTOR_TOP[5:0] : 6'd0;
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [FRAC_ACC_W-1:0] frac_re_scaled = frac_re_q >>> frac_shift_q;  // below 2^15
   wire signed [FRAC_ACC_W-1:0] frac_im_scaled = frac_im_q >>> frac_shift_q;

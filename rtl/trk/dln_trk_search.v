@@ -147,20 +147,20 @@ module dln_trk_search #(
 
   // WINDOW ADVANCE
   // as mantissa and exponent, rounded to nearest
+  localparam integer LEADING_IN_W = 15;
+  localparam integer LEADING_PLACE_W = 4;
+  `include "dln_leading_one.vh"
+
   function automatic [7:0] advance_float;
     input [14:0] value;
-    integer bit_i;
-    reg [3:0] top;
-    reg [3:0] scale;
+    reg [ 3:0] top;
+    reg [ 3:0] scale;
     /* verilator lint_off UNUSEDSIGNAL */
     reg [14:0] shifted;  // the leading one and the four bits below it
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [4:0] rounded;
+    reg [ 4:0] rounded;
     begin
-      top = 4'd0;
-      for (bit_i = 0; bit_i < 15; bit_i = bit_i + 1) begin
-        if (value[bit_i]) top = bit_i[3:0];
-      end
+      top = leading_one(value);
       if (top < 4'd4) begin
         advance_float = {4'd0, value[3:0]};
       end else begin
