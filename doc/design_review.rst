@@ -334,3 +334,14 @@ known issues.
      - minor
      - Renamed, and the row says measured preambles.
      - Specification (Register map)
+   * - DR-29
+     - ``make mutants-equiv`` on M34, whose mutant changes a reset value, as
+       a plain miter with no condition on the bank select. The miter assumed
+       every register equal in both copies in the reset cycle, where each copy
+       already shows its own reset value, so the assumption was false and the
+       proof passed for no input at all. M08, M21, M23 and M28 also change a
+       reset value, so their earlier proofs showed nothing.
+     - major
+     - The register that the mutated line writes is left out of the equal
+       start. M34 also runs as a plain miter that must differ.
+     - ``make mutants-equiv`` (the plain M34 row is expected to differ)

@@ -85,10 +85,10 @@ endmodule
 """
 
 
-def stub_of(work, incdirs, path, module, name):
+def stub_of(work, incdirs, paths, module, name):
     """A module with the ports of another and nothing inside, so that its outputs are free."""
     out = work / f"{module}.json"
-    yosys(f"{slang_read(incdirs, [ROOT / path], module)}; write_json {out}", work / f"{module}.log")
+    yosys(f"{slang_read(incdirs, [ROOT / p for p in paths], module)}; write_json {out}", work / f"{module}.log")
     ports = json.loads(out.read_text())["modules"][module]["ports"]
     decl = [f"    {p['direction']} wire [{len(p['bits']) - 1}:0] {n}" for n, p in ports.items()]
     return f"module {name} (\n" + ",\n".join(decl) + "\n);\nendmodule\n", ports
@@ -130,17 +130,19 @@ def state_of(work, incdirs, files, module):
             continue
         for bit in net["bits"]:
             bit_names.setdefault(bit, set()).add(name)
-    regs, mems = set(), {}
+    regs, aliases, mems = set(), {}, {}
     for cell in design["cells"].values():
         if cell["type"] in FF_TYPES:
             for bit in cell["connections"]["Q"]:
                 names = bit_names.get(bit, set())
                 if not names:
                     sys.exit(f"a register bit of {module} has no name")
-                regs.add(min(names, key=lambda n: (n.count("."), len(n), n)))
+                name = min(names, key=lambda n: (n.count("."), len(n), n))
+                regs.add(name)
+                aliases.setdefault(name, set()).update(names)
         elif cell["type"] == "$mem_v2":
             mems[cell["parameters"]["MEMID"].lstrip("\\")] = int(cell["parameters"]["SIZE"], 2)
-    return ports, sorted(regs), mems
+    return ports, sorted(regs), aliases, mems
 
 
 def hier(name):
@@ -150,7 +152,7 @@ def hier(name):
                     for p in parts)
 
 
-def write_miter(work, module, ports, regs, mems, environment, cut_ports):
+def write_miter(work, module, ports, regs, started, mems, environment, cut_ports):
     """Both copies share every input; an environment file may drive an input as <port>_env."""
     inputs = [(n, w) for n, (d, w) in ports.items() if d == "input"]
     outputs = [(n, w) for n, (d, w) in ports.items() if d == "output"]
@@ -183,6 +185,8 @@ def write_miter(work, module, ports, regs, mems, environment, cut_ports):
                       f"      assert (gold.{path}.wmask == gate.{path}.wmask);",
                       "    end", "  end"]
             continue
+        if name.startswith("read-with="):
+            continue
         if name.startswith("equal-except="):
             # lemma, proved with the rest: the copies differ at most in the named registers
             skip = set(name.split("=", 1)[1].split(","))
@@ -208,15 +212,24 @@ def write_miter(work, module, ports, regs, mems, environment, cut_ports):
         lines += [f"  {name} {inst} (", ",\n".join(conns), "  );"]
     lines += ["", "  // the state that reset leaves alone starts equal in both copies", "  always @* begin",
               "    if (init) begin"]
-    lines += [f"      assume (gold.{hier(r)} == gate.{hier(r)});" for r in regs]
+    lines += [f"      assume (gold.{hier(r)} == gate.{hier(r)});" for r in started]
     lines += ["    end", "  end"]
     for number, (mem, size) in enumerate(mems.items()):
         lines += [f"  integer word_{number};", "  always @* begin", "    if (init) begin",
                   f"      for (word_{number} = 0; word_{number} < {size}; word_{number} = word_{number} + 1)",
                   f"        assume (gold.{hier(mem)}[word_{number}] == gate.{hier(mem)}[word_{number}]);",
                   "    end", "  end"]
+    # an output that its reader takes only with a strobe is compared only then
+    strobes = dict(name.split("=", 1)[1].split(":") for name in environment if name.startswith("read-with="))
+    unknown = (set(strobes) | set(strobes.values())) - {n for n, _ in outputs}
+    if unknown:
+        sys.exit(f"read-with names no output: {' '.join(sorted(unknown))}")
     lines += ["", "  always @* begin"]
-    lines += [f"    assert (gold_{n} == gate_{n});" for n, _ in outputs]
+    for n, _ in outputs:
+        if n in strobes:
+            lines.append(f"    if (gold_{strobes[n]}) assert (gold_{n} == gate_{n});")
+        else:
+            lines.append(f"    assert (gold_{n} == gate_{n});")
     lines += ["  end", "", "endmodule", ""]
     (work / "miter.sv").write_text("\n".join(lines))
 
@@ -238,10 +251,10 @@ def prove(row, job, work, timeout):
         if name.startswith("cut=") and ":" in name:
             module = name.split(":")[1]
             source = next(f for f in files if re.search(rf"^\s*module\s+{module}\b", (ROOT / f).read_text(), re.M))
-            files.remove(source)
             for suffix in ("", "_gate"):
-                text, cut_ports[module] = stub_of(work, incdirs, source, module, module + suffix)
+                text, cut_ports[module] = stub_of(work, incdirs, files, module, module + suffix)
                 (work / (("gate/" if suffix else "") + f"{module}.v")).write_text(text)
+            files.remove(source)
             stubs.append(module)
             names.add(module)
     for f in files:
@@ -268,8 +281,14 @@ def prove(row, job, work, timeout):
         box.write_text("(* blackbox *)\n" + stub.read_text())
         boxes.append(box)
     plain = [f for f in gold_files if f.parent != work]
-    ports, regs, mems = state_of(work, incdirs, plain + boxes, job["module"])
-    write_miter(work, job["module"], ports, regs, mems, job["assume"], cut_ports)
+    ports, regs, aliases, mems = state_of(work, incdirs, plain + boxes, job["module"])
+    # The register that the mutated line writes is left out of the equal start. Where the line
+    # is its reset value, both copies show their own reset values in the first cycle, so
+    # assuming them equal would be false and the proof would hold for no input at all.
+    target = re.match(r"\s*(\w+)\s*(\[[^]]*\])?\s*<?=", row["new"])
+    mutated = {r for r in regs if target and any(a.split(".")[-1] == target.group(1) for a in aliases[r])}
+    started = [r for r in regs if r not in mutated]
+    write_miter(work, job["module"], ports, regs, started, mems, job["assume"], cut_ports)
     aig = work / "miter.aig"
     read = slang_read(incdirs, gold_files + gate_files + [work / "miter.sv"], "miter")
     (work / "miter.ys").write_text(MODEL_SCRIPT.format(read=read, aig=aig))
