@@ -17,6 +17,7 @@ prep -top dln_fft_banks_formal
 
 [files]
 include/dln_defs.vh ../../../rtl/include/dln_defs.vh
+include/dln_leading_one.vh ../../../rtl/include/dln_leading_one.vh
 dln_cordic.v ../../../rtl/common/dln_cordic.v
 dln_fft_engine.v ../../../rtl/fft/dln_fft_engine.v
 dln_fft_butterfly.v ../../../rtl/fft/dln_fft_butterfly.v
