@@ -343,5 +343,6 @@ known issues.
        reset value, so their earlier proofs showed nothing.
      - major
      - The register that the mutated line writes is left out of the equal
-       start. M34 also runs as a plain miter that must differ.
+       start. M34 also runs as a plain miter that must differ. M08, M21, M23
+       and M28 are open again, their proofs undecided within 25 minutes.
      - ``make mutants-equiv`` (the plain M34 row is expected to differ)
