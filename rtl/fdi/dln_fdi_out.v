@@ -19,6 +19,8 @@ module dln_fdi_out #(
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer ENTRY_W = 48;
   localparam integer BEAT_W = 47;
+  localparam integer DATA_W = 32;
+  localparam integer CTRL_W = BEAT_W - DATA_W;
 
   // POINTERS
   reg  [  PTR_W-1:0] out_wr_ptr_q;
@@ -30,7 +32,8 @@ module dln_fdi_out #(
   reg                out_pre_valid_q;
   reg  [ BEAT_W-1:0] out_pre_data_q;
   reg                out_hold_valid_q;
-  reg  [ BEAT_W-1:0] out_hold_data_q;
+  reg  [ DATA_W-1:0] out_hold_data_q;
+  reg  [ CTRL_W-1:0] out_hold_ctrl_q;  // tlast and tuser, reset so that they are known
 
   wire               out_take;
   wire               out_pre_to_hold;
@@ -60,6 +63,7 @@ module dln_fdi_out #(
       out_rd_pending_q <= 1'b0;
       out_pre_valid_q  <= 1'b0;
       out_hold_valid_q <= 1'b0;
+      out_hold_ctrl_q  <= {CTRL_W{1'b0}};
     end else if (sw_rst) begin
       // an offered beat survives a software reset
       out_wr_ptr_q     <= {PTR_W{1'b0}};
@@ -94,6 +98,7 @@ module dln_fdi_out #(
       // HOLD
       if (out_pre_to_hold) begin
         out_hold_valid_q <= 1'b1;
+        out_hold_ctrl_q  <= out_pre_data_q[BEAT_W-1:DATA_W];
       end else if (out_take) begin
         out_hold_valid_q <= 1'b0;
       end
@@ -105,7 +110,7 @@ module dln_fdi_out #(
       out_pre_data_q <= out_ram_rdata[BEAT_W-1:0];
     end
     if (out_pre_to_hold) begin
-      out_hold_data_q <= out_pre_data_q;
+      out_hold_data_q <= out_pre_data_q[DATA_W-1:0];
     end
   end
 
@@ -125,8 +130,8 @@ module dln_fdi_out #(
 
   assign level         = out_count_q;
   assign m_axis_tvalid = out_hold_valid_q;
-  assign m_axis_tdata  = out_hold_data_q[31:0];
-  assign m_axis_tuser  = out_hold_data_q[45:32];
-  assign m_axis_tlast  = out_hold_data_q[46];
+  assign m_axis_tdata  = out_hold_data_q;
+  assign m_axis_tuser  = out_hold_ctrl_q[13:0];
+  assign m_axis_tlast  = out_hold_ctrl_q[14];
 
 endmodule

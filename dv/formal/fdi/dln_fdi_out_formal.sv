@@ -111,7 +111,7 @@ module dln_fdi_out_formal (
       assert (u_out.out_wr_ptr_q - u_out.out_rd_ptr_q == u_out.out_count_q[1:0]);
       if (watch_seen && watch >= taken) begin
         if (u_out.out_hold_valid_q && ahead == 0) begin
-          assert (u_out.out_hold_data_q == watch_data);
+          assert ({u_out.out_hold_ctrl_q, u_out.out_hold_data_q} == watch_data);
         end else if (u_out.out_pre_valid_q && ahead == COUNT_W'(u_out.out_hold_valid_q)) begin
           assert (u_out.out_pre_data_q == watch_data);
         end else if (u_out.out_rd_pending_q && ahead == COUNT_W'(u_out.out_hold_valid_q) +
