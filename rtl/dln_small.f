@@ -30,6 +30,7 @@ rtl/pmap/dln_pmap_lfsr.v
 rtl/pmap/dln_pmap_list.v
 rtl/pmap/dln_pmap_read.v
 rtl/pmap/dln_pmap_setup.v
+rtl/pmap/dln_pmap_turn.v
 rtl/pmap/dln_pmap_type.v
 rtl/pmap/dln_pmap_sym.v
 rtl/chest/dln_chest.v

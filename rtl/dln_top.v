@@ -136,7 +136,6 @@ module dln_top #(
   wire                    sync_lock_lost;
   wire [             2:0] sync_lock_cause;
   wire                    sync_stop;
-  wire [            14:0] sync_advance;
 
   // MER AND STATISTICS
   wire [            15:0] trk_mer;
@@ -177,7 +176,7 @@ module dln_top #(
   wire                    pm_first;
   wire                    pm_last;
   wire                    pm_abort;
-  wire [  DLN_DESC_W-1:0] pm_desc;
+  wire [DLN_DESC_STREAM_W-1:0] pm_desc;
   wire                    pmap_drop_sym;
   wire                    pmap_late;
   wire [            11:0] pmap_late_sym;
@@ -197,13 +196,13 @@ module dln_top #(
   wire                    ch_first;
   wire                    ch_last;
   wire                    ch_abort;
-  wire [  DLN_DESC_W-1:0] ch_desc;
+  wire [DLN_DESC_STREAM_W-1:0] ch_desc;
   wire                    ch_tap_valid;
   wire [            14:0] ch_tap_carrier;
   wire [            23:0] ch_tap_est;
   wire                    ch_tap_first;
   wire                    ch_tap_last;
-  wire [  DLN_DESC_W-1:0] ch_tap_desc;
+  wire [DLN_DESC_STREAM_W-1:0] ch_tap_desc;
   wire                    ch_tap_loop;
   wire                    chest_cfg_err;
 
@@ -492,8 +491,7 @@ module dln_top #(
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
       .sync_lock_cause(sync_lock_cause),
-      .sync_stop      (sync_stop),
-      .sync_advance   (sync_advance)
+      .sync_stop      (sync_stop)
   );
 
   dln_fft #(
@@ -647,7 +645,6 @@ module dln_top #(
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),
       .sync_tracking    (sync_tracking),
-      .sync_advance     (sync_advance),
       .fft_work_valid   (fft_work_valid),
       .fft_work_desc    (fft_work_desc),
       .fft_rd_data      (fft_rd_data),

@@ -29,7 +29,7 @@ module dln_fft_sva #(
     input logic signed [                   4:0] eng_s,
     input logic        [                   3:0] eng_log2,
     input logic                                 fft_work_valid,
-    input logic        [                  31:0] work_desc,
+    input logic        [                  47:0] work_desc,
     input logic        [                   1:0] sync_open,
     input logic                                 fft_tag,
     input logic                                 fft_work_abort,

@@ -33,7 +33,10 @@ module dln_pmap_sva #(
     input logic        pmap_cfg_err,
     input logic [ 5:0] pmap_cfg_cause,
     input logic        out_push,
-    input logic        out_room
+    input logic        out_room,
+    input logic        turn_start,
+    input logic        turn_ready,
+    input logic        turn_cell
 );
 
   // TABLE WAIT
@@ -93,6 +96,20 @@ module dln_pmap_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) pmap_work_done |=> !pmap_work_done)
   else $error("release longer than one cycle");
 
+  // READOUT TURN
+  // A cell enters the turn only once its symbol's first phase is known, and a
+  // new symbol's product starts with no cell of the last one left before the turn.
+  a_turn_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) turn_cell |-> turn_ready)
+  else $error("cell turned before its symbol's phase was known");
+
+  a_turn_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) turn_start |-> !turn_cell)
+  else $error("turn restarted with a cell in its input");
+
+  c_turn_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_start ##1 !turn_ready [* 10]);
+
   // EVENTS
   a_cause :
   assert property (@(posedge clk) disable iff (!rst_n) pmap_cfg_err |-> pmap_cfg_cause != '0)
@@ -127,5 +144,8 @@ bind dln_pmap dln_pmap_sva #(
 ) u_pmap_sva (
     .*,
     .out_push(u_sym.u_read.pipe_push || u_sym.abort_push),
-    .out_room(u_sym.out_in_ready)
+    .out_room(u_sym.out_in_ready),
+    .turn_start(u_sym.u_read.turn_start),
+    .turn_ready(u_sym.u_read.turn_ready),
+    .turn_cell(u_sym.u_read.pipe_valid_q[u_sym.PIPE_LEN-1])
 );

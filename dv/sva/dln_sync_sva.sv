@@ -6,7 +6,7 @@ module dln_sync_sva (
     input logic        sync_fill_valid,
     input logic [14:0] sync_fill_addr,
     input logic        sync_fill_done,
-    input logic [31:0] sync_fill_desc,
+    input logic [47:0] sync_fill_desc,
     input logic        sync_tracking,
     input logic        sync_fe_update,
     input logic        sync_rate_valid,

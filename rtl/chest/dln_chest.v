@@ -72,7 +72,7 @@ module dln_chest #(
 
   // FRONT SYMBOL STATE
   reg [2:0] fr_state_q;
-  reg [DLN_DESC_W-1:0] fr_desc_q;
+  reg [DLN_DESC_STREAM_W-1:0] fr_desc_q;
   reg [5:0] fr_dx_q;
   reg [4:0] fr_dy_q;
   reg [63:0] fr_boost_q;
@@ -274,11 +274,11 @@ module dln_chest #(
   endfunction
 
   // SYMBOL DESCRIPTORS FOR THE EQUALIZER
-  wire                  sym_pop;
-  wire [DLN_DESC_W-1:0] sym_head;
+  wire                         sym_pop;
+  wire [DLN_DESC_STREAM_W-1:0] sym_head;
 
   dln_fifo #(
-      .WIDTH(DLN_DESC_W),
+      .WIDTH(DLN_DESC_STREAM_W),
       .DEPTH(4)
   ) u_symbols (
       .clk      (clk),

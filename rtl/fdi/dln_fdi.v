@@ -47,7 +47,7 @@ module dln_fdi #(
   localparam integer ELASTIC_MAX = (ELASTIC_SMALL != 0) ? ELASTIC_SMALL : DLN_ELASTIC_DEPTH;
   localparam integer ADDR_W = $clog2(CELLS_MAX);
   localparam integer LEVEL_W = $clog2(ELASTIC_MAX) + 1;
-  localparam integer BEAT_W = 3 + DLN_DESC_W + CELL_W;
+  localparam integer BEAT_W = 3 + DLN_DESC_STREAM_W + CELL_W;
   localparam [3:0] NR_MIN = NR_LOW[3:0];  // the field tops out at 15
   localparam [14:0] CMAX_CELLS = CELLS_MAX[14:0];
   localparam [LEVEL_W-1:0] ELASTIC_FULL = ELASTIC_MAX[LEVEL_W-1:0];
@@ -66,17 +66,17 @@ module dln_fdi #(
   localparam [1:0] SRC_ODD = 2'd2;
 
   // INPUT BEATS
-  wire                  in_ready;
-  wire                  head_valid;
-  wire                  head_pop;
-  wire [    BEAT_W-1:0] head_beat;
-  wire                  head_abort = head_beat[BEAT_W-1];
-  wire                  head_last = head_beat[BEAT_W-2];
-  wire [DLN_DESC_W-1:0] head_desc = head_beat[CELL_W+:DLN_DESC_W];
-  wire [    CELL_W-1:0] head_cell = head_beat[CELL_W-1:0];
-  wire                  head_warm = head_desc[DLN_DESC_DISCARD] && head_desc[DLN_DESC_WARM];
+  wire                         in_ready;
+  wire                         head_valid;
+  wire                         head_pop;
+  wire [           BEAT_W-1:0] head_beat;
+  wire                         head_abort = head_beat[BEAT_W-1];
+  wire                         head_last = head_beat[BEAT_W-2];
+  wire [DLN_DESC_STREAM_W-1:0] head_desc = head_beat[CELL_W+:DLN_DESC_STREAM_W];
+  wire [           CELL_W-1:0] head_cell = head_beat[CELL_W-1:0];
+  wire                         head_warm = head_desc[DLN_DESC_DISCARD] && head_desc[DLN_DESC_WARM];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           1:0] in_fifo_count;  // the handshake alone is used
+  wire [                  1:0] in_fifo_count;  // the handshake alone is used
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ch_ready = in_ready && !sw_rst;

@@ -19,7 +19,7 @@ module dln_pmap #(
 
     // WORK BUFFER
     input  wire        fft_work_valid,
-    input  wire [31:0] fft_work_desc,
+    input  wire [47:0] fft_work_desc,
     input  wire        fft_work_abort,
     input  wire        fft_drop,
     output wire        fft_rd_en,

@@ -1,6 +1,8 @@
-// Pilot mapper readout: read pipe, stream FIFO and the check for a readout that misses its swap
+// Pilot mapper readout: read pipe, turn, stream FIFO and the check for a readout that misses its swap
 module dln_pmap_read #(
     parameter integer PIPE_LEN = 3,
+    parameter integer TURN_ITER = 12,
+    parameter integer TURN_LAT = 8,
     parameter integer META_W = 23,
     parameter integer OUT_DEPTH = 8,
     parameter integer OUT_COUNT_W = 4
@@ -16,6 +18,12 @@ module dln_pmap_read #(
     output wire                   rd_en,
     output reg  [           14:0] rd_addr,
     input  wire [           23:0] fft_rd_data,
+    // turn of the symbol
+    input  wire                   turn_start,
+    input  wire [           14:0] turn_shift,
+    input  wire [            3:0] turn_log2,
+    input  wire [           14:0] turn_first,
+    output wire                   turn_ready,
     output wire                   pipe_empty,
     output wire                   pipe_push,
     output wire                   pipe_push_data,
@@ -53,46 +61,68 @@ module dln_pmap_read #(
   localparam integer OUT_W = 48;
   localparam [17:0] LATE_MARGIN = 18'd1024;  // cycles of pipeline and queue drain
 
+  // Cells leave the read at stage PIPE_LEN - 1 and the turn TURN_LAT stages later.
+  localparam integer FULL_LEN = PIPE_LEN + TURN_LAT;
+
   // READ PIPE
   // A read issued just before an abort is not sent to the buffer being taken.
   reg                rd_en_q;
-  reg [PIPE_LEN-1:0] pipe_valid_q;
-  reg [  META_W-1:0] pipe_meta_q  [0:PIPE_LEN-1];
+  reg [FULL_LEN-1:0] pipe_valid_q;
+  reg [  META_W-1:0] pipe_meta_q  [0:FULL_LEN-1];
 
   assign rd_en          = rd_en_q && !fft_work_abort;
-  assign pipe_empty     = (pipe_valid_q == {PIPE_LEN{1'b0}});
-  assign pipe_push      = pipe_valid_q[PIPE_LEN-1] && !fft_work_abort;
-  assign pipe_push_data = (pipe_meta_q[PIPE_LEN-1][2:0] == DLN_CT_DATA);
+  assign pipe_empty     = (pipe_valid_q == {FULL_LEN{1'b0}});
+  assign pipe_push      = pipe_valid_q[FULL_LEN-1] && !fft_work_abort;
+  assign pipe_push_data = (pipe_meta_q[FULL_LEN-1][2:0] == DLN_CT_DATA);
 
   integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_valid_q <= {PIPE_LEN{1'b0}};
+      pipe_valid_q <= {FULL_LEN{1'b0}};
       rd_en_q      <= 1'b0;
       rd_addr      <= 15'd0;
-      for (stage = 0; stage < PIPE_LEN; stage = stage + 1) begin
+      for (stage = 0; stage < FULL_LEN; stage = stage + 1) begin
         pipe_meta_q[stage] <= {META_W{1'b0}};
       end
     end else if (sw_rst || fft_work_abort) begin
-      pipe_valid_q <= {PIPE_LEN{1'b0}};
+      pipe_valid_q <= {FULL_LEN{1'b0}};
       rd_en_q      <= 1'b0;
     end else begin
       rd_en_q        <= car_issue;
       rd_addr        <= car_addr;
-      pipe_valid_q   <= {pipe_valid_q[PIPE_LEN-2:0], car_issue};
+      pipe_valid_q   <= {pipe_valid_q[FULL_LEN-2:0], car_issue};
       pipe_meta_q[0] <= car_meta;
-      for (stage = 1; stage < PIPE_LEN; stage = stage + 1) begin
+      for (stage = 1; stage < FULL_LEN; stage = stage + 1) begin
         pipe_meta_q[stage] <= pipe_meta_q[stage-1];
       end
     end
   end
+
+  // TURN
+  wire [23:0] turned_cell;
+
+  dln_pmap_turn #(
+      .TURN_ITER(TURN_ITER)
+  ) u_turn (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sw_rst    (sw_rst),
+      .start     (turn_start),
+      .shift     (turn_shift),
+      .log2      (turn_log2),
+      .first     (turn_first),
+      .ready     (turn_ready),
+      .cell_valid(pipe_valid_q[PIPE_LEN-1]),
+      .cell_data (fft_rd_data),
+      .turned    (turned_cell)
+  );
 
   // OUTPUT FIFO
   // An abort after the first read ends the stream with a beat that has no
   // carrier. It is also the first beat when nothing of the symbol was pushed.
   wire [OUT_W-1:0] out_in_data = abort_push ?
       {1'b1, 1'b1, abort_first, 15'd0, 2'd0, 1'b0, DLN_CT_DATA, 24'd0} :
-      {1'b0, pipe_meta_q[PIPE_LEN-1], fft_rd_data};
+      {1'b0, pipe_meta_q[FULL_LEN-1], turned_cell};
   wire [OUT_W-1:0] out_data;
 
   dln_fifo #(

@@ -11,7 +11,7 @@ module dln_pmap_sym #(
 
     // WORK BUFFER
     input  wire        fft_work_valid,
-    input  wire [31:0] fft_work_desc,
+    input  wire [47:0] fft_work_desc,
     input  wire        fft_work_abort,
     input  wire        fft_drop,
     output wire        rd_en,
@@ -78,9 +78,12 @@ module dln_pmap_sym #(
   localparam [3:0] ST_ABORT = 4'd10;
   localparam [3:0] ST_RELEASE = 4'd11;
 
-  localparam integer OUT_DEPTH = 8;
-  localparam integer OUT_COUNT_W = 4;
+  localparam integer OUT_DEPTH = 16;
+  localparam integer OUT_COUNT_W = 5;
   localparam integer PIPE_LEN = DLN_RD_LAT + 1;
+  localparam integer TURN_ITER = 12;
+  localparam integer TURN_LAT = (TURN_ITER + 1) / 2 + 2;  // CORDIC stages, input and output
+  localparam integer FULL_LEN = PIPE_LEN + TURN_LAT;
   localparam integer META_W = 23;
 
   // field positions
@@ -244,11 +247,12 @@ module dln_pmap_sym #(
   wire check_any = check_cells || check_pilot || check_grid || check_table;
 
   // ISSUE DECISION
-  wire out_credit = ({1'b0, out_count} + PIPE_LEN[OUT_COUNT_W:0]) < OUT_DEPTH[OUT_COUNT_W:0];
+  wire turn_ready;
+  wire out_credit = ({1'b0, out_count} + FULL_LEN[OUT_COUNT_W:0]) < OUT_DEPTH[OUT_COUNT_W:0];
   wire cp_ready = cp_head_valid || cp_head_final;
   wire tr_ready = tr_head_valid || tr_head_final;
   wire        car_issue = (sym_state_q == ST_RUN) && !hold && !fft_work_abort && out_credit &&
-                          cp_ready && tr_ready;
+                          cp_ready && tr_ready && turn_ready;
   wire car_cp_hit = cp_head_valid && (cp_head_carrier == car_k_q);
   wire car_tr_hit = tr_head_valid && (tr_head_carrier == car_k_q);
   wire car_first = (car_k_q == 15'd0);
@@ -356,7 +360,7 @@ module dln_pmap_sym #(
       car_prbs_q       <= 16'd0;
       car_data_count_q <= 15'd0;
       car_pushed_q     <= 1'b0;
-      pm_desc          <= {DLN_DESC_W{1'b0}};
+      pm_desc          <= {DLN_DESC_STREAM_W{1'b0}};
       list_clr         <= 1'b1;
       cp_length        <= 12'd0;
       tr_length        <= 10'd0;
@@ -498,7 +502,7 @@ module dln_pmap_sym #(
           car_pushed_q     <= 1'b0;
           push_data_q      <= 16'd0;
           if (stream_load) begin
-            pm_desc <= sym_desc_q;
+            pm_desc <= sym_desc_q[DLN_DESC_STREAM_W-1:0];
             pm_desc[DLN_DESC_REINIT] <= grid_stale_q;
             if (abort_pending_q) begin
               abort_pending_q <= 1'b0;
@@ -590,6 +594,8 @@ module dln_pmap_sym #(
 
   dln_pmap_read #(
       .PIPE_LEN(PIPE_LEN),
+      .TURN_ITER(TURN_ITER),
+      .TURN_LAT(TURN_LAT),
       .META_W(META_W),
       .OUT_DEPTH(OUT_DEPTH),
       .OUT_COUNT_W(OUT_COUNT_W)
@@ -604,6 +610,11 @@ module dln_pmap_sym #(
       .rd_en          (rd_en),
       .rd_addr        (rd_addr),
       .fft_rd_data    (fft_rd_data),
+      .turn_start     (sym_state_q == ST_LOAD),
+      .turn_shift     (sym_desc_q[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]),
+      .turn_log2      (sym_desc_q[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]),
+      .turn_first     (sym_k0_q),
+      .turn_ready     (turn_ready),
       .pipe_empty     (pipe_empty),
       .pipe_push      (pipe_push),
       .pipe_push_data (pipe_push_data),

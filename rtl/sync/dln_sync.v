@@ -43,7 +43,7 @@ module dln_sync #(
     output wire [14:0] sync_fill_addr,
     output wire [23:0] sync_fill_data,
     output wire        sync_fill_done,
-    output wire [31:0] sync_fill_desc,
+    output wire [47:0] sync_fill_desc,
 
     // STATUS AND STROBES
     output wire        sync_tracking,
@@ -62,8 +62,7 @@ module dln_sync #(
     output wire        sync_lock,
     output wire        sync_lock_lost,
     output wire [ 2:0] sync_lock_cause,
-    output wire        sync_stop,
-    output wire [14:0] sync_advance
+    output wire        sync_stop
 );
 
   `include "dln_defs.vh"
@@ -98,7 +97,8 @@ module dln_sync #(
   // of the timing, because the preamble timing lands a few samples after the
   // first path on echo channels.
   reg  [LEN_W-1:0] geo_n_q;  // N
-  reg  [LEN_W-1:0] geo_b_q;  // advance plus backoff, at most G
+  reg  [LEN_W-1:0] geo_b_req_q;  // advance plus backoff, at most G, as written
+  reg  [LEN_W-1:0] geo_b_q;  // the same, in use by the grid
   reg  [LEN_W-1:0] geo_step_q;  // N + G
   reg  [LEN_W-1:0] geo_frame_step_q;  // N + G + preamble
   reg  [LEN_W-1:0] geo_pre_to_win_q;  // preamble + G - backoff
@@ -124,12 +124,9 @@ module dln_sync #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       geo_n_q          <= {LEN_W{1'b0}};
-      geo_b_q          <= {LEN_W{1'b0}};
+      geo_b_req_q      <= {LEN_W{1'b0}};
       geo_step_q       <= {LEN_W{1'b0}};
       geo_frame_step_q <= {LEN_W{1'b0}};
-      geo_pre_to_win_q <= {LEN_W{1'b0}};
-      geo_end_q        <= {LEN_W{1'b0}};
-      geo_lead_q       <= {LEN_W{1'b0}};
       geo_capture_q    <= {LEN_W{1'b0}};
       geo_nsym_q       <= 12'd0;
       geo_np2_q        <= 4'd0;
@@ -137,13 +134,9 @@ module dln_sync #(
       geo_known_q      <= 3'd0;
     end else begin
       geo_n_q <= fft_len;
-      geo_b_q <= backoff_len;
+      geo_b_req_q <= backoff_len;
       geo_step_q <= fft_len + guard_len;
       geo_frame_step_q <= fft_len + guard_len + PRE_LEN[LEN_W-1:0];
-      geo_pre_to_win_q <= PRE_LEN[LEN_W-1:0] + guard_len - backoff_len;
-      geo_end_q <= backoff_len + fft_len;
-      geo_lead_q       <= (guard_len > backoff_len) ? (guard_len - backoff_len) :
-          {{(LEN_W - 1) {1'b0}}, 1'b1};
       geo_capture_q <= fft_len >> 3;
       geo_nsym_q <= gi_nsym;
       geo_np2_q <= np2_field;
@@ -202,6 +195,26 @@ module dln_sync #(
   wire sym_last = ({1'b0, grd_sym_q} + 13'd1) >= {1'b0, geo_nsym_q};
   wire grd_new_frame = grd_advance & sym_last;
   wire grd_start = ~grd_run_q & ~trk_on_q & acq_fresh_q & (geo_known_q == KNOWN_ALL);
+
+  // WINDOW OFFSET
+  // A running grid takes a new offset only where it places the next window,
+  // which moves by the change so that the timing does not.
+  wire [LEN_W-1:0] b_next = (~grd_run_q | grd_advance) ? geo_b_req_q : geo_b_q;
+  wire [LEN_W-1:0] b_move = geo_b_q - geo_b_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_b_q          <= {LEN_W{1'b0}};
+      geo_pre_to_win_q <= {LEN_W{1'b0}};
+      geo_end_q        <= {LEN_W{1'b0}};
+      geo_lead_q       <= {LEN_W{1'b0}};
+    end else begin
+      geo_b_q          <= b_next;
+      geo_pre_to_win_q <= PRE_LEN[LEN_W-1:0] + guard_len - b_next;
+      geo_end_q        <= b_next + fft_len;
+      geo_lead_q       <= (guard_len > b_next) ? (guard_len - b_next) : {{(LEN_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   // DISTANCE DETECTOR
   reg dd_valid1_q;
@@ -552,11 +565,10 @@ module dln_sync #(
   wire grd_retry = grd_run_q & sg_accept & (lk_run_q == 8'd0);
   wire grd_stop = trk_lose | (~trk_on_q & (gi_param_change | grd_retry |
       (geo_known_q != KNOWN_ALL)));
-  wire [31:0] step_ext = {{(32 - LEN_W) {1'b0}}, geo_step_q};
-  wire [31:0] frame_step_ext = {{(32 - LEN_W) {1'b0}}, geo_frame_step_q};
   wire [31:0] pre_to_win_ext = {{(32 - LEN_W) {1'b0}}, geo_pre_to_win_q};
-  wire [31:0] win_base = grd_advance ? (grd_win_q + (sym_last ? frame_step_ext : step_ext)) :
-      grd_win_q;
+  wire [LEN_W-1:0] step_move = (sym_last ? geo_frame_step_q : geo_step_q) + b_move;
+  wire [31:0] step_move_ext = {{(32 - LEN_W) {1'b0}}, step_move};
+  wire [31:0] win_base = grd_advance ? (grd_win_q + step_move_ext) : grd_win_q;
   wire [31:0] pre_base = grd_new_frame ? (grd_win_q + end_ext) : grd_pre_q;
   wire [31:0] pre_prev_base = grd_new_frame ? grd_pre_q : grd_pre_prev_q;
   wire [31:0] useful_prev_base = grd_advance ? (grd_win_q + b_ext) : grd_useful_prev_q;
@@ -602,12 +614,13 @@ module dln_sync #(
   reg  [23:0] fl_data_q;
   reg         fl_last_q;  // last sample of the window on the fill port
   reg         fl_done_q;
-  reg  [31:0] fl_desc_q;
+  reg  [47:0] fl_desc_q;
   reg  [11:0] ds_sym_q;
   reg         ds_p2_q;
   reg         ds_first_q;
   reg         ds_last_q;
   reg  [ 3:0] ds_log2_q;
+  reg  [14:0] ds_shift_q;
   reg         ds_discard_q;
   reg         ds_warm_q;
   reg         ds_pair_q;
@@ -641,12 +654,13 @@ module dln_sync #(
       fl_data_q     <= 24'd0;
       fl_last_q     <= 1'b0;
       fl_done_q     <= 1'b0;
-      fl_desc_q     <= 32'd0;
+      fl_desc_q     <= 48'd0;
       ds_sym_q      <= 12'd0;
       ds_p2_q       <= 1'b0;
       ds_first_q    <= 1'b0;
       ds_last_q     <= 1'b0;
       ds_log2_q     <= 4'd0;
+      ds_shift_q    <= 15'd0;
       ds_discard_q  <= 1'b0;
       ds_warm_q     <= 1'b0;
       ds_pair_q     <= 1'b0;
@@ -697,6 +711,7 @@ module dln_sync #(
         ds_first_q   <= grd_sym_q == 12'd0;
         ds_last_q    <= sym_last;
         ds_log2_q    <= geo_log2_q;
+        ds_shift_q   <= geo_b_q[14:0];
         ds_discard_q <= ~out_next;
         ds_warm_q    <= ~out_next & warm_ready_q;
         ds_pair_q    <= sym_pair;
@@ -709,6 +724,8 @@ module dln_sync #(
         // A warm window of a frame still waiting for its verdict could be read
         // with the bank before its adoption, so it is discarded unread.
         fl_desc_q <= {
+          1'b0,
+          ds_shift_q,
           2'd0,
           ds_warm_q & ~fr_open[ds_bank_q],
           1'b0,
@@ -815,7 +832,6 @@ module dln_sync #(
   assign sync_lock_lost  = trk_end_q;
   assign sync_lock_cause = lock_cause_q;
   assign sync_stop       = trk_end_q;
-  assign sync_advance    = geo_b_q[14:0];
 
   // The fft reports its own drops downstream; sync keeps no state on them.
   wire unused_ok = &{1'b0, fft_drop, cfg_acq, 1'b0};

@@ -22,11 +22,10 @@ module dln_trk #(
     input wire [23:0] sync_rate_est,
     input wire [ 2:0] sync_state,
     input wire        sync_tracking,
-    input wire [14:0] sync_advance,
 
     // WORK BUFFER
     input  wire        fft_work_valid,
-    input  wire [31:0] fft_work_desc,
+    input  wire [47:0] fft_work_desc,
     input  wire [23:0] fft_rd_data,
     output wire        trk_search_active,
     output wire        trk_rd_en,
@@ -94,7 +93,6 @@ module dln_trk #(
       .start         (offset_enter && search_enable),
       .cancel        (!offset_state),
       .range         (cfg_acq[W_TRK+0+:6]),
-      .advance       (sync_advance),
       .cfg_sym0      (cfg_sym0),
       .cfg_sym1      (cfg_sym1),
       .fft_work_valid(fft_work_valid),

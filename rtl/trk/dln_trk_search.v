@@ -6,17 +6,16 @@ module dln_trk_search #(
     input wire rst_n,
     input wire sw_rst,
 
-    input wire        start,
-    input wire        cancel,
-    input wire [ 5:0] range,
-    input wire [14:0] advance, // window advance plus backoff, samples
+    input wire       start,
+    input wire       cancel,
+    input wire [5:0] range,
 
     input wire [32*18-1:0] cfg_sym0,
     input wire [32*18-1:0] cfg_sym1,
 
     // WORK BUFFER
     input  wire        fft_work_valid,
-    input  wire [31:0] fft_work_desc,
+    input  wire [47:0] fft_work_desc,
     input  wire [23:0] fft_rd_data,
     output reg         active,
     output wire        rd_en,
@@ -172,7 +171,8 @@ module dln_trk_search #(
     end
   endfunction
 
-  wire [7:0] adv_float = advance_float(advance);
+  // taken from the searched symbol, which was placed with it
+  wire [7:0] adv_float = advance_float(fft_work_desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]);
 
   // TURN
   // Each cell is turned forward by 2 pi k a / N, with a the window advance held to four
@@ -318,8 +318,6 @@ module dln_trk_search #(
             srch_exp_q <= fft_work_desc[DLN_DESC_EXP_LSB+:DLN_EXP_W];
             srch_k0_q <= load_cfg[W_CARRIERS+0+:15];
             srch_cp_len_q <= load_cp_len;
-            srch_mantissa_q <= adv_mant_q;
-            srch_scale_q <= {1'b0, adv_exp_q} + 5'd16 - {1'b0, load_log2};
             srch_elapsed_q <= {ELAPSED_W{1'b0}};
             // four and a half symbol lengths after the transform
             srch_budget_q  <= ({{(ELAPSED_W - 1) {1'b0}}, 1'b1} << ({1'b0, load_log2} + 5'd2)) +
@@ -328,10 +326,14 @@ module dln_trk_search #(
           end
         end
 
+        // The offset is registered a cycle after the descriptor, which can
+        // change in the cycle the buffer becomes valid, so it is taken here.
         ST_PASS: begin
+          srch_mantissa_q <= adv_mant_q;
+          srch_scale_q <= {1'b0, adv_exp_q} + 5'd16 - {1'b0, srch_log2_q};
           srch_offset_q <= step_offset;
-          srch_pilot_q  <= 12'd0;
-          srch_phase_q  <= 1'b0;
+          srch_pilot_q <= 12'd0;
+          srch_phase_q <= 1'b0;
           // The first pass on a buffer always fits, because the longest list takes 4,120
           // cycles and the smallest budget is 4,608.
           if (!pass_fits) begin

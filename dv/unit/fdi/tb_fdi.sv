@@ -26,7 +26,7 @@ module tb_fdi;
   logic                  ch_first = 1'b0;
   logic                  ch_last = 1'b0;
   logic                  ch_abort = 1'b0;
-  logic [DLN_DESC_W-1:0] ch_desc = '0;
+  logic [DLN_DESC_STREAM_W-1:0] ch_desc = '0;
   logic                  sync_stop = 1'b0;
   logic                  pmap_late = 1'b0;
   logic [          11:0] pmap_late_sym = '0;

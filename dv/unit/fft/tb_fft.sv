@@ -45,7 +45,7 @@ module tb_fft #(
   logic [14:0] sync_fill_addr = '0;
   logic [23:0] sync_fill_data = '0;
   logic        sync_fill_done = 1'b0;
-  logic [31:0] sync_fill_desc = '0;
+  logic [47:0] sync_fill_desc = '0;
   logic        gi_dl_en = 1'b0;
   logic        gi_dl_we = 1'b0;
   logic [15:0] gi_dl_addr = '0;
@@ -62,7 +62,7 @@ module tb_fft #(
   logic [95:0] fft_cap_wdata;
   logic [95:0] cap_rdata;
   logic        fft_work_valid;
-  logic [31:0] fft_work_desc;
+  logic [47:0] fft_work_desc;
   logic        fft_work_abort;
   logic        fft_rd_en = 1'b0;
   logic [14:0] fft_rd_addr = '0;
@@ -290,7 +290,7 @@ module tb_fft #(
   endfunction
 
   // DRIVERS
-  task automatic fill(input int n, input logic [31:0] desc, input bit from_mem,
+  task automatic fill(input int n, input logic [47:0] desc, input bit from_mem,
                       input logic [23:0] value);
     for (int m = 0; m < n; m++) begin
       @(posedge clk);
@@ -343,8 +343,8 @@ module tb_fft #(
     end
   endtask
 
-  function automatic logic [31:0] make_desc(input int log2);
-    logic [31:0] desc = $urandom;
+  function automatic logic [47:0] make_desc(input int log2);
+    logic [47:0] desc = {$urandom, $urandom};
     desc[19:16] = 4'(log2);
     desc[24:20] = 5'd0;
     desc[27] = 1'b0;
@@ -359,15 +359,16 @@ module tb_fft #(
   task automatic run_symbol(input string kind, input int log2, input string dir = CASE_DIR);
     string name = $sformatf("%s_%0d", kind, 1 << log2);
     int n = 1 << log2;
-    logic [31:0] desc = make_desc(log2);
+    logic [47:0] desc = make_desc(log2);
     longint cycles;
     longint budget = longint'(passes(log2)) * (n / 4 + 40) + 40;
     load_case(name, dir);
     fill(n, desc, 1'b1, '0);
     wait_valid(cycles);
-    if (fft_work_desc[19:0] !== desc[19:0] || fft_work_desc[31:25] !== desc[31:25]) begin
+    // every field but the exponent passes, the window offset included
+    if (fft_work_desc[19:0] !== desc[19:0] || fft_work_desc[47:25] !== desc[47:25]) begin
       errors++;
-      $error("%s: descriptor %08x, filled %08x", name, fft_work_desc, desc);
+      $error("%s: descriptor %012x, filled %012x", name, fft_work_desc, desc);
     end
     $display("- case %s transform %0d cycles (budget %0d)", name, cycles, budget);
     if (cycles > budget) begin
@@ -481,7 +482,7 @@ module tb_fft #(
     longint cycles;
     int aborts = abort_count;
     int drops = drop_count;
-    logic [31:0] desc;
+    logic [47:0] desc;
 
     // readout not finished at the swap: abort and drop
     load_case("random_256");
@@ -791,8 +792,8 @@ module tb_fft #(
     end
   endtask
 
-  function automatic logic [31:0] held_desc(input int log2, input logic bank);
-    logic [31:0] desc = make_desc(log2);
+  function automatic logic [47:0] held_desc(input int log2, input logic bank);
+    logic [47:0] desc = make_desc(log2);
     desc[15] = bank;
     desc[25] = 1'b0;
     desc[27] = 1'b1;
@@ -800,7 +801,7 @@ module tb_fft #(
   endfunction
 
   task automatic hold_tests();
-    logic [31:0] desc;
+    logic [47:0] desc;
     int tags, drops, aborts;
     longint cycles;
 

@@ -39,7 +39,7 @@ module tb_fft_prelevel #(
   logic [23:0] fft_dl_rdata;
   logic        fft_dl_ready;
   logic        fft_work_valid;
-  logic [31:0] fft_work_desc;
+  logic [47:0] fft_work_desc;
   logic        fft_work_abort;
   logic [23:0] fft_rd_data;
   logic        fft_drop;
@@ -55,7 +55,7 @@ module tb_fft_prelevel #(
       .sync_fill_addr (15'd0),
       .sync_fill_data (24'd0),
       .sync_fill_done (1'b0),
-      .sync_fill_desc (32'd0),
+      .sync_fill_desc (48'd0),
       .sync_open      (2'b00),
       .sync_discard   (2'b00),
       .gi_dl_en       (1'b0),

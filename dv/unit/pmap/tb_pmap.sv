@@ -48,7 +48,7 @@ module tb_pmap;
   logic                  pm_first;
   logic                  pm_last;
   logic                  pm_abort;
-  logic [DLN_DESC_W-1:0] pm_desc;
+  logic [DLN_DESC_STREAM_W-1:0] pm_desc;
   logic                  pmap_drop_sym;
   logic [          15:0] pmap_drop_cells;
   logic                  pmap_count_err;
@@ -233,6 +233,39 @@ module tb_pmap;
     h = tag * 32'h9E3779B1 + addr * 32'h85EBCA77;
     h = h ^ (h >> 13);
     return int'(h & 24'hFFFFFF);
+  endfunction
+
+  // TURN MODEL
+  // Readout address a holds bin a - N/2, which a window b samples early turns by
+  // -2 pi (a - N/2) b / N, so the cell comes out turned back by as much.
+  localparam int TURN_TOL = 2;  // LSB per component
+  int turn_err_max = 0;
+  int turn_checked = 0;
+  int force_shift = -1;  // window offset of the next descriptors, random when negative
+
+  function automatic logic [23:0] turn_model(input logic [23:0] raw, input int addr, input int log2,
+                                             input int shift);
+    longint n = longint'(1) << log2;
+    longint turns = ((longint'(addr % n) - n / 2) * shift) % n;
+    real theta = 2.0 * 3.141592653589793 * real'(turns) / real'(n);
+    real in_i = real'($signed(raw[11:0]));
+    real in_q = real'($signed(raw[23:12]));
+    int out_i = $rtoi($floor(in_i * $cos(theta) - in_q * $sin(theta) + 0.5));
+    int out_q = $rtoi($floor(in_i * $sin(theta) + in_q * $cos(theta) + 0.5));
+    out_i = (out_i > 2047) ? 2047 : (out_i < -2048) ? -2048 : out_i;
+    out_q = (out_q > 2047) ? 2047 : (out_q < -2048) ? -2048 : out_q;
+    return {12'(out_q), 12'(out_i)};
+  endfunction
+
+  function automatic bit cell_near(input logic [23:0] got, input logic [23:0] want);
+    int di = int'($signed(got[11:0])) - int'($signed(want[11:0]));
+    int dq = int'($signed(got[23:12])) - int'($signed(want[23:12]));
+    if (di < 0) di = -di;
+    if (dq < 0) dq = -dq;
+    if (di > turn_err_max) turn_err_max = di;
+    if (dq > turn_err_max) turn_err_max = dq;
+    turn_checked++;
+    return $isunknown(got) ? 1'b0 : (di <= TURN_TOL && dq <= TURN_TOL);
   endfunction
 
   // expected beats of symbol l and its data-cell count
@@ -501,7 +534,7 @@ module tb_pmap;
     end
   end
 
-  task automatic check_symbol(input logic [DLN_DESC_W-1:0] desc);
+  task automatic check_symbol(input logic [DLN_DESC_STREAM_W-1:0] desc);
     sym_exp_t e;
     int n;
     if (exp_q.size() == 0) begin
@@ -510,8 +543,8 @@ module tb_pmap;
       return;
     end
     e = exp_q.pop_front();
-    if (desc != e.desc)
-      fail($sformatf("symbol %0d descriptor %h, expected %h", e.id, desc, e.desc));
+    if (desc != e.desc[DLN_DESC_STREAM_W-1:0])
+      fail($sformatf("symbol %0d descriptor %h, expected %h", e.id, desc, e.desc[DLN_DESC_STREAM_W-1:0]));
     n = seen_q.size();
     if (e.aborted && e.complete_ok && !seen_q[n-1].abort) begin
       // the readout had finished when the buffer was taken
@@ -536,7 +569,7 @@ module tb_pmap;
       beat_t s = seen_q[i];
       beat_t x = e.beats[i];
       bit pilot = (x.ctype != DLN_CT_DATA) && (x.ctype != DLN_CT_TR);
-      if (s.abort || s.value !== x.value || s.ctype !== x.ctype || s.ref_bit !== x.ref_bit ||
+      if (s.abort || !cell_near(s.value, x.value) || s.ctype !== x.ctype || s.ref_bit !== x.ref_bit ||
           (pilot && s.boost !== x.boost) || s.carrier !== x.carrier || s.first !== x.first ||
           s.last !== x.last) begin
         fail($sformatf(
@@ -621,7 +654,9 @@ module tb_pmap;
     if (kind == K_CFGERR && cause == 0) fail("test configuration has no error");
 
     bank = $urandom_range(1, 0);
-    desc = $urandom();
+    desc = {$urandom(), $urandom()};
+    if ($urandom_range(3, 0) == 0) desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W] = '0;
+    if (force_shift >= 0) desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W] = 15'(force_shift);
     desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'(l);
     desc[DLN_DESC_P2] = p2;
     desc[DLN_DESC_BANK] = bank;
@@ -638,6 +673,10 @@ module tb_pmap;
     end
 
     expect_stream = (kind == K_NORMAL || kind == K_MISMATCH || kind == K_ABORT);
+    foreach (beats[k]) begin
+      beats[k].value = turn_model(beats[k].value, c.k0 + k, int'(desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]),
+                                  int'(desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]));
+    end
     e.beats = beats;
     e.desc = desc;
     // pmap marks the first symbol it streams after a P2 symbol dropped unread
@@ -1195,6 +1234,26 @@ module tb_pmap;
     reset_mid_stream(1'b1);
     run_frame(2, 0, K_NORMAL);
 
+    // readout turn at real sizes and offsets, 8K first with the first carrier at 688,
+    // the offset changed from symbol to symbol
+    begin
+      automatic int sizes[3] = '{13, 10, 15};
+      automatic int firsts[3] = '{688, 88, 2752};
+      automatic int shifts[5] = '{0, 32, 48, 16, 8192};
+      ready_percent = 100;
+      for (int i = 0; i < 3; i++) begin
+        new_group(1200);
+        cfg.k0 = firsts[i];
+        force_log2 = sizes[i];
+        foreach (shifts[j]) begin
+          force_shift = shifts[j];
+          run_symbol(j + 1, 1'b0, K_NORMAL);
+        end
+      end
+      force_log2  = -1;
+      force_shift = -1;
+    end
+
     drain_stream();
     tbl_traffic = 1'b0;
     repeat (20) @(negedge clk);
@@ -1208,7 +1267,9 @@ module tb_pmap;
     $display(
         "symbols %0d, beats %0d, aborts %0d, rate checks %0d, table accesses %0d (worst %0d cycles)",
         symbols_checked, beats_checked, aborts_checked, rate_checks, tbl_accesses, tbl_worst);
-    if (symbols_checked < 40 || beats_checked < 5000 || aborts_checked < 2 || rate_checks < 6) begin
+    $display("cells turned %0d, largest error %0d LSB", turn_checked, turn_err_max);
+    if (symbols_checked < 40 || beats_checked < 5000 || aborts_checked < 2 || rate_checks < 6 ||
+        turn_checked < 5000) begin
       fail("too little checked");
     end
     if (errors != 0) begin

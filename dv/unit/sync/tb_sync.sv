@@ -66,6 +66,8 @@ module tb_sync;
     int      bank_busy_until;   // samples after the frame's start
     int      false_frame;       // a detection on this frame's second symbol
     bit      false_busy;        // it finds the capture banks busy, else it decodes weak
+    int      backoff_frame;     // SYNC.BACKOFF written in this frame's second window
+    int      backoff_new;
   } scenario_t;
 
   // CLOCK, RESET, DUT
@@ -99,7 +101,7 @@ module tb_sync;
   logic [1:0] sync_open, sync_discard;
   logic [14:0] sync_fill_addr;
   logic [23:0] sync_fill_data;
-  logic [31:0] sync_fill_desc;
+  logic [47:0] sync_fill_desc;
   logic [23:0] sync_rate_est;
   logic [ 2:0] sync_state;
 
@@ -572,9 +574,16 @@ module tb_sync;
     int advance, lead;
     advance = (guard / 4 < (1 << log2) / 256) ? guard / 4 : (1 << log2) / 256;
     if (advance > 32) advance = 32;
-    lead = advance + sc.backoff;
+    lead = advance + lead_backoff;
     return (lead < guard) ? lead : guard;
   endfunction
+
+  // A backoff written after lock places the first window placed after the write,
+  // at the end of the window then being filled.
+  int lead_backoff = 0;
+  longint backoff_write_at = -1;
+  longint win_end_prev = -1;
+  int backoff_windows = 0;  // windows placed with the written backoff
 
   // a sample inside the guard of some symbol and before its window, with
   // the slack of the jitter and of a move not yet made
@@ -660,6 +669,7 @@ module tb_sync;
         if (sync_fill_addr == 0) begin
           win_start = last_sample;
           win_open  = 1;
+          if (backoff_write_at >= 0 && backoff_write_at < win_end_prev) lead_backoff = sc.backoff_new;
           locate_window(win_start, win_frame, win_sym, win_err);
           if (windows_checked > 0) check(fe_updates_gap >= 1, "no fe update between windows");
           fe_updates_gap = 0;
@@ -685,6 +695,7 @@ module tb_sync;
       if (sync_fill_done) begin
         check_window_done();
         win_open = 0;
+        win_end_prev = last_sample;
       end
 
       if (trk_search_done) out_armed = 1;
@@ -700,7 +711,7 @@ module tb_sync;
   end
 
   task automatic check_window_done();
-    logic [31:0] d;
+    logic [47:0] d;
     int lg, np2, nsym;
     bit settled;
     d = sync_fill_desc;
@@ -743,6 +754,12 @@ module tb_sync;
     check(d[12] == (win_sym < np2), "descriptor P2 flag");
     check(d[13] == (win_sym == 0), "descriptor FIRST flag");
     check(d[14] == (win_sym == nsym - 1), "descriptor LAST flag");
+    // a window after a size-changing preamble is placed with the old size
+    if (!(sc.ending == END_SIZE && win_frame >= sc.end_frame))
+      check(int'(d[46:32]) == window_lead(lg, frame_guard[win_frame]), $sformatf(
+          "%s: window of frame %0d symbol %0d placed with offset %0d, descriptor %0d", sc.name, win_frame,
+          win_sym, window_lead(lg, frame_guard[win_frame]), d[46:32]));
+    if (backoff_write_at >= 0 && lead_backoff == sc.backoff_new) backoff_windows++;
     if (d[25] || !sync_tracking) begin
       check(d[15] == bank_tag[0], $sformatf("descriptor bank %0d, expected %0d", d[15], bank_tag));
       check(!d[27], "descriptor of a window without output is held");
@@ -806,6 +823,10 @@ module tb_sync;
   endtask
 
   task automatic reset_models();
+    lead_backoff = sc.backoff;
+    backoff_write_at = -1;
+    win_end_prev = -1;
+    backoff_windows = 0;
     stream_index = 0;
     last_sample = 0;
     ctl_log2 = 11;
@@ -882,6 +903,11 @@ module tb_sync;
     sw_rst = 1'b0;
     stream_run = 1;
     stop_at = pre_start[sc.frames-1] - 10;
+    if (sc.backoff_frame >= 0) begin
+      while (stream_index < useful[sc.backoff_frame][1] + (1 << sc.log2) / 2) @(negedge clk);
+      cfg_acq[32*A_SYNC+16+:16] = 16'(sc.backoff_new);
+      backoff_write_at = last_sample;
+    end
     while (stream_index < stop_at) @(negedge clk);
     stream_run = 0;
     repeat (20) @(negedge clk);
@@ -922,6 +948,9 @@ module tb_sync;
       check(pre_misses == 0, $sformatf("%s: %0d missing preambles counted", sc.name, pre_misses));
     end
     check(windows_output > 0, $sformatf("%s: no window reached the output", sc.name));
+    if (sc.backoff_frame >= 0)
+      check(backoff_windows > 2 * sc.nsym, $sformatf("%s: %0d windows placed with the written backoff",
+            sc.name, backoff_windows));
     check(rate_seen, $sformatf("%s: no rate estimate", sc.name));
     if (sc.jump != 0)
       check(jump_seen, $sformatf("%s: the arrival jump never showed in a window", sc.name));
@@ -1009,6 +1038,8 @@ module tb_sync;
     s.bank_busy_until  = 0;
     s.false_frame      = -1;
     s.false_busy       = 0;
+    s.backoff_frame    = -1;
+    s.backoff_new      = 0;
     return s;
   endfunction
 
@@ -1227,6 +1258,22 @@ module tb_sync;
     s.frames      = 13;
     s.ending      = END_MISS;
     s.end_frame   = 11;
+    run_scenario(s);
+
+    // SYNC.BACKOFF written up and down in tracking: the window moves, the timing does not
+    s               = base("backoff_write");
+    s.log2          = 13;
+    s.guard         = 256;
+    s.nsym          = 3;
+    s.np2           = 1;
+    s.frames        = 9;
+    s.backoff       = 0;
+    s.backoff_frame = 5;
+    s.backoff_new   = 48;
+    run_scenario(s);
+    s.name          = "backoff_write_down";
+    s.backoff       = 96;
+    s.backoff_new   = 8;
     run_scenario(s);
 
     $display("tb_sync: %0d checks, %0d errors", checks, errors);

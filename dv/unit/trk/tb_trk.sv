@@ -38,7 +38,6 @@ module tb_trk;
   logic [          23:0] sync_rate_est = '0;
   logic [           2:0] sync_state = DLN_ST_SYNC;
   logic                  sync_tracking = 1'b0;
-  logic [          14:0] sync_advance = '0;
   logic                  fft_work_valid = 1'b0;
   logic [DLN_DESC_W-1:0] fft_work_desc = '0;
   logic [          23:0] fft_rd_data;
@@ -54,7 +53,7 @@ module tb_trk;
   logic [          23:0] ch_tap_est = '0;
   logic                  ch_tap_first = 1'b0;
   logic                  ch_tap_last = 1'b0;
-  logic [DLN_DESC_W-1:0] ch_tap_desc = '0;
+  logic [DLN_DESC_STREAM_W-1:0] ch_tap_desc = '0;
   logic                  ch_tap_loop = 1'b0;
   logic [          15:0] trk_mer;
   logic                  trk_mer_valid;
@@ -85,7 +84,6 @@ module tb_trk;
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),
       .sync_tracking    (sync_tracking),
-      .sync_advance     (sync_advance),
       .fft_work_valid   (fft_work_valid),
       .fft_work_desc    (fft_work_desc),
       .fft_rd_data      (fft_rd_data),
@@ -380,6 +378,7 @@ module tb_trk;
   int hold_limit = 0;
   bit feed_buffers = 1'b0;
   int feed_log2 = 10;
+  int feed_shift = 0;  // window offset in each buffer's descriptor
   int take_early_at = -1;
 
   initial begin
@@ -392,6 +391,7 @@ module tb_trk;
         fft_work_desc[DLN_DESC_DISCARD] = 1'b1;
         fft_work_desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W] = 4'(feed_log2);
         fft_work_desc[DLN_DESC_EXP_LSB+:DLN_EXP_W] = 5'($urandom_range(8, 7));
+        fft_work_desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W] = 15'(feed_shift);
         fft_work_valid = 1'b1;
         buffers_given++;
         for (int t = 0;; t++) begin
@@ -431,7 +431,7 @@ module tb_trk;
     if (c < 0) c = -c;
     build_symbol(log2n, k0, c, cp_count, offset, real'($urandom_range(20, 0)) / 10.0, twelve,
                  advance);
-    sync_advance = 15'(advance);
+    feed_shift = advance;
     cfg_acq[32*DLN_A_TRK+:32] = 32'(range) | (32'd1 << 8);
     feed_log2 = log2n;
     // the buffer comes back when the next fill completes, about five symbol lengths later
@@ -559,7 +559,7 @@ module tb_trk;
     int n = 1 << lp_log2;
     int count = cut_short ? lp_carrier.size() / 2 : lp_carrier.size();
     real scale = 2.0 ** real'(BASE_EXP - expo);
-    logic [DLN_DESC_W-1:0] desc = '0;
+    logic [DLN_DESC_STREAM_W-1:0] desc = '0;
     desc[DLN_DESC_SYM_LSB+:12] = 12'(number);
     desc[DLN_DESC_P2] = p2;
     desc[DLN_DESC_CPPAIR] = pair;
