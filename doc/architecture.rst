@@ -135,15 +135,19 @@ symbol met by the next swap is dropped like any other, without
 When ``trk_search_active`` is high, pmap reads nothing and passes
 ``trk_rd_en`` and ``trk_rd_addr`` to the readout port, and ``trk_cp_en`` with
 ``trk_cp_addr`` to its CP list (``pmap_cp_data`` after ``DLN_TBL_LAT``
-cycles). trk then releases the buffer with ``trk_work_done``. sync gives the
-search its window advance plus backoff in ``sync_advance`` (samples, at most
-the guard), which stays constant while the guard does not change.
+cycles). trk then releases the buffer with ``trk_work_done``. The search
+reads the cells as the transform left them and turns them itself, by the
+window offset ``A + B`` in the searched symbol's descriptor
+(DLN_DESC_SHIFT, samples, at most the guard). sync sets that field from the
+offset that placed the window, so a SYNC.BACKOFF write reaches the search with
+the first window placed after it.
 
 Carrier stream
 ~~~~~~~~~~~~~~
 
 ``pm_valid`` and ``pm_ready`` hand over one active carrier per beat, from
-``k = 0`` to ``C-1``: ``pm_cell`` (FFT word), ``pm_type`` (DLN_CT_*),
+``k = 0`` to ``C-1``: ``pm_cell`` (FFT word turned back by the window offset,
+below), ``pm_type`` (DLN_CT_*),
 ``pm_ref`` (the reference bit ``w_k ^ pn_l``), ``pm_boost`` (DLN_BOOST_*),
 ``pm_carrier`` (``k``), ``pm_first``, ``pm_last`` and ``pm_desc``, constant over
 the symbol. A symbol taken back by ``fft_work_abort``, whether or not its
@@ -152,6 +156,17 @@ high and no carrier. A symbol marked DISCARD gives no beat at all, unless it
 is also marked WARM, and then it streams like any other. ``pmap_count_err``
 pulses when a symbol's data-cell count differs from its programmed count,
 except for a warm symbol.
+
+pmap turns every cell it reads by ``+2 pi (K0 + k - N/2) W / N``, with ``W``
+the window offset in the symbol's descriptor. It forms the first carrier's
+phase in 16-bit turns with a serial shift-add product over the 15 bits of
+``W`` (15 cycles after the symbol is loaded, before its first read), steps
+it by ``W * 2^16 / N`` per carrier, and rotates each cell in a pipelined
+CORDIC (12 iterations, two per stage, 8 cycles). The phase is exact at every
+size, the rotated cell is rounded and saturated to 12 bits, and the readout
+keeps one carrier per cycle through a 16-entry output FIFO. ``pm_desc``
+carries the descriptor's low 32 bits (DLN_DESC_STREAM_W), which is all that
+chest, fdi and trk's loops use.
 
 The abort beat only ends the stream, and the drop is counted apart from it,
 because a stalled stream can hold one abort beat back while later buffers are

@@ -310,8 +310,14 @@ known issues.
        samples off, where the whole-band metric failed in about half the
        draws.
      - major
-     - None yet. Both should take the backoff at one stated point.
-     - None
+     - sync keeps the offset in use apart from the register and takes a
+       written one only where it places the next window, which moves by the
+       change so that the timing stays. The offset travels in that window's
+       descriptor, and the readout turn and the search take it from there.
+     - ``unit_sync`` (``backoff_write``, 8K, 0 to 48, and
+       ``backoff_write_down``, 96 to 8, each written in mid-window in TRACK:
+       every window lands on the timing less its own offset and carries that
+       offset, passes)
    * - DR-26
      - 8K, 20 continual pilots about 340 carriers apart and a residual of one
        carrier. No two pilots are within N/32 carriers, every metric is 0, the
@@ -334,3 +340,53 @@ known issues.
      - minor
      - Renamed, and the row says measured preambles.
      - Specification (Register map)
+
+Review of the changes after the full-size runs
+----------------------------------------------
+
+One reviewer read the requirements, the plan with its changes after the
+full-size runs, and the specification, and worked cases through the readout
+turn by the window offset, the front-end headroom and the fixes of the open
+acquisition and tracking cases. The rows below are its findings on the
+readout turn, with ids that continue the table above. ``W`` is the window
+offset ``A + B`` of the specification (FFT window).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - 8K, first carrier K0 = 688, SYNC.BACKOFF written from 0 to 16 after
+       lock. A turn counted from 0 at the first carrier leaves every cell with
+       a common phase of 2 pi (K0 - N/2) W / N, which moves by 0.34 turn when
+       W changes. Three of the four held grid phases keep the old phase,
+       interpolation mixes anchors 0.34 turn apart, and the loops read a pair
+       with a 0.34-turn step.
+     - major
+     - pmap turns every cell by its own bin, ``2 pi (K0 + k - N/2) W / N``.
+       The first carrier's phase comes from one serial shift-add product per
+       symbol, the step is ``W * 2^16 / N`` per carrier read in order, and a
+       CORDIC turns one cell per cycle. The phase is exact at every size.
+     - ``unit_pmap`` (every streamed cell against a rotation in real
+       arithmetic, within 2 LSB, W random or at 0, 32, 48, 16 and 8,192 from
+       symbol to symbol at 1K, 8K with K0 = 688 and 32K, passes);
+       ``top_random_small_s9`` (8K, Dx 24, W = 32, core MER 33.63 dB
+       against the reference receiver's 34.39 dB, passes)
+   * - DR-30
+     - 1K, twelve taps, 57 continual pilots, W = 36. The search reads pilots
+       in list order, so a turn stepped per carrier read in order would give
+       pilot i no turn or i W / N instead of k_i W / N, neighbours would differ
+       by up to 1.1 turns, and a turn on the live SYNC.BACKOFF is off by any
+       write since the searched window was placed.
+     - major
+     - The search reads the cells before the readout turn and keeps its own
+       turn on each pilot's index, with W from the searched symbol's
+       descriptor.
+     - ``unit_trk`` (twelve-tap searches at 1K, 8K and 32K with W of 36 to
+       288 given only in the descriptor, passes); ``top_intoff_1k_backoff_s1``,
+       ``top_intoff_8k_backoff_s1``

@@ -463,9 +463,10 @@ full range of 32 the list lengths that keep two symbols are:
 A longer list is allowed and only makes the search take more symbols.
 
 For a candidate ``m`` the search reads the cells at ``k0 + k + m`` for the
-carriers ``k`` of the CP list, in list order. Every cell is first multiplied
-by ``exp(j*2*pi*k*a/N)``, where ``a`` is the window advance ``A + B`` (FFT
-window, below) rounded to four significant bits. Each turned cell is then
+carriers ``k`` of the CP list, in list order, as the transform leaves them
+(without the readout turn of FFT window, below). Every cell is first multiplied
+by ``exp(j*2*pi*k*a/N)``, where ``a`` is the offset ``W = A + B`` that placed
+the searched symbol's window, rounded to four significant bits. Each turned cell is then
 multiplied by the conjugate of the one before it, and the product is negated
 when the two entries' PRBS bits differ. Only neighbours at most ``N / 32`` carriers apart
 contribute, and a cell outside the buffer reads as zero. The metric is the
@@ -554,17 +555,30 @@ preamble and the guard correlator lands a few samples after the first path on
 a channel with echoes (4 samples on the twelve-tap profile, up to 7 at 32K),
 and a window started there takes samples of the next symbol. A quarter of the
 guard covers that error and leaves the rest of the guard to the delay spread.
-An advance of ``A`` samples turns carrier ``k`` by ``2 pi k A / N``, which the
-linear frequency interpolation follows only approximately. Limiting ``A`` to
-``N / 256`` keeps the turn between two pilots ``Dx`` carriers apart at
-``2 pi Dx / 256`` or less (0.07 rad at ``Dx = 3``), so the error it adds
-stays well below the noise at 30 dB. SYNC.BACKOFF adds to ``A`` for channels
-with pre-echoes, and a large backoff brings the interpolation error back.
+SYNC.BACKOFF adds to ``A`` for channels with pre-echoes.
+
+A window that starts ``W = A + B`` samples ahead of the timing turns the cell
+of bin ``b`` by ``-2 pi (b - N/2) W / N``. The core turns every cell that it
+reads out of the FFT for the carrier stream back by ``+2 pi (b - N/2) W / N``,
+with ``W`` of that symbol's own window, before pilots and data are told apart.
+Pilots, data and the pilot taps of the tracking loops therefore see the
+channel against the symbol timing, and the linear interpolation no longer has
+to follow the slope of ``W`` (at 8K with ``Dx = 24`` and ``W = 32`` that slope
+is 0.59 rad between interpolation points). The angle is taken from each
+carrier's bin, not counted from the first carrier, so a change of ``W`` leaves
+no common phase step on the held pilots. It is exact in units of ``2^-16``
+turn at every size, and the rotation adds at most 2 LSB to each 12-bit part
+(rounded, and saturated at -2048 and 2047).
 
 While the delay spread of the channel fits in ``G - A - B``, the window sees
-no other symbol, and the linear phase is taken out with the channel, so the
-equalized cells depend on the window position only through the interpolation
-error above. The preamble arrival and the window moves of TRACK are measured
+no other symbol, and the turned cells do not depend on the window position.
+
+A SYNC.BACKOFF write takes effect at the first window placed after it, which
+is the window that follows the one being filled at the write (or the first
+window when the timing starts). That window starts earlier or later by the
+change in ``W`` while the timing stays where it is, and its readout turn and an
+integer search on it use the new ``W``. No window is turned with a ``W`` other
+than the one that placed it. The preamble arrival and the window moves of TRACK are measured
 against the symbol timing, not against the window, so a move shifts the
 timing and every window by the same number of samples and leaves ``A + B``
 unchanged.
@@ -1142,7 +1156,8 @@ order they were received.
 
 ``H`` is the channel estimate of the cell's carrier, as the ratio of the
 received FFT bin (an unnormalized DFT of the 12-bit input samples, in
-integer units) to the transmitted cell value. The equalized cell is the
+integer units, turned back by the window offset as in FFT window) to the
+transmitted cell value. The equalized cell is the
 received bin divided by ``H``. CSI_SHIFT is a field of register CHEST.
 
 Channel estimation
@@ -1388,8 +1403,8 @@ Register map
      - RW
      - 0x00000804
      - [7:0] LOCK_COUNT; [15:8] TOLERANCE in samples; [31:16] BACKOFF,
-       samples by which the FFT window starts earlier than its fixed advance
-       (FFT window)
+       samples by which the FFT window starts earlier than its fixed advance,
+       from the first window placed after the write (FFT window)
    * - 0x074
      - TRACK
      - RW
@@ -1826,8 +1841,9 @@ the unit testbenches use them.
      - The word of a delay-line read in its result cycle, and zero in every
        other cycle. A software reset drops the reads in flight.
    * - Carrier stream
-     - FFT word, type (data, scattered, continual, edge, P2, reserved), pilot
-       reference bit, boost index, carrier ``k``, first, last, abort, descriptor
+     - FFT word turned back by the window offset, type (data, scattered,
+       continual, edge, P2, reserved), pilot reference bit, boost index,
+       carrier ``k``, first, last, abort, descriptor
    * - Channel estimate
      - 12-bit I and Q mantissa with the symbol exponent
    * - Equalized cell

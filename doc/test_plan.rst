@@ -46,20 +46,28 @@ Unit tests
        frame without its preamble is confirmed at its miss deadline after
        the next frame has started (two symbols a frame at 1K and a tracking
        tolerance just short of overlapping windows), so two frames are held
-       at once and the test checks that it saw them
+       at once and the test checks that it saw them. ``backoff_write`` and
+       ``backoff_write_down`` write SYNC.BACKOFF in mid-window in TRACK at 8K
+       (0 to 48, 96 to 8): each window must land on the timing less its own
+       offset and carry that offset in its descriptor (DR-25)
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
        SQNR and the worst bin against the error's spread, radix-2 pass,
        block floating point, preamble transform, fill, swap and abort, the
-       delay-line port with its data zero outside read results
+       delay-line port with its data zero outside read results, and every
+       descriptor field but the exponent carried from fill to work buffer
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
        check at the fill sample the specification gives (DR-14), the
        mark on the first symbol streamed after a P2 symbol dropped unread,
        and warm symbols read out whole, taken back or mismatched without a
-       drop or a count error
+       drop or a count error. Every streamed cell is checked against the
+       readout turn computed in real arithmetic from its bin and the
+       descriptor's window offset (within 2 LSB), with random offsets and
+       sizes and a directed run at 1K, 8K (K0 = 688) and 32K whose offset
+       changes from symbol to symbol (DR-29)
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts; the time
@@ -76,7 +84,8 @@ Unit tests
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
        on the twelve-tap channel at 1K, 8K and 32K with offsets across the
-       full range and window advances from 4 to 288 samples; each
+       full range and window advances from 4 to 288 samples, given only in
+       the searched buffer's descriptor (DR-30); each
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
        pairs held back by their quarter ratio (noise alone, loss threshold)
