@@ -25,6 +25,7 @@ module dln_pmap_read #(
     input  wire [           14:0] turn_first,
     output wire                   turn_ready,
     output wire                   pipe_empty,
+    output reg  [OUT_COUNT_W-1:0] pipe_count,       // carriers issued and not yet in the FIFO
     output wire                   pipe_push,
     output wire                   pipe_push_data,
     input  wire                   abort_push,
@@ -79,6 +80,7 @@ module dln_pmap_read #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid_q <= {FULL_LEN{1'b0}};
+      pipe_count   <= {OUT_COUNT_W{1'b0}};
       rd_en_q      <= 1'b0;
       rd_addr      <= 15'd0;
       for (stage = 0; stage < FULL_LEN; stage = stage + 1) begin
@@ -86,11 +88,14 @@ module dln_pmap_read #(
       end
     end else if (sw_rst || fft_work_abort) begin
       pipe_valid_q <= {FULL_LEN{1'b0}};
+      pipe_count   <= {OUT_COUNT_W{1'b0}};
       rd_en_q      <= 1'b0;
     end else begin
-      rd_en_q        <= car_issue;
-      rd_addr        <= car_addr;
-      pipe_valid_q   <= {pipe_valid_q[FULL_LEN-2:0], car_issue};
+      pipe_count     <= pipe_count + {{(OUT_COUNT_W - 1) {1'b0}}, car_issue} -
+                        {{(OUT_COUNT_W - 1) {1'b0}}, pipe_push};
+      rd_en_q <= car_issue;
+      rd_addr <= car_addr;
+      pipe_valid_q <= {pipe_valid_q[FULL_LEN-2:0], car_issue};
       pipe_meta_q[0] <= car_meta;
       for (stage = 1; stage < FULL_LEN; stage = stage + 1) begin
         pipe_meta_q[stage] <= pipe_meta_q[stage-1];

@@ -83,7 +83,6 @@ module dln_pmap_sym #(
   localparam integer PIPE_LEN = DLN_RD_LAT + 1;
   localparam integer TURN_ITER = 12;
   localparam integer TURN_LAT = (TURN_ITER + 1) / 2 + 2;  // CORDIC stages, input and output
-  localparam integer FULL_LEN = PIPE_LEN + TURN_LAT;
   localparam integer META_W = 23;
 
   // field positions
@@ -247,8 +246,11 @@ module dln_pmap_sym #(
   wire check_any = check_cells || check_pilot || check_grid || check_table;
 
   // ISSUE DECISION
+  // FIFO room for every carrier in flight, so the stream keeps one carrier
+  // per cycle through the turn's latency
   wire turn_ready;
-  wire out_credit = ({1'b0, out_count} + FULL_LEN[OUT_COUNT_W:0]) < OUT_DEPTH[OUT_COUNT_W:0];
+  wire [OUT_COUNT_W-1:0] pipe_count;
+  wire out_credit = ({1'b0, out_count} + {1'b0, pipe_count}) < OUT_DEPTH[OUT_COUNT_W:0];
   wire cp_ready = cp_head_valid || cp_head_final;
   wire tr_ready = tr_head_valid || tr_head_final;
   wire        car_issue = (sym_state_q == ST_RUN) && !hold && !fft_work_abort && out_credit &&
@@ -616,6 +618,7 @@ module dln_pmap_sym #(
       .turn_first     (sym_k0_q),
       .turn_ready     (turn_ready),
       .pipe_empty     (pipe_empty),
+      .pipe_count     (pipe_count),
       .pipe_push      (pipe_push),
       .pipe_push_data (pipe_push_data),
       .abort_push     (abort_push),
