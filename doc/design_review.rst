@@ -360,7 +360,7 @@ offset ``A + B`` of the specification (FFT window).
      - Severity
      - Fix
      - Covered by
-   * - DR-29
+   * - DR-31
      - 8K, first carrier K0 = 688, SYNC.BACKOFF written from 0 to 16 after
        lock. A turn counted from 0 at the first carrier leaves every cell with
        a common phase of 2 pi (K0 - N/2) W / N, which moves by 0.34 turn when
@@ -377,7 +377,7 @@ offset ``A + B`` of the specification (FFT window).
        symbol to symbol at 1K, 8K with K0 = 688 and 32K, passes);
        ``top_random_small_s9`` (8K, Dx 24, W = 32, core MER 33.63 dB
        against the reference receiver's 34.39 dB, passes)
-   * - DR-30
+   * - DR-32
      - 1K, twelve taps, 57 continual pilots, W = 36. The search reads pilots
        in list order, so a turn stepped per carrier read in order would give
        pilot i no turn or i W / N instead of k_i W / N, neighbours would differ

@@ -67,7 +67,7 @@ Unit tests
        readout turn computed in real arithmetic from its bin and the
        descriptor's window offset (within 2 LSB), with random offsets and
        sizes and a directed run at 1K, 8K (K0 = 688) and 32K whose offset
-       changes from symbol to symbol (DR-29)
+       changes from symbol to symbol (DR-31)
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts; the time
@@ -85,7 +85,7 @@ Unit tests
        two symbols wherever the specification's list-length rule holds, and
        on the twelve-tap channel at 1K, 8K and 32K with offsets across the
        full range and window advances from 4 to 288 samples, given only in
-       the searched buffer's descriptor (DR-30); each
+       the searched buffer's descriptor (DR-32); each
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
        pairs held back by their quarter ratio (noise alone, loss threshold)
