@@ -375,7 +375,7 @@ offset ``A + B`` of the specification (FFT window).
      - ``unit_pmap`` (every streamed cell against a rotation in real
        arithmetic, within 2 LSB, W random or at 0, 32, 48, 16 and 8,192 from
        symbol to symbol at 1K, 8K with K0 = 688 and 32K, passes);
-       ``top_random_small_s9`` (8K, Dx 24, W = 32, core MER 33.63 dB
+       ``top_random_small_s9`` (8K, Dx 24, W = 32, core MER 33.65 dB
        against the reference receiver's 34.39 dB, passes)
    * - DR-32
      - 1K, twelve taps, 57 continual pilots, W = 36. The search reads pilots
