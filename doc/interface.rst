@@ -593,10 +593,10 @@ therefore never ends tracking, and a timing miss takes effect at its decode,
 not at its detection. When tracking ends, STATE.LOCK
 clears, IRQ bit LOCK_LOST is set, CNT_LOCK_LOST increments, symbols whose window
 precedes the ending preamble finish their output, and acquisition restarts at
-GUARD with the controller's reset rules. After a timing miss the symbols
-windowed between the preamble and its decode that are not held (Held symbols)
-finish their output too. A low pilot-based MER also ends
-tracking (Tracking loops).
+GUARD with the controller's reset rules. The symbols windowed behind a preamble
+that is off its expected start are held or taken back until its decode is
+known (Preambles off the expected start, below), so a timing miss outputs none
+of them. A low pilot-based MER also ends tracking (Tracking loops).
 
 The frame start is confirmed at the first of these events:
 
@@ -619,26 +619,32 @@ bank (Shadow banks, below), whether or not the preamble decodes strong, so
 firmware that writes new values before a frame's preamble sees them used for
 that frame's symbols. One adoption is made per frame start.
 
-The preamble arrival keeps the symbol timing on the preambles. Each preamble
-detected inside its frame's window is measured against the nearer of the
-expected starts of the current and the previous frame, and the errors are
-averaged in blocks. A block's mean, rounded to the nearest sample with halves
-rounded up, moves the symbol timing, and with it every window, by whole
-samples at the next frame start, before that frame's first P2 window. The
+The preamble arrival keeps the symbol timing on the preambles. Only a
+preamble whose capture decodes strong with the current FFT size is measured.
+Its error is taken at its detection, against the nearer of the expected starts
+of the current and the previous frame, less every move that the symbol timing
+makes between the detection and the decode, and it joins a block at the
+decode. A preamble that finds the capture banks busy, decodes weak, or whose
+decode does not come is not measured, so a false detection that takes the
+capture never moves the windows. The errors are averaged in blocks. A block's
+mean, rounded to the nearest sample with halves rounded up, moves the symbol
+timing, and with it every window, by whole samples at the next frame start
+after the block's last decode, before that frame's first P2 window. The
 blocks are these:
 
 - At lock the preamble of the accepted decode is measured against the symbol
   timing and forms a block of its own. When its error exceeds
   SYNC.TOLERANCE it is dropped and moves nothing.
 - The first preamble measured after lock forms a block of its own too, so
-  its error moves the windows one frame after lock.
+  its error moves the windows one frame after lock, or two when its decode
+  lands after the next frame start (1K with one symbol a frame).
 - Every later block holds ``2^x`` preambles, with ``x`` = TRACK[19:16].
 
 A preamble farther from its expected start than TRACK.TOLERANCE joins no
 block (a timing miss when it decodes strong, above). A frame whose preamble is
-not detected adds nothing to a block, so a block of ``2^x`` measured preambles
-may span more than ``2^x`` frames. The blocks restart at every start of
-tracking.
+not detected, is busy or decodes weak adds nothing to a block, so a block of
+``2^x`` measured preambles may span more than ``2^x`` frames. The blocks
+restart at every start of tracking.
 
 Held symbols
 ~~~~~~~~~~~~
@@ -676,8 +682,77 @@ What a held symbol becomes:
    * - Still held when the fill of the next symbol completes
      - Dropped whole, OUT_DROP, CNT_DROP_SYM, CNT_DROP_CELL
 
-The symbols of the integer search (OFFSET) and the warm symbols (below)
-output no cells and are not held.
+A held symbol is also kept while a preamble off its expected start awaits
+its decode (below), whatever its frame's verdict, and it is discarded without
+a cell if tracking ends meanwhile. The symbols of the integer search (OFFSET)
+and the warm symbols (below) output no cells and are not held.
+
+Preambles off the expected start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A preamble detected in TRACK more than TRACK.TOLERANCE samples from the nearer
+of the expected starts of the current and the previous frame, and whose peak
+takes the capture (not busy), is off its expected start. Its start ``P`` is
+known when its peak is reported, at most ``2048 + 640`` samples after ``P``. We
+say a window is behind ``P`` when its last sample is at or after ``P``, so the
+window that contains ``P`` is behind it too. Until the decode of that
+preamble is known, its windows may carry preamble samples on the old timing:
+
+- Every window behind ``P`` that completes after the report is held. A
+  strong decode ends tracking (a timing miss, or another size), and the held
+  symbols are discarded without a cell and not counted. A weak decode ends
+  the hold, and so does the sample index ``P + W`` (Decode time) with no
+  decode. The hold does not make a warm window readable: a warm window
+  completed while it lasts is discarded unread.
+- Every window behind ``P`` that completed before the report is taken back
+  at the report, unless the de-interleaver has begun to output it. A symbol
+  still in the FFT is discarded unread, a running readout is aborted (the
+  stream ends with an abort beat), and a symbol waiting whole in the
+  de-interleaver's cell buffer is discarded there, also when it arrives
+  there after the report. A symbol taken back is not counted (no OUT_DROP,
+  CNT_DROP_SYM or CNT_DROP_CELL) and gives no pair. The take-back stays in
+  force for a symbol until the next window with the same symbol index and
+  bank begins, so a later symbol is never taken for it.
+
+Whatever the decode, the windows taken back never reach the output. A window
+behind ``P`` escapes only when the de-interleaver has begun its output at the
+report. That output begins at the earliest once the window is transformed and
+read out, and then only for a symbol that is flushed (the last of its frame,
+FDI.INDEPENDENT set, or tracking ended) or whose successor's readout has
+begun. The transform and the readout take about 3,200 cycles at 1K and 6,700
+cycles at 2K, which is 460 and 960 samples at one sample per 7 cycles. These
+windows can therefore escape, with FDI.INDEPENDENT at 0 and the output not
+stalled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size, guard
+     - Windows behind ``P`` that can escape
+   * - 1K, GI 1/128
+     - A window ending at most about 2,230 samples after ``P`` that is the
+       last of its frame, or whose successor ends at most about 2,480 samples
+       after ``P``, so at most three windows.
+   * - 2K, GI 1/128
+     - The window that contains ``P``, when it ends at most about 1,730
+       samples after ``P`` and is the last of its frame, or ends at most about
+       150 samples after ``P``.
+   * - 4K
+     - The window that contains ``P``, when it is the last of its frame and
+       ends at most about 800 samples after ``P``.
+   * - 8K to 32K
+     - None.
+
+For example, at 1K with GI 1/128, no backoff and frames of several symbols, a
+strong preamble 3,000 samples early has three windows behind it, the last
+three of the frame, ending about 933, 1,965 and 2,997 samples after ``P``. The
+third completes after the report and is held, then discarded at the decode.
+The second is taken back, since its successor has not been read out at the
+report. The first escapes when the report comes more than about 2,180 samples
+after ``P`` (once the second window's readout has begun), and is taken back
+otherwise. At 8K the window that contains ``P`` is held, or with a backoff of more
+than about 280 samples taken back before its readout, and no cell of the old
+timing is output.
 
 Symbols before the output
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -737,12 +812,14 @@ A warm symbol counts nowhere:
      - Its pairs are measured and count toward MER_CTRL's averaging and
        loss count
    * - Shadow banks
-     - It carries the bank of its frame but keeps no bank in use
+     - It carries the bank of its frame and keeps it in use until it ends,
+       like any symbol that is read out
 
 A warm frame is a frame in TRACK like any other. Its start is confirmed in
 its preamble window (Preambles in tracking), counted in CNT_FRAMES and, with
 no preamble detected, in CNT_PRE_MISS, and it adopts the live registers into
-the idle bank. Its preamble is measured for the arrival. Its windows are
+the idle bank. Its preamble is measured for the arrival when it decodes
+strong. Its windows are
 never held. A warm window completed before its frame's verdict and adoption
 is discarded without a readout, as above, and is no drop. At 1K, and at 2K
 with the shortest guards, the verdict can come after the frame's first window
@@ -750,15 +827,15 @@ has completed (Decode time), so the first P2 symbol of a warm frame may be
 discarded there. It would give no pair anyway, and the frame's data symbols
 are read out. From 4K up the verdict comes before the first window completes.
 
-Every warm symbol belongs to a frame ``k`` whose bank is adopted into again
-only at the start of frame ``k + 2``, since frame ``k + 1`` adopts the other
-bank. That start is a whole frame after the last window of frame ``k``, and
-the readout of a warm symbol ends within a symbol of its window. No adoption
-therefore reaches a bank that a warm symbol still reads, and a warm symbol
-never makes an adoption wait. This holds for whole warm frames as for the
+A warm symbol keeps its frame's bank in use from its window until it ends
+(Shadow banks), as every symbol that is read out does. An adoption into a
+bank that a warm symbol still reads therefore waits, whatever
+TRACK.TOLERANCE, and the held symbols of the adopting frame wait with it. A
+warm window of that frame completed before the adoption is discarded unread,
+as above, and counts in no bank. This holds for whole warm frames as for the
 rest of the frame in which TRACK began. The first output frame adopts the
 bank of the warm frame two before it, or the bank of the frame in which TRACK
-began when ``Nw`` is 1, whose symbols were read out a frame earlier.
+began when ``Nw`` is 1.
 
 A software reset in the middle of the warm symbols clears them with every
 other in-flight symbol and the count of warm frames, and nothing is counted.
@@ -1617,15 +1694,26 @@ live copy into a bank. Adoptions happen:
   adopted at its start, and the symbols before it, including those still in
   the FFT, finish with the previous frame's bank.
 
-A bank is in use while a symbol that carries it has not ended. A symbol ends
-when the de-interleaver has taken its last cell into the cell buffer, when it
-is dropped (counted in CNT_DROP_SYM), when its configuration is refused, or
-when it is discarded. A warm symbol is discarded at its window and so never
-keeps its bank in use (Symbols before the output). An adoption into a bank in use waits
-until the bank is free, and the held symbols of the new frame wait with it.
-If they are still held when the next fill completes, they are dropped and
-counted as drops (Held symbols, above). A cell is never read with another
-frame's bank.
+A bank is in use while a symbol that carries it and will be read out has
+not ended. Every such symbol counts, output and warm symbols alike: from its
+window, or for a held symbol from the verdict that releases it, until it
+ends. A symbol ends on every path out of the symbol path:
+
+- the de-interleaver takes its last cell into the cell buffer, or for a warm
+  symbol its last carrier;
+- it is dropped or abandoned (Errors; counted in CNT_DROP_SYM unless warm);
+- it is taken back (Preambles off the expected start) or, being warm, its
+  readout is taken back by the next fill;
+- its configuration is refused;
+- it is discarded unread.
+
+A window that will never be read counts in no bank: the windows of the
+integer search, a warm window completed before its frame's verdict and
+adoption, and a held symbol discarded at the end of tracking. An adoption
+into a bank in use waits until the bank is free, and the held symbols of the
+new frame wait with it. If they are still held when the next fill completes,
+they are dropped and counted as drops (Held symbols, above). A cell is never
+read with another frame's bank.
 
 A register write in the same cycle as an adoption reaches the next adoption.
 An adoption that waits for its bank copies the live values of the cycle in
