@@ -22,6 +22,7 @@ rtl/sync/dln_sync_rate.v
 rtl/sync/dln_sync_nearest.v
 rtl/sync/dln_sync_arrival.v
 rtl/sync/dln_sync_frame.v
+rtl/sync/dln_sync_miss.v
 rtl/fft/dln_fft.v
 rtl/fft/dln_fft_butterfly.v
 rtl/fft/dln_fft_engine.v

@@ -129,6 +129,10 @@ module dln_top #(
   wire                    sync_tag_bank;
   wire [             1:0] sync_open;
   wire [             1:0] sync_discard;
+  wire                    sync_miss_hold;
+  wire                    sync_miss_discard;
+  wire [             2:0] sync_take_valid;
+  wire [            38:0] sync_take_id;
   wire                    sync_frame;
   wire                    sync_pre_miss;
   wire [             2:0] sync_state;
@@ -154,6 +158,9 @@ module dln_top #(
   wire                    fft_drop;
   wire                    fft_tag;
   wire                    fft_tag_bank;
+  wire                    fft_untag;
+  wire                    fft_take;
+  wire                    pmap_drop_end;
 
   // INTEGER SEARCH PORTS
   wire                    trk_search_active;
@@ -259,7 +266,8 @@ module dln_top #(
       .sync_tag_bank   (sync_tag_bank),
       .fft_tag         (fft_tag),
       .fft_tag_bank    (fft_tag_bank),
-      .pmap_drop_sym   (pmap_drop_sym),
+      .fft_untag       (fft_untag),
+      .pmap_drop_end   (pmap_drop_end),
       .pmap_drop_bank  (pmap_drop_bank),
       .pmap_drop_held  (pmap_drop_held),
       .fdi_end         (fdi_end),
@@ -486,6 +494,10 @@ module dln_top #(
       .sync_tag_bank  (sync_tag_bank),
       .sync_open      (sync_open),
       .sync_discard   (sync_discard),
+      .sync_miss_hold (sync_miss_hold),
+      .sync_miss_discard(sync_miss_discard),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .sync_frame     (sync_frame),
       .sync_pre_miss  (sync_pre_miss),
       .sync_state     (sync_state),
@@ -510,6 +522,10 @@ module dln_top #(
       .sync_fill_desc (sync_fill_desc),
       .sync_open      (sync_open),
       .sync_discard   (sync_discard),
+      .sync_miss_hold (sync_miss_hold),
+      .sync_miss_discard(sync_miss_discard),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -534,7 +550,9 @@ module dln_top #(
       .work_done      (pmap_work_done | trk_work_done),
       .fft_drop       (fft_drop),
       .fft_tag        (fft_tag),
-      .fft_tag_bank   (fft_tag_bank)
+      .fft_tag_bank   (fft_tag_bank),
+      .fft_untag      (fft_untag),
+      .fft_take       (fft_take)
   );
 
   dln_pmap #(
@@ -555,6 +573,7 @@ module dln_top #(
       .fft_work_desc    (fft_work_desc),
       .fft_work_abort   (fft_work_abort),
       .fft_drop         (fft_drop),
+      .fft_take         (fft_take),
       .fft_rd_en        (fft_rd_en),
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
@@ -581,6 +600,7 @@ module dln_top #(
       .pmap_late        (pmap_late),
       .pmap_late_sym    (pmap_late_sym),
       .pmap_drop_sym    (pmap_drop_sym),
+      .pmap_drop_end    (pmap_drop_end),
       .pmap_drop_cells  (pmap_drop_cells),
       .pmap_drop_bank   (pmap_drop_bank),
       .pmap_drop_held   (pmap_drop_held),
@@ -697,6 +717,8 @@ module dln_top #(
       .pmap_late_sym  (pmap_late_sym),
       .pmap_drop_sym  (pmap_drop_sym),
       .pmap_drop_cells(pmap_drop_cells),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),

@@ -34,6 +34,10 @@ module dln_fft_sva #(
     input logic                                 fft_tag,
     input logic                                 fft_work_abort,
     input logic                                 fft_drop,
+    input logic                                 fft_take,
+    input logic                                 take_now,
+    input logic                                 take_abort,
+    input logic                                 sync_miss_hold,
     input logic                                 work_done,
     input logic                                 fft_pre_active,
     input logic                                 fft_pre_done,
@@ -203,9 +207,13 @@ module dln_fft_sva #(
   // WORK BUFFER HAND-OFF
   a_valid_holds :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-      fft_work_valid && !work_done && !swap |=> fft_work_valid);
+      fft_work_valid && !work_done && !swap && !take_abort |=> fft_work_valid);
   a_abort_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_work_abort |-> fft_drop && !fft_work_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) fft_work_abort |-> (fft_drop || fft_take) && !fft_work_valid);
+  a_take_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_take |-> fft_work_abort && !fft_drop);
+  c_take_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_take);
   a_drop_only_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_drop |-> $past(swap));
   a_delay_line_after_drain :
@@ -229,7 +237,7 @@ module dln_fft_sva #(
   wire work_open = sync_open[work_desc[15]];
   a_release_after_verdict :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-      $fell(work_desc[27]) && !$past(swap) |-> !$past(work_open));
+      $fell(work_desc[27]) && !$past(swap) |-> $past(take_now) || !$past(work_open) && !$past(sync_miss_hold));
   a_tag_not_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n) fft_tag |-> !$past(swap));
   c_held_released :
@@ -293,6 +301,10 @@ bind dln_fft dln_fft_sva #(
     .fft_work_valid(fft_work_valid),
     .fft_work_abort(fft_work_abort),
     .fft_drop      (fft_drop),
+    .fft_take      (fft_take),
+    .take_now      (take_now),
+    .take_abort    (take_abort),
+    .sync_miss_hold(sync_miss_hold),
     .work_done     (work_done),
     .fft_pre_active(fft_pre_active),
     .fft_pre_done  (fft_pre_done),

@@ -144,8 +144,8 @@ module dln_sync_sva (
 
   sync_tag_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_tag |-> sync_fill_done && !sync_fill_desc[27] && !sync_fill_desc[25])
-  else $error("sync: tag without a descriptor to output");
+      sync_tag |-> sync_fill_done && !sync_fill_desc[27] && (!sync_fill_desc[25] || sync_fill_desc[29]))
+  else $error("sync: tag without a descriptor to read out");
 
   sync_adopt_free :
   assert property (@(posedge clk) disable iff (!rst_n) sync_adopt |-> !csr_bank_busy[sync_adopt_bank])

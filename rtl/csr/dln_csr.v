@@ -31,7 +31,8 @@ module dln_csr #(
     input  wire       sync_tag_bank,
     input  wire       fft_tag,
     input  wire       fft_tag_bank,
-    input  wire       pmap_drop_sym,
+    input  wire       fft_untag,
+    input  wire       pmap_drop_end,
     input  wire       pmap_drop_bank,
     input  wire       pmap_drop_held,
     input  wire       fdi_end,
@@ -346,7 +347,8 @@ module dln_csr #(
 
   // SYMBOLS IN USE PER BANK
   // A symbol is counted from its tag to its end: written whole, dropped or
-  // refused at fdi, dropped by pmap, or refused by pmap for its configuration.
+  // refused at fdi, its last warm carrier at fdi, dropped or taken back at
+  // pmap, made unread by fft, or refused by pmap for its configuration.
   // A held symbol that pmap drops was never tagged.
   localparam integer USE_W = 4;
   reg [USE_W-1:0] csr_use_q[0:1];
@@ -364,7 +366,8 @@ module dln_csr #(
         csr_use_q[use_bank] <= csr_use_q[use_bank]
             + {{(USE_W - 1) {1'b0}}, sync_tag && (sync_tag_bank == use_bank[0])}
             + {{(USE_W - 1) {1'b0}}, fft_tag && (fft_tag_bank == use_bank[0])}
-            - {{(USE_W - 1) {1'b0}}, pmap_drop_sym && !pmap_drop_held && (pmap_drop_bank == use_bank[0])}
+            - {{(USE_W - 1) {1'b0}}, fft_untag && (fft_tag_bank == use_bank[0])}
+            - {{(USE_W - 1) {1'b0}}, pmap_drop_end && !pmap_drop_held && (pmap_drop_bank == use_bank[0])}
             - {{(USE_W - 1) {1'b0}}, fdi_end && (fdi_end_bank == use_bank[0])}
             - {{(USE_W - 1) {1'b0}}, pmap_cfg_err && (cfg_err_bank == use_bank[0])};
       end

@@ -25,6 +25,8 @@ module dln_fdi #(
     input  wire [     11:0] pmap_late_sym,
     input  wire             pmap_drop_sym,
     input  wire [     15:0] pmap_drop_cells,
+    input  wire [      2:0] sync_take_valid,
+    input  wire [     38:0] sync_take_id,
     output wire             m_axis_tvalid,
     input  wire             m_axis_tready,
     output wire [     31:0] m_axis_tdata,
@@ -308,6 +310,23 @@ module dln_fdi #(
       (old_cells_q == new_cells_q) && (old_parity_q != new_parity_q) && !new_first_q;
   wire old_flush = old_indep_q || old_last_q || fdi_flush_stop_q;
 
+  // TAKE-BACK
+  // A stored symbol that sync takes back is dropped before its read pass. Its
+  // bank's use already ended when it was written.
+  localparam integer TAKE_ID_W = DLN_SYMIDX_W + 1;
+  reg old_take;
+  integer take_k;
+
+  always @(*) begin
+    old_take = 1'b0;
+    for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
+      if (sync_take_valid[take_k] && old_stored_q &&
+          (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {old_bank_q, old_symidx_q})) begin
+        old_take = 1'b1;
+      end
+    end
+  end
+
   wire discard_pop = (fdi_state_q == ST_DISCARD) && head_valid;
   wire decide_skip = (fdi_state_q == ST_DECIDE) && abandon_q;
   wire abort_only = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid && head_abort;
@@ -317,12 +336,13 @@ module dln_fdi #(
   // refused or abandoned; a symbol that pmap aborted ends with pmap's drop
   // instead.
   wire abandon_last = abandon_pop && head_last && !head_abort && !head_warm;
-  assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start || abandon_last;
-  assign fdi_end_bank = abandon_last ? head_desc[DLN_DESC_BANK] : new_bank_q;
+  wire warm_last = head_pop && head_warm && head_last && !head_abort;
+  assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start || abandon_last || warm_last;
+  assign fdi_end_bank = (abandon_last || warm_last) ? head_desc[DLN_DESC_BANK] : new_bank_q;
 
   // WARM SYMBOLS
   // Their beats are taken at full rate between symbols and go nowhere. They
-  // hold no bank and count nowhere, so they end no symbol either.
+  // count nowhere, but the last one ends the use of the symbol's bank.
   wire warm_pop = head_valid && head_warm && !abandon_q &&
       ((fdi_state_q == ST_IDLE) || ((fdi_state_q == ST_STORED) && !old_flush));
 
@@ -334,7 +354,7 @@ module dln_fdi #(
   // read pass of the stored symbol, exchange, or write pass of the next one
   // With dependent sequences H1 is the inverse of H0, so an odd symbol is
   // stored through H0 and read linearly, and the odd taps go unused.
-  wire start_read = (fdi_state_q == ST_STORED) && old_flush;
+  wire start_read = (fdi_state_q == ST_STORED) && old_flush && !old_take;
   wire decide_go = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && !abort_only;
   wire start_exchange = decide_go && old_stored_q && exchange_ok;
   wire start_flush = decide_go && old_stored_q && !exchange_ok;
@@ -461,7 +481,10 @@ module dln_fdi #(
         end
 
         ST_STORED: begin
-          if (old_flush) begin
+          if (old_take) begin
+            old_stored_q <= 1'b0;
+            fdi_state_q  <= ST_IDLE;
+          end else if (old_flush) begin
             fdi_state_q <= ST_PASS;
           end else if (head_valid && !abandon_q && !head_warm) begin
             fdi_state_q <= ST_LATCH;

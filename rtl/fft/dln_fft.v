@@ -14,6 +14,10 @@ module dln_fft #(
     input  wire [31:0] sync_fill_desc,
     input  wire [ 1:0] sync_open,
     input  wire [ 1:0] sync_discard,
+    input  wire        sync_miss_hold,
+    input  wire        sync_miss_discard,
+    input  wire [ 2:0] sync_take_valid,
+    input  wire [38:0] sync_take_id,
     input  wire        gi_dl_en,
     input  wire        gi_dl_we,
     input  wire [15:0] gi_dl_addr,
@@ -38,7 +42,9 @@ module dln_fft #(
     input  wire        work_done,
     output reg         fft_drop,
     output reg         fft_tag,
-    output reg         fft_tag_bank
+    output reg         fft_tag_bank,
+    output reg         fft_untag,
+    output reg         fft_take
 );
 
   `include "dln_defs.vh"
@@ -135,7 +141,27 @@ module dln_fft #(
   // pmap releases the buffer without a cell.
   wire work_held = fft_work_desc_q[DLN_DESC_HOLD];
   wire work_bank = fft_work_desc_q[DLN_DESC_BANK];
-  wire held_verdict = work_held && !sync_open[work_bank];
+  wire held_verdict = work_held && !sync_open[work_bank] && !sync_miss_hold;
+  wire held_discard = sync_discard[work_bank] || sync_miss_discard;
+
+  // TAKE-BACK
+  // A symbol behind a preamble off its expected start that sync takes back is
+  // made unread while its readout has not started, and its readout is
+  // aborted once it has. Held symbols were never tagged.
+  localparam integer TAKE_ID_W = DLN_SYMIDX_W + 1;
+  wire [TAKE_ID_W-1:0] work_id = {work_bank, fft_work_desc_q[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W]};
+  wire work_readable = !fft_work_desc_q[DLN_DESC_DISCARD] || fft_work_desc_q[DLN_DESC_WARM];
+  reg take_hit;
+  integer t;
+
+  always @(*) begin
+    take_hit = 1'b0;
+    for (t = 0; t < 3; t = t + 1) begin
+      if (sync_take_valid[t] && (sync_take_id[TAKE_ID_W*t+:TAKE_ID_W] == work_id)) begin
+        take_hit = 1'b1;
+      end
+    end
+  end
 
   // FILL INPUT
   // addresses past the buffer are dropped
@@ -199,6 +225,8 @@ module dln_fft #(
   wire eng_sym_start = sym_pending && !eng_busy && !eng_pre_start && !swap;
   wire eng_abort = swap && (fft_work_state_q == WORK_TRANSFORM);
   wire eng_sym_active = eng_busy && !eng_pre_mode;
+  wire take_now = take_hit && !swap && (fft_work_state_q != WORK_EMPTY) && work_readable;
+  wire take_abort = take_now && (fft_work_state_q == WORK_VALID) && !work_held;
 
   dln_fft_engine #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2)
@@ -239,6 +267,8 @@ module dln_fft #(
       fft_drop          <= 1'b0;
       fft_tag           <= 1'b0;
       fft_tag_bank      <= 1'b0;
+      fft_untag         <= 1'b0;
+      fft_take          <= 1'b0;
     end else if (sw_rst) begin
       fft_mode_q        <= MODE_DL;
       fft_work_state_q  <= WORK_EMPTY;
@@ -248,11 +278,15 @@ module dln_fft #(
       fft_work_abort    <= 1'b0;
       fft_drop          <= 1'b0;
       fft_tag           <= 1'b0;
+      fft_untag         <= 1'b0;
+      fft_take          <= 1'b0;
     end else begin
       fft_pre_done   <= 1'b0;
       fft_work_abort <= 1'b0;
       fft_drop       <= 1'b0;
       fft_tag        <= 1'b0;
+      fft_untag      <= 1'b0;
+      fft_take       <= 1'b0;
 
       // ownership
       case (fft_mode_q)
@@ -301,14 +335,27 @@ module dln_fft #(
       end
 
       // verdict on a held symbol
-      if (!swap && held_verdict) begin
+      if (!swap && held_verdict && !take_now) begin
         fft_work_desc_q[DLN_DESC_HOLD] <= 1'b0;
-        if (sync_discard[work_bank]) begin
+        if (held_discard) begin
           fft_work_desc_q[DLN_DESC_DISCARD] <= 1'b1;
         end else begin
           fft_tag      <= 1'b1;
           fft_tag_bank <= work_bank;
         end
+      end
+
+      // take-back, the tag bank reused for the untag
+      if (take_abort) begin
+        fft_work_state_q <= WORK_EMPTY;
+        fft_work_abort   <= 1'b1;
+        fft_take         <= 1'b1;
+      end else if (take_now) begin
+        fft_work_desc_q[DLN_DESC_HOLD]    <= 1'b0;
+        fft_work_desc_q[DLN_DESC_DISCARD] <= 1'b1;
+        fft_work_desc_q[DLN_DESC_WARM]    <= 1'b0;
+        fft_untag                         <= !work_held;
+        fft_tag_bank                      <= work_bank;
       end
 
       // preamble transform

@@ -14,6 +14,7 @@ module dln_pmap_sym #(
     input  wire [31:0] fft_work_desc,
     input  wire        fft_work_abort,
     input  wire        fft_drop,
+    input  wire        fft_take,
     output wire        rd_en,
     output wire [14:0] rd_addr,
     input  wire [23:0] fft_rd_data,
@@ -54,6 +55,7 @@ module dln_pmap_sym #(
 
     // EVENTS
     output reg        drop_sym,
+    output reg        drop_end,
     output reg [15:0] drop_cells,
     output reg        drop_bank,
     output reg        drop_held,
@@ -295,6 +297,13 @@ module dln_pmap_sym #(
                     (!drop_closed && !drop_excess && !sym_desc_q[DLN_DESC_DISCARD]) :
                     !drop_desc_q[DLN_DESC_DISCARD]);
 
+  // A warm symbol or one taken back is not counted, but its bank's use ends
+  // here unless its last carrier is already on the stream to fdi.
+  wire drop_desc_warm = drop_desc_q[DLN_DESC_DISCARD] && drop_desc_q[DLN_DESC_WARM];
+  wire drop_quiet = (fft_drop || fft_take) &&
+                    (drop_own ? (!drop_closed && (sym_warm || fft_take)) : (drop_desc_warm || fft_take));
+  wire drop_any = drop_count || drop_quiet;
+
   wire p2_unread_drop = drop_count && !drop_own && drop_desc_q[DLN_DESC_P2];
   wire stream_load = (sym_state_q == ST_ALIGN) && pipe_empty && !out_valid;
 
@@ -315,7 +324,7 @@ module dln_pmap_sym #(
     if (!rst_n) begin
       drop_bank <= 1'b0;
       drop_held <= 1'b0;
-    end else if (drop_count) begin
+    end else if (drop_any) begin
       drop_bank <= drop_own ? sym_desc_q[DLN_DESC_BANK] : drop_desc_q[DLN_DESC_BANK];
       drop_held <= !drop_own && drop_desc_q[DLN_DESC_HOLD];
     end
@@ -371,6 +380,7 @@ module dln_pmap_sym #(
       push_data_q      <= 16'd0;
       drop_desc_q      <= {DLN_DESC_W{1'b0}};
       drop_sym         <= 1'b0;
+      drop_end         <= 1'b0;
       drop_cells       <= 16'd0;
     end else if (sw_rst) begin
       sym_state_q     <= ST_IDLE;
@@ -383,6 +393,7 @@ module dln_pmap_sym #(
       abort_push      <= 1'b0;
       abort_pending_q <= 1'b0;
       drop_sym        <= 1'b0;
+      drop_end        <= 1'b0;
     end else begin
       work_done  <= 1'b0;
       count_err  <= 1'b0;
@@ -397,6 +408,7 @@ module dln_pmap_sym #(
       // drops
       drop_desc_q <= fft_work_desc;
       drop_sym    <= drop_count;
+      drop_end    <= drop_any;
       if (drop_count) begin
         drop_cells <= {1'b0, drop_own ? sym_cells_q : drop_cells_other};
       end

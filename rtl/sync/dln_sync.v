@@ -56,6 +56,10 @@ module dln_sync #(
     output wire        sync_tag_bank,
     output wire [ 1:0] sync_open,
     output wire [ 1:0] sync_discard,
+    output wire        sync_miss_hold,
+    output wire        sync_miss_discard,
+    output wire [ 2:0] sync_take_valid,
+    output wire [38:0] sync_take_id,
     output wire        sync_frame,
     output wire        sync_pre_miss,
     output wire [ 2:0] sync_state,
@@ -355,24 +359,6 @@ module dln_sync #(
     end
   end
 
-  dln_sync_arrival u_arrival (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (sw_rst | ~trk_on_q | trk_end_q),
-      .pre_peak      (pre_peak),
-      .pre_peak_index(pre_peak_index),
-      .seed          (pa_seed),
-      .seed_index    (acq_pre_index_q),
-      .expect_cur    (grd_pre_q),
-      .expect_prev   (grd_pre_prev_q),
-      .tolerance     (cfg_track_tol),
-      .seed_tolerance(cfg_sync_tol),
-      .avg_shift     (cfg_avg_shift),
-      .new_frame     (grd_new_frame),
-      .miss          (pa_miss),
-      .move          (pa_move)
-  );
-
   wire [31:0] move_ext = grd_new_frame ? {{16{pa_move[15]}}, pa_move} : 32'd0;
   wire [31:0] end_ext = {{(32 - LEN_W) {1'b0}}, geo_end_q};
 
@@ -424,6 +410,29 @@ module dln_sync #(
       end
     end
   end
+
+  // Measured preambles join the arrival blocks at their strong decode.
+  dln_sync_arrival u_arrival (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (sw_rst | ~trk_on_q | trk_end_q),
+      .pre_peak      (pre_peak),
+      .pre_peak_index(pre_peak_index),
+      .pre_busy      (pre_busy_miss),
+      .decode        (sg_done_q),
+      .decode_index  (sg_index_q),
+      .decode_ok     (sg_strong_q & sg_valid_q & (sg_log2_q == geo_log2_q)),
+      .seed          (pa_seed),
+      .seed_index    (acq_pre_index_q),
+      .expect_cur    (grd_pre_q),
+      .expect_prev   (grd_pre_prev_q),
+      .tolerance     (cfg_track_tol),
+      .seed_tolerance(cfg_sync_tol),
+      .avg_shift     (cfg_avg_shift),
+      .new_frame     (grd_new_frame),
+      .miss          (pa_miss),
+      .move          (pa_move)
+  );
 
   // RATE ANCHOR
   wire anchor_take = sg_accept & ~trk_on_q & (~rate_anchored_q | (sg_log2_q != rate_anchor_log2_q));
@@ -631,6 +640,37 @@ module dln_sync #(
   wire        guard_reached = $signed(win_offset) >= $signed(32'd0 - lead_ext);
   wire        upd_due = upd_pending_q & smp_valid_q & ~grd_advance & guard_reached;
 
+  // PREAMBLES OFF THE EXPECTED START
+  wire        mh_hold;
+  wire        mh_discard;
+  wire [ 2:0] mh_take_valid;
+  wire [38:0] mh_take_id;
+
+  dln_sync_miss u_miss (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (sw_rst),
+      .tracking    (trk_on_q),
+      .lose        (trk_lose),
+      .restart     (lk_event),
+      .size_log2   (geo_log2_q),
+      .sample_index(smp_index_q),
+      .report      (pa_miss & ~tm_busy2_q),
+      .report_index(pre_peak_index),
+      .decode      (sg_done_q),
+      .decode_index(sg_index_q),
+      .fill_end    (fl_end),
+      .fill_id     ({ds_bank_q, ds_sym_q}),
+      .fill_begin  (fl_begin),
+      .begin_id    ({fr_bank, grd_sym_q}),
+      .hold        (mh_hold),
+      .discard     (mh_discard),
+      .take_valid  (mh_take_valid),
+      .take_id     (mh_take_id)
+  );
+
+  wire        ds_open = fr_open[ds_bank_q] | mh_hold;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_enable_q   <= 1'b0;
@@ -710,9 +750,9 @@ module dln_sync #(
         // with the bank before its adoption, so it is discarded unread.
         fl_desc_q <= {
           2'd0,
-          ds_warm_q & ~fr_open[ds_bank_q],
+          ds_warm_q & ~ds_open,
           1'b0,
-          ~ds_discard_q & fr_open[ds_bank_q],
+          ~ds_discard_q & ds_open,
           ds_pair_q,
           ds_discard_q,
           5'd0,
@@ -804,10 +844,15 @@ module dln_sync #(
   assign sync_rate_est   = rate_word;
   assign sync_adopt      = fr_adopt;
   assign sync_adopt_bank = fr_adopt_bank;
-  assign sync_tag        = fl_done_q & ~fl_desc_q[DLN_DESC_DISCARD] & ~fl_desc_q[DLN_DESC_HOLD];
+  assign sync_tag        = fl_done_q & ~fl_desc_q[DLN_DESC_HOLD] &
+      (~fl_desc_q[DLN_DESC_DISCARD] | fl_desc_q[DLN_DESC_WARM]);
   assign sync_tag_bank   = fl_desc_q[DLN_DESC_BANK];
   assign sync_open       = fr_open;
   assign sync_discard    = fr_discard;
+  assign sync_miss_hold  = mh_hold;
+  assign sync_miss_discard = mh_discard;
+  assign sync_take_valid = mh_take_valid;
+  assign sync_take_id    = mh_take_id;
   assign sync_frame      = fr_start & (trk_mode_q == DLN_ST_TRACK);
   assign sync_pre_miss   = fr_miss;
   assign sync_state      = st_state_q;

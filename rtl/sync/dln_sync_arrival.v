@@ -5,6 +5,10 @@ module dln_sync_arrival (
     input  wire        clear,
     input  wire        pre_peak,
     input  wire [31:0] pre_peak_index,
+    input  wire        pre_busy,        // the peak found the capture banks busy
+    input  wire        decode,
+    input  wire [31:0] decode_index,
+    input  wire        decode_ok,       // strong, with the current size
     input  wire        seed,            // lock, the accepted preamble is measured
     input  wire [31:0] seed_index,
     input  wire [31:0] expect_cur,      // expected start of the current frame
@@ -57,12 +61,32 @@ module dln_sync_arrival (
   reg [15:0] arr_move_q;
   reg arr_primed_q;  // a preamble in tracking has completed a block
 
+  // DECODE CONFIRMATION
+  // A peak is measured at once but joins a block only when its capture decodes
+  // strong with the current size, so a false peak that took the capture moves
+  // nothing. Only one capture is decoded at a time, so one measurement waits.
+  // Moves made while it waits shift its reference, and are taken off it.
+  reg               pd_busy1_q;
+  reg               pd_busy2_q;
+  reg               pd_valid_q;
+  reg  [      31:0] pd_peak_q;  // start of the measured peak
+  reg  [      31:0] pd_index_q;
+  reg  [DIST_W-1:0] pd_err_q;
+
   wire [15:0] arr_limit = arr_seed2_q ? {8'd0, seed_tolerance} : tolerance;
   wire arr_over = arr_valid2_q & ({1'b0, arr_mag_q} > {{(DIST_W - 16) {1'b0}}, arr_limit});
+  wire [DIST_W-1:0] pd_move = new_frame ? {{(DIST_W - 16) {arr_move_q[15]}}, arr_move_q} :
+      {DIST_W{1'b0}};
+  wire [DIST_W-1:0] pd_err_now = pd_err_q - pd_move;
+  wire              pd_hit = pd_valid_q & decode & (decode_index == pd_index_q);
+  wire              pd_take = pd_hit & decode_ok;
+  wire              pd_store = arr_valid2_q & ~arr_seed2_q & ~pd_busy2_q;
   wire arr_miss = arr_over & ~arr_seed2_q;
-  wire arr_take = arr_valid2_q & ~arr_over;
+  wire seed_take = arr_valid2_q & arr_seed2_q & ~arr_over;
+  wire arr_take = seed_take | pd_take;
+  wire [DIST_W-1:0] take_err = seed_take ? arr_err_q : pd_err_now;
   wire [3:0] block_shift = arr_primed_q ? avg_shift : 4'd0;
-  wire [ACC_W-1:0] acc_sum = arr_acc_q + {{(ACC_W - DIST_W) {arr_err_q[DIST_W-1]}}, arr_err_q};
+  wire [ACC_W-1:0] acc_sum = arr_acc_q + {{(ACC_W - DIST_W) {take_err[DIST_W-1]}}, take_err};
   wire [15:0] frames_next = arr_frames_q + 16'd1;
   wire [15:0] frames_goal = 16'd1 << block_shift;
   wire block_done = arr_take & (frames_next == frames_goal);
@@ -89,6 +113,12 @@ module dln_sync_arrival (
       arr_frames_q <= 16'd0;
       arr_move_q   <= 16'd0;
       arr_primed_q <= 1'b0;
+      pd_busy1_q   <= 1'b0;
+      pd_busy2_q   <= 1'b0;
+      pd_valid_q   <= 1'b0;
+      pd_peak_q    <= 32'd0;
+      pd_index_q   <= 32'd0;
+      pd_err_q     <= {DIST_W{1'b0}};
     end else if (clear) begin
       arr_valid1_q <= 1'b0;
       arr_seed1_q  <= 1'b0;
@@ -98,9 +128,17 @@ module dln_sync_arrival (
       arr_frames_q <= 16'd0;
       arr_move_q   <= 16'd0;
       arr_primed_q <= 1'b0;
+      pd_busy1_q   <= 1'b0;
+      pd_busy2_q   <= 1'b0;
+      pd_valid_q   <= 1'b0;
     end else begin
       arr_valid1_q <= arr_meas;
+      pd_busy1_q   <= pre_peak & pre_busy;
+      pd_busy2_q   <= pd_busy1_q;
       arr_seed1_q  <= seed & ~pre_peak;
+      if (pre_peak) begin
+        pd_peak_q <= pre_peak_index;
+      end
       if (arr_meas) begin
         arr_cur_q  <= arr_meas_index - expect_cur;
         arr_prev_q <= arr_meas_index - expect_prev;
@@ -120,6 +158,18 @@ module dln_sync_arrival (
         arr_frames_q <= frames_next;
       end
       arr_move_q <= move_base + move_step;
+
+      // measurement waiting for its decode
+      if (pd_store) begin
+        pd_valid_q <= ~arr_over;
+        pd_index_q <= pd_peak_q;
+        pd_err_q   <= arr_err_q - pd_move;
+      end else begin
+        if (pd_hit) begin
+          pd_valid_q <= 1'b0;
+        end
+        pd_err_q <= pd_err_now;
+      end
     end
   end
 

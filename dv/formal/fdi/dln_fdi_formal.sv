@@ -97,6 +97,8 @@ module dln_fdi_formal (
       .pmap_late_sym  (12'd0),
       .pmap_drop_sym  (1'b0),
       .pmap_drop_cells(16'd0),
+      .sync_take_valid(3'b000),
+      .sync_take_id   (39'd0),
       .m_axis_tvalid  (tvalid),
       .m_axis_tready  (tready),
       .m_axis_tdata   (tdata),

@@ -108,7 +108,7 @@ module tb_csr;
   logic [32*18-1:0] cfg_sym0, cfg_sym1;
   logic sync_adopt = 1'b0, sync_adopt_bank = 1'b0;
   logic sync_tag = 1'b0, sync_tag_bank = 1'b0, fft_tag = 1'b0, fft_tag_bank = 1'b0;
-  logic pmap_drop_sym = 1'b0, pmap_drop_bank = 1'b0, pmap_drop_held = 1'b0, fdi_end = 1'b0, fdi_end_bank = 1'b0;
+  logic fft_untag = 1'b0, pmap_drop_end = 1'b0, pmap_drop_bank = 1'b0, pmap_drop_held = 1'b0, fdi_end = 1'b0, fdi_end_bank = 1'b0;
   logic cfg_err_bank = 1'b0;
   logic [1:0] csr_bank_busy;
   logic sync_frame = 1'b0, sync_pre_miss = 1'b0, out_sym_end = 1'b0;
@@ -165,7 +165,8 @@ module tb_csr;
       .sync_tag_bank  (sync_tag_bank),
       .fft_tag        (fft_tag),
       .fft_tag_bank   (fft_tag_bank),
-      .pmap_drop_sym  (pmap_drop_sym),
+      .fft_untag      (fft_untag),
+      .pmap_drop_end  (pmap_drop_end),
       .pmap_drop_bank (pmap_drop_bank),
       .pmap_drop_held (pmap_drop_held),
       .fdi_end        (fdi_end),
@@ -797,11 +798,11 @@ module tb_csr;
     use_event(sync_tag, sync_tag_bank, 1'b0);
     use_event(fdi_end, fdi_end_bank, 1'b0);
     check(csr_bank_busy == 2'b11, "bank 0 free with one of two symbols left");
-    use_event(pmap_drop_sym, pmap_drop_bank, 1'b0);
+    use_event(pmap_drop_end, pmap_drop_bank, 1'b0);
     check(csr_bank_busy == 2'b10, "bank 0 in use after both symbols ended");
     // a held symbol that pmap drops was never tagged
     pmap_drop_held = 1'b1;
-    use_event(pmap_drop_sym, pmap_drop_bank, 1'b1);
+    use_event(pmap_drop_end, pmap_drop_bank, 1'b1);
     pmap_drop_held = 1'b0;
     check(csr_bank_busy == 2'b10, "a dropped held symbol ended a tagged one");
     // a configuration error ends the symbol of the bank it names
@@ -816,15 +817,22 @@ module tb_csr;
     sync_tag_bank = 1'b1;
     fdi_end = 1'b1;
     fdi_end_bank = 1'b1;
-    pmap_drop_sym = 1'b1;
+    pmap_drop_end = 1'b1;
     pmap_drop_bank = 1'b0;
     @(negedge clk);
     sync_tag = 1'b0;
     fdi_end = 1'b0;
-    pmap_drop_sym = 1'b0;
+    pmap_drop_end = 1'b0;
     check(csr_bank_busy == 2'b10, "events of one cycle miscounted");
     use_event(fdi_end, fdi_end_bank, 1'b1);
     check(csr_bank_busy == 2'b00, "bank 1 in use after its last symbol ended");
+    // a tagged symbol that fft makes unread ends its bank's use, once
+    use_event(sync_tag, sync_tag_bank, 1'b1);
+    use_event(sync_tag, sync_tag_bank, 1'b1);
+    use_event(fft_untag, fft_tag_bank, 1'b1);
+    check(csr_bank_busy == 2'b10, "bank 1 free with one of two symbols left after an untag");
+    use_event(fft_untag, fft_tag_bank, 1'b1);
+    check(csr_bank_busy == 2'b00, "bank 1 in use after its symbols were made unread");
     // a software reset forgets every symbol in flight
     use_event(sync_tag, sync_tag_bank, 1'b0);
     write_ok(16'h004, 32'h3);

@@ -32,6 +32,8 @@ module tb_fdi;
   logic [          11:0] pmap_late_sym = '0;
   logic                  pmap_drop_sym = 1'b0;
   logic [          15:0] pmap_drop_cells = '0;
+  logic [           2:0] sync_take_valid = 3'b000;
+  logic [          38:0] sync_take_id = '0;
   wire                   m_axis_tvalid;
   logic                  m_axis_tready = 1'b0;
   wire  [          31:0] m_axis_tdata;
@@ -67,6 +69,8 @@ module tb_fdi;
       .pmap_late_sym  (pmap_late_sym),
       .pmap_drop_sym  (pmap_drop_sym),
       .pmap_drop_cells(pmap_drop_cells),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),
@@ -246,6 +250,7 @@ module tb_fdi;
   localparam integer ABANDON = 6;  // whole on the stream, dropped after a late readout
   localparam integer WARM = 7;  // read out for the loops only, never output nor counted
   localparam integer WARM_ABORT = 8;  // the same, taken back during its readout
+  localparam integer TAKEN = 9;  // whole on the stream, taken back by sync before its output
   int    ends_seen = 0;
 
   // SINK
@@ -369,7 +374,7 @@ module tb_fdi;
       expected_cfg_errs++;
     end else if (kind == ABANDON) begin
       expected_drops.push_back(cd);
-    end else if (kind == WARM || kind == WARM_ABORT) begin
+    end else if (kind == WARM || kind == WARM_ABORT || kind == TAKEN) begin
       // nothing leaves and nothing is counted
     end else begin
       expected_drops.push_back(cd);
@@ -597,8 +602,10 @@ module tb_fdi;
 
   // WARM SYMBOLS
   // With the output stalled, the symbols before the first output frame are
-  // taken at one beat a cycle, end no symbol and count nothing, one of them
-  // also through a late readout. The frame after them comes out whole.
+  // taken at one beat a cycle and count nothing, one of them also through a
+  // late readout. Each ends its bank's use at its last carrier, except the
+  // one taken back, whose abort beat leaves the end to pmap. The frame after
+  // them comes out whole.
   task automatic warm_symbols(bit indep);
     int cd;
     int start;
@@ -632,15 +639,53 @@ module tb_fdi;
       errors++;
     end
     repeat (20) @(negedge clk);
-    if (ends_seen != ends_before || m_axis_tvalid) begin
-      $error("warm symbols: %0d symbol ends, output valid %b", ends_seen - ends_before, m_axis_tvalid);
+    if (ends_seen != ends_before + 3 || m_axis_tvalid) begin
+      $error("warm symbols: %0d symbol ends, expected 3, output valid %b", ends_seen - ends_before,
+             m_axis_tvalid);
       errors++;
     end
     ready_hold_low = 0;
     send_frame(4, 1, 0, 0, 1);
     drain(indep ? "warm symbols, independent" : "warm symbols, exchange");
-    if (ends_seen != ends_before + 4) begin
-      $error("warm symbols: %0d symbol ends after the frame, expected 4", ends_seen - ends_before);
+    if (ends_seen != ends_before + 7) begin
+      $error("warm symbols: %0d symbol ends after the frame, expected 7", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
+  // TAKE-BACK
+  // A symbol that sync takes back while it waits whole in the cell buffer is
+  // dropped there without a cell or a count: in the exchange mode while it
+  // waits for its successor, and in both modes when the take-back comes before
+  // it is stored as a frame's last symbol. Its bank's use ended when it was
+  // written, so the take-back ends nothing.
+  task automatic take_back(bit indep);
+    int ends_before;
+    new_banks(10, indep);
+    gap_pct = 0;
+    ready_pct = 100;
+    ends_before = ends_seen;
+    send_symbol(0, 1, 1, 0, 0, GOOD);
+    if (!indep) begin
+      send_symbol(1, 0, 0, 0, 0, TAKEN);
+      while (!(u_dut.fdi_state_q == 3'd1 && u_dut.old_symidx_q == 12'd1)) @(negedge clk);
+      sync_take_id    = {26'd0, 1'b0, 12'd1};
+      sync_take_valid = 3'b001;
+      repeat (4) @(negedge clk);
+      sync_take_valid = 3'b000;
+    end else begin
+      send_symbol(1, 0, 0, 0, 0, GOOD);
+    end
+    send_symbol(2, 0, 0, 0, 0, GOOD);
+    sync_take_id    = {1'b0, 12'd3, 26'd0};
+    sync_take_valid = 3'b100;
+    send_symbol(3, 0, 0, 1, 0, TAKEN);
+    repeat (40) @(negedge clk);
+    sync_take_valid = 3'b000;
+    send_frame(3, 1, 1, 0, 1);
+    drain(indep ? "take-back, independent" : "take-back, exchange");
+    if (ends_seen != ends_before + 7) begin
+      $error("take-back: %0d symbol ends, expected 7", ends_seen - ends_before);
       errors++;
     end
   endtask
@@ -781,6 +826,8 @@ module tb_fdi;
     // symbols before the first output frame, both modes
     warm_symbols(1'b0);
     warm_symbols(1'b1);
+    take_back(1'b0);
+    take_back(1'b1);
 
     // software reset while a beat waits
     new_banks(10, 0);

@@ -73,6 +73,12 @@ module tb_fft #(
   logic [ 1:0] sync_discard = 2'b00;
   logic        fft_tag;
   logic        fft_tag_bank;
+  logic        sync_miss_hold = 1'b0;
+  logic        sync_miss_discard = 1'b0;
+  logic [ 2:0] sync_take_valid = 3'b000;
+  logic [38:0] sync_take_id = '0;
+  logic        fft_untag;
+  logic        fft_take;
 
   dln_fft #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
@@ -89,6 +95,10 @@ module tb_fft #(
       .sync_fill_desc (sync_fill_desc),
       .sync_open      (sync_open),
       .sync_discard   (sync_discard),
+      .sync_miss_hold (sync_miss_hold),
+      .sync_miss_discard(sync_miss_discard),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -113,7 +123,9 @@ module tb_fft #(
       .work_done      (work_done),
       .fft_drop       (fft_drop),
       .fft_tag        (fft_tag),
-      .fft_tag_bank   (fft_tag_bank)
+      .fft_tag_bank   (fft_tag_bank),
+      .fft_untag      (fft_untag),
+      .fft_take       (fft_take)
   );
 
   // CAPTURE BANK MODEL
@@ -142,6 +154,17 @@ module tb_fft #(
       tag_count <= tag_count + 1;
       last_tag_bank <= fft_tag_bank;
     end
+  end
+
+  int untag_count = 0;
+  logic last_untag_bank = 1'b0;
+  int take_count = 0;
+  always @(posedge clk) begin
+    if (fft_untag) begin
+      untag_count <= untag_count + 1;
+      last_untag_bank <= fft_tag_bank;
+    end
+    if (fft_take) take_count <= take_count + 1;
   end
 
   always @(posedge clk) begin
@@ -874,6 +897,107 @@ module tb_fft #(
     release_work();
   endtask
 
+  // PREAMBLES OFF THE EXPECTED START
+  // A held symbol also waits for the miss hold and is discarded with it. A
+  // symbol that sync takes back is made unread (untagged if it was tagged)
+  // before it is offered, and its readout is aborted after, without a drop.
+  function automatic logic [31:0] plain_desc(input int log2, input logic bank, input int sym);
+    logic [31:0] desc = make_desc(log2);
+    desc[11:0] = 12'(sym);
+    desc[15] = bank;
+    desc[25] = 1'b0;
+    desc[29] = 1'b0;
+    return desc;
+  endfunction
+
+  task automatic take_tests();
+    logic [31:0] desc;
+    int tags, untags, takes, drops, aborts;
+    longint cycles;
+
+    // held by the miss hold alone, released when it ends
+    sync_miss_hold <= 1'b1;
+    tags = tag_count;
+    load_case("random_256");
+    fill(256, held_desc(8, 1'b0), 1'b1, '0);
+    repeat (4 * (256 / 4 + 40) + 200) @(posedge clk);
+    expect_true(!fft_work_valid, "held symbol offered during the miss hold");
+    sync_miss_hold <= 1'b0;
+    wait_valid(cycles);
+    expect_true(cycles < 8 && !fft_work_desc[27] && !fft_work_desc[25],
+                "held symbol not released as readable after the miss hold");
+    repeat (2) @(posedge clk);
+    expect_true(tag_count == tags + 1, "release after the miss hold did not tag");
+    release_work();
+
+    // discarded when tracking ended during the miss hold
+    sync_miss_hold <= 1'b1;
+    tags = tag_count;
+    fill(256, held_desc(8, 1'b1), 1'b1, '0);
+    repeat (600) @(posedge clk);
+    sync_miss_hold    <= 1'b0;
+    sync_miss_discard <= 1'b1;
+    wait_valid(cycles);
+    expect_true(!fft_work_desc[27] && fft_work_desc[25], "held symbol not discarded with the miss hold");
+    expect_true(tag_count == tags, "discarded symbol tagged");
+    release_work();
+    sync_miss_discard <= 1'b0;
+
+    // a tagged symbol taken back in its transform: unread, untagged once, not aborted
+    untags = untag_count;
+    aborts = abort_count;
+    drops  = drop_count;
+    desc   = plain_desc(8, 1'b1, 5);
+    fill(256, desc, 1'b1, '0);
+    sync_take_valid <= 3'b010;
+    sync_take_id    <= {13'd0, 13'h1005, 13'h0005};
+    wait_valid(cycles);
+    expect_true(fft_work_desc[25] && !fft_work_desc[29] && !fft_work_desc[27],
+                "symbol taken back before its readout not offered unread");
+    expect_true(untag_count == untags + 1 && last_untag_bank == 1'b1, "taken-back symbol not untagged once in bank 1");
+    expect_true(abort_count == aborts && drop_count == drops, "symbol taken back before its readout aborted or dropped");
+    release_work();
+    sync_take_valid <= 3'b000;
+
+    // a held symbol taken back: unread, never tagged nor untagged
+    untags = untag_count;
+    tags   = tag_count;
+    sync_open <= 2'b01;
+    fill(256, {held_desc(8, 1'b0)} & ~32'hFFF | 32'd7, 1'b1, '0);
+    repeat (20) @(posedge clk);
+    sync_take_valid <= 3'b100;
+    sync_take_id    <= {13'h0007, 26'd0};
+    repeat (4) @(posedge clk);
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    expect_true(fft_work_desc[25] && !fft_work_desc[27], "held symbol taken back not offered unread");
+    expect_true(untag_count == untags && tag_count == tags, "held symbol taken back tagged or untagged");
+    release_work();
+    sync_take_valid <= 3'b000;
+
+    // an offered symbol taken back: readout aborted without a drop, the other
+    // tag left alone
+    takes  = take_count;
+    aborts = abort_count;
+    drops  = drop_count;
+    untags = untag_count;
+    desc   = plain_desc(8, 1'b0, 9);
+    fill(256, desc, 1'b1, '0);
+    sync_take_valid <= 3'b001;
+    sync_take_id    <= {26'd0, 13'h1009};
+    wait_valid(cycles);
+    repeat (10) @(posedge clk);
+    expect_true(fft_work_valid, "symbol taken back for another bank's tag");
+    sync_take_id    <= {26'd0, 13'h0009};
+    repeat (3) @(posedge clk);
+    expect_true(!fft_work_valid, "offered symbol taken back still valid");
+    expect_true(take_count == takes + 1 && abort_count == aborts + 1 && drop_count == drops,
+                "offered symbol taken back without one abort, or with a drop");
+    expect_true(untag_count == untags, "aborted symbol untagged by fft");
+    sync_take_valid <= 3'b000;
+    repeat (4) @(posedge clk);
+  endtask
+
   // MAIN
   initial begin
     longint cycles;
@@ -912,6 +1036,8 @@ module tb_fft #(
     swap_tests();
     $display("- held symbols");
     hold_tests();
+    $display("- miss hold and take-back");
+    take_tests();
     $display("- preamble and symbol priority");
     priority_tests();
     if (FFT_MAX_LOG2 == 15) begin

@@ -66,6 +66,11 @@ module tb_sync;
     int      bank_busy_until;   // samples after the frame's start
     int      false_frame;       // a detection on this frame's second symbol
     bit      false_busy;        // it finds the capture banks busy, else it decodes weak
+    int      false_early_from;  // from this frame a detection 40 samples early takes the
+                                // capture and decodes weak, and the real preamble is busy
+    int      early;             // END_MISS: the ending preamble this many samples early, not late
+    int      far_false_frame;   // a detection this many samples ahead of this frame's
+    int      far_false_lead;    // preamble takes the capture and decodes weak
   } scenario_t;
 
   // CLOCK, RESET, DUT
@@ -97,6 +102,9 @@ module tb_sync;
   logic sync_adopt, sync_lock, sync_lock_lost, sync_stop;
   logic sync_adopt_bank, sync_tag, sync_tag_bank, sync_frame, sync_pre_miss;
   logic [1:0] sync_open, sync_discard;
+  logic sync_miss_hold, sync_miss_discard;
+  logic [2:0] sync_take_valid;
+  logic [38:0] sync_take_id;
   logic [14:0] sync_fill_addr;
   logic [23:0] sync_fill_data;
   logic [31:0] sync_fill_desc;
@@ -147,6 +155,10 @@ module tb_sync;
       .sync_tag_bank  (sync_tag_bank),
       .sync_open      (sync_open),
       .sync_discard   (sync_discard),
+      .sync_miss_hold (sync_miss_hold),
+      .sync_miss_discard(sync_miss_discard),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .sync_frame     (sync_frame),
       .sync_pre_miss  (sync_pre_miss),
       .sync_state     (sync_state),
@@ -191,6 +203,10 @@ module tb_sync;
   bit update_seen = 0, warm_armed = 0, win_warm = 0;
   int warm_windows = 0;
   bit win_open = 0;
+  longint win_last;  // last sample of the latest window
+  // completed windows in tracking, for the take-back at a report
+  longint done_end[$];
+  logic [12:0] done_id[$];
   int windows_checked = 0, windows_output = 0, fe_updates_gap = 0;
   int bank_tag = 0, adoptions = 0;
   int max_err_settled = 0;
@@ -230,8 +246,18 @@ module tb_sync;
   longint pre_at[longint];  // -> frame
   longint gi_at [longint];  // -> reported peak index
   longint sig_at[longint];  // -> frame
+  // a preamble off its expected start holds the windows from its report to its decode
+  longint mh_from = -1, mh_until = -1;
   longint false_pre_at[longint];  // -> reported index of a false detection
   longint false_sig_at[longint];
+
+  function automatic bit false_early(input int k);
+    return sc.false_early_from >= 0 && k >= sc.false_early_from;
+  endfunction
+
+  function automatic bit is_busy(input int k);
+    return k == sc.busy_frame || false_early(k);
+  endfunction
 
   // nearest sample of a nominal time under the clock offset
   function automatic longint scale(longint nominal);
@@ -248,6 +274,8 @@ module tb_sync;
     sig_at.delete();
     false_pre_at.delete();
     false_sig_at.delete();
+    mh_from  = -1;
+    mh_until = -1;
     nominal = 3000;
     for (int k = 0; k < sc.frames; k++) begin
       lg = sc.log2;
@@ -259,7 +287,12 @@ module tb_sync;
       end
       if (k == sc.jump_frame) nominal += sc.jump;
       expect_err[k] = (sc.jump_frame >= 0 && k >= sc.jump_frame) ? -sc.jump : 0;
-      if (sc.ending == END_MISS && k == sc.end_frame) nominal += sc.track_tol + 36;
+      if (sc.ending == END_MISS && k == sc.end_frame) begin
+        if (sc.early > 0) nominal -= sc.early;
+        else nominal += sc.track_tol + 36;
+        mh_from  = scale(nominal) + PRE_LEN + PRE_LAT;
+        mh_until = mh_from + sc.sig_lat;
+      end
       n = 1 << lg;
       start = scale(nominal);
       pre_start[k] = start;
@@ -272,9 +305,23 @@ module tb_sync;
       if (k != sc.miss_frame) pre_at[start+PRE_LEN+PRE_LAT] = k;
       if (k == sc.false_frame) begin
         false_pre_at[useful[k][1]+PRE_LEN+PRE_LAT] = useful[k][1];
-        if (!sc.false_busy) false_sig_at[useful[k][1]+PRE_LEN+PRE_LAT+sc.sig_lat] = useful[k][1];
+        if (!sc.false_busy) begin
+          false_sig_at[useful[k][1]+PRE_LEN+PRE_LAT+sc.sig_lat] = useful[k][1];
+          mh_from  = useful[k][1] + PRE_LEN + PRE_LAT;
+          mh_until = mh_from + sc.sig_lat;
+        end
       end
-      if (k != sc.miss_frame && k != sc.busy_frame && k != sc.nodecode_frame)
+      if (k == sc.far_false_frame) begin
+        false_pre_at[start-sc.far_false_lead+PRE_LEN+PRE_LAT] = start - sc.far_false_lead;
+        false_sig_at[start-sc.far_false_lead+PRE_LEN+PRE_LAT+sc.sig_lat] = start - sc.far_false_lead;
+        mh_from  = start - sc.far_false_lead + PRE_LEN + PRE_LAT;
+        mh_until = mh_from + sc.sig_lat;
+      end
+      if (false_early(k)) begin
+        false_pre_at[start-40+PRE_LEN+PRE_LAT] = start - 40;
+        false_sig_at[start-40+PRE_LEN+PRE_LAT+sc.sig_lat] = start - 40;
+      end
+      if (k != sc.miss_frame && !is_busy(k) && k != sc.nodecode_frame)
         sig_at[start+PRE_LEN+PRE_LAT+sc.sig_lat] = k;
       for (int s = 0; s < l; s++) begin
         gi_at[useful[k][s]+n+GI_LAT+s%3] = useful[k][s] + sc.gi_bias +
@@ -379,9 +426,8 @@ module tb_sync;
         fe_q     <= stream_index[23:12];
         last_sample = stream_index;
         if (pre_at.exists(stream_index)) begin
-          if (sync_tracking) model_arrival(int'(pre_at[stream_index]));
           pre_peak       <= 1'b1;
-          pre_busy_miss  <= (int'(pre_at[stream_index]) == sc.busy_frame);
+          pre_busy_miss  <= is_busy(int'(pre_at[stream_index]));
           pre_peak_index <= 32'(pre_reported(int'(pre_at[stream_index])));
         end
         if (false_pre_at.exists(stream_index)) begin
@@ -414,6 +460,10 @@ module tb_sync;
     is_strong = !(k == sc.weak_frame);
     is_mapped = !(sc.ending == END_UNMAPPED && k == sc.end_frame);
     if (k == sc.weak_frame) lg = sc.log2 + 2;
+    // only a strong decode of the current size is measured for the arrival
+    if (sync_tracking && is_strong && is_mapped && lg == ctl_log2 &&
+        !(sc.ending == END_MISS && k == sc.end_frame))
+      model_arrival(k);
     sig_done      <= 1'b1;
     sig_strong    <= is_strong;
     sig_size_ok   <= is_mapped;
@@ -460,6 +510,7 @@ module tb_sync;
 
   function automatic longint confirm_at(input int k);
     if (k == sc.miss_frame) return pre_start[k] + sc.track_tol + PEAK_DUE;
+    if (false_early(k)) return pre_start[k] - 40 + PRE_LEN + PRE_LAT;
     return pre_start[k] + PRE_LEN + PRE_LAT;
   endfunction
 
@@ -474,7 +525,7 @@ module tb_sync;
     longint v;
     if (k == sc.miss_frame || k == sc.busy_frame) v = confirm_at(k);
     else if (k == sc.nodecode_frame) v = pre_start[k] + sc.track_tol + decode_due(frame_log2[k]);
-    else v = pre_start[k] + PRE_LEN + PRE_LAT + sc.sig_lat;
+    else v = confirm_at(k) + sc.sig_lat;
     return (adopt_at(k) > v) ? adopt_at(k) : v;
   endfunction
 
@@ -586,7 +637,8 @@ module tb_sync;
     for (int k = 0; k < sc.frames; k++) begin
       b = window_lead(frame_log2[k], frame_guard[k]);
       // the late preamble that ends tracking moves the true guard away
-      if (sc.ending == END_MISS && k == sc.end_frame) slack += sc.track_tol + 36;
+      if (sc.ending == END_MISS && k == sc.end_frame)
+        slack += (sc.early > 0) ? sc.early : sc.track_tol + 36;
       for (int s = 0; s < frame_nsym[k]; s++) begin
         if (x >= useful[k][s] - frame_guard[k] - slack && x < useful[k][s] - b + slack) return 1;
       end
@@ -654,6 +706,7 @@ module tb_sync;
               "%s: fe update at sample %0d outside a guard interval", sc.name, last_sample));
       end
 
+      if (sync_fill_valid) win_last = last_sample;
       if (sync_fill_valid) begin
         check(32'(last_sample) == {8'h0, sync_fill_data} + (32'(last_sample) & 32'hFF00_0000),
               "fill data is not the latest sample");
@@ -695,16 +748,78 @@ module tb_sync;
         warm_frames_seen = 0;
         lost_sample = last_sample;
         rate_anchor = -1;
+        done_end.delete();
+        done_id.delete();
       end
+    end
+  end
+
+  // PREAMBLES OFF THE EXPECTED START
+  // At the report the windows completed behind the preamble, among the last
+  // three, are taken back; the hold ends at the decode or with tracking.
+  bit mh_q = 0;
+  int mh_reports = 0, mh_takes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !sw_rst && !models_clear) begin
+      if (sync_miss_hold && !mh_q) begin
+        longint p_start;
+        int want, got, n;
+        mh_reports++;
+        p_start = mh_from - PRE_LEN - PRE_LAT;
+        check(mh_from >= 0 && near(last_sample, mh_from, 2), $sformatf(
+              "%s: miss hold from sample %0d, expected %0d", sc.name, last_sample, mh_from));
+        want = 0;
+        n = done_end.size();
+        for (int i = n - 1; i >= 0 && i >= n - 3; i--) begin
+          if (done_end[i] >= p_start) begin
+            bit found;
+            found = 0;
+            want++;
+            for (int j = 0; j < 3; j++)
+              if (sync_take_valid[j] && sync_take_id[13*j+:13] == done_id[i]) found = 1;
+            check(found, $sformatf("%s: window ending at %0d, behind the preamble at %0d, not taken back",
+                                   sc.name, done_end[i], p_start));
+          end
+        end
+        got = $countones(sync_take_valid);
+        mh_takes += got;
+        check(got == want, $sformatf("%s: %0d windows taken back, expected %0d", sc.name, got, want));
+      end
+      if (!sync_miss_hold && mh_q && !sync_lock_lost && !lost_seen)
+        check(near(last_sample, mh_until, 2), $sformatf(
+              "%s: miss hold ended at sample %0d, expected the decode at %0d", sc.name, last_sample,
+              mh_until));
+      if (sync_lock_lost)
+        check(sync_miss_discard == mh_q, $sformatf(
+              "%s: held windows discarded %0d at the end of tracking, hold %0d", sc.name,
+              sync_miss_discard, mh_q));
+      mh_q = sync_miss_hold;
     end
   end
 
   task automatic check_window_done();
     logic [31:0] d;
     int lg, np2, nsym;
-    bit settled;
+    bit settled, in_mh, near_mh, behind_early;
     d = sync_fill_desc;
     windows_checked++;
+    in_mh = mh_from >= 0 && last_sample >= mh_from && last_sample < mh_until;
+    near_mh = mh_from >= 0 && (near(last_sample, mh_from, 2) || near(last_sample, mh_until, 2));
+    behind_early = sc.early > 0 && win_last >= pre_start[sc.end_frame];
+    // a window is counted in its bank when it will be read out, warm or not
+    check(sync_tag == (!d[27] && (!d[25] || d[29])) && (!sync_tag || sync_tag_bank == d[15]),
+          $sformatf("%s: tag %0d for a window with HOLD %0d DISCARD %0d WARM %0d", sc.name,
+                    sync_tag, d[27], d[25], d[29]));
+    // a take-back ends before the next window with the same tag is done
+    for (int i = 0; i < 3; i++)
+      check(!(sync_take_valid[i] && sync_take_id[13*i+:13] == {d[15], d[11:0]}), $sformatf(
+            "%s: take-back of symbol %0d bank %0d still in force at its next window", sc.name,
+            d[11:0], d[15]));
+    if (sync_tracking) begin
+      done_end.push_back(win_last);
+      done_id.push_back({d[15], d[11:0]});
+    end
     lg = frame_log2[win_frame];
     np2 = sc.np2;
     nsym = frame_nsym[win_frame];
@@ -713,7 +828,7 @@ module tb_sync;
               (win_frame > sc.jump_frame + (1 << sc.avg_shift));
     // without a front end in the loop a clock offset drifts the windows, and
     // windows after a size-changing preamble keep the old size until its decode
-    if (sc.ppm != 0.0 || (sc.ending == END_SIZE && win_frame >= sc.end_frame)) begin
+    if (sc.ppm != 0.0 || (sc.ending == END_SIZE && win_frame >= sc.end_frame) || behind_early) begin
     end else if (settled) begin
       if ((win_err < 0 ? -win_err : win_err) > max_err_settled)
         max_err_settled = (win_err < 0 ? -win_err : win_err);
@@ -728,7 +843,7 @@ module tb_sync;
     // With biased symbol peaks the grid leaves acquisition off, and the
     // preamble of the accepted decode, measured at lock, sets every output window.
     if (sc.ppm == 0.0 && sc.gi_jitter == 0 && (sc.gi_bias == 0 || out_started) &&
-        !(sc.ending == END_SIZE && win_frame >= sc.end_frame)) begin
+        !(sc.ending == END_SIZE && win_frame >= sc.end_frame) && !behind_early) begin
       check(win_err == expect_err[win_frame], $sformatf(
             "%s: window of frame %0d off by %0d, the averaged moves give %0d",
             sc.name,
@@ -744,14 +859,24 @@ module tb_sync;
     check(d[13] == (win_sym == 0), "descriptor FIRST flag");
     check(d[14] == (win_sym == nsym - 1), "descriptor LAST flag");
     if (d[25] || !sync_tracking) begin
-      check(d[15] == bank_tag[0], $sformatf("descriptor bank %0d, expected %0d", d[15], bank_tag));
+      // a window carries its frame's bank, which may be adopted after it
+      if (sync_tracking && frame_adoptions[win_frame] > 0) begin
+        check(d[15] == frame_bank[win_frame][0], $sformatf(
+              "%s: discarded window of frame %0d has bank %0d, its frame adopted %0d", sc.name,
+              win_frame, d[15], frame_bank[win_frame]));
+      end else if (sync_tracking && d[15] != bank_tag[0]) begin
+        pending_frame.push_back(win_frame);
+        pending_bank.push_back(int'(d[15]));
+      end else begin
+        check(d[15] == bank_tag[0], $sformatf("descriptor bank %0d, expected %0d", d[15], bank_tag));
+      end
       check(!d[27], "descriptor of a window without output is held");
     end else if (sc.ending != END_NONE && win_frame >= sc.end_frame) begin
       holds_seen += d[27];
     end else begin
       longint r = release_at(win_frame);
-      if (!near(last_sample, r, 2)) begin
-        check(d[27] == (last_sample < r), $sformatf(
+      if (!near(last_sample, r, 2) && !near_mh) begin
+        check(d[27] == (last_sample < r || in_mh), $sformatf(
               "%s: window of frame %0d symbol %0d done at %0d, HOLD %0d, release at %0d", sc.name,
               win_frame, win_sym, last_sample, d[27], r));
       end
@@ -775,8 +900,8 @@ module tb_sync;
     check(d[26] == ((win_sym > np2) && prev_frame == win_frame && prev_sym == win_sym - 1),
           "descriptor CPPAIR flag");
     // a warm window done before its frame's verdict and adoption is discarded unread
-    if (!(d[25] && win_warm && near(last_sample, release_at(win_frame), 2))) begin
-      bit warm_due = d[25] && win_warm && (last_sample >= release_at(win_frame));
+    if (!(d[25] && win_warm && (near(last_sample, release_at(win_frame), 2) || near_mh))) begin
+      bit warm_due = d[25] && win_warm && (last_sample >= release_at(win_frame)) && !in_mh;
       check(d[29] == warm_due, $sformatf(
             "%s: window of frame %0d symbol %0d WARM %0d, expected %0d", sc.name, win_frame, win_sym,
             d[29], warm_due));
@@ -785,7 +910,8 @@ module tb_sync;
     if (!d[25]) windows_output++;
     warm_windows += d[29];
     // after an ending preamble, no window may reach the output
-    if (sc.ending != END_NONE && win_frame >= sc.end_frame) begin
+    if (sc.ending != END_NONE && win_frame >= sc.end_frame && !(sc.early > 0 && last_sample < mh_from))
+        begin
       check(d[25] || d[27], $sformatf(
             "%s: window of frame %0d after the ending preamble neither discarded nor held", sc.name, win_frame
             ));
@@ -862,6 +988,11 @@ module tb_sync;
     lock_latest = -1;
     lost_sample = -1;
     state_trace.delete();
+    done_end.delete();
+    done_id.delete();
+    mh_q = 0;
+    mh_reports = 0;
+    mh_takes = 0;
   endtask
 
   task automatic run_scenario(input scenario_t s);
@@ -921,6 +1052,10 @@ module tb_sync;
     end else begin
       check(pre_misses == 0, $sformatf("%s: %0d missing preambles counted", sc.name, pre_misses));
     end
+    check(mh_reports == ((mh_from >= 0) ? 1 : 0), $sformatf(
+          "%s: %0d preambles off the expected start reported", sc.name, mh_reports));
+    if (sc.early > 0 || sc.far_false_frame >= 0)
+      check(mh_takes > 0, $sformatf("%s: no window taken back", sc.name));
     check(windows_output > 0, $sformatf("%s: no window reached the output", sc.name));
     check(rate_seen, $sformatf("%s: no rate estimate", sc.name));
     if (sc.jump != 0)
@@ -1009,6 +1144,10 @@ module tb_sync;
     s.bank_busy_until  = 0;
     s.false_frame      = -1;
     s.false_busy       = 0;
+    s.false_early_from = -1;
+    s.early            = 0;
+    s.far_false_frame  = -1;
+    s.far_false_lead   = 0;
     return s;
   endfunction
 
@@ -1227,6 +1366,66 @@ module tb_sync;
     s.frames      = 13;
     s.ending      = END_MISS;
     s.end_frame   = 11;
+    run_scenario(s);
+
+    // 1K, GI 1/128: from frame 5 a detection 40 samples early takes the capture
+    // and decodes weak while the real preamble finds the banks busy. Only strong
+    // decodes are measured, so no arrival block takes it and no window moves.
+    s                  = base("false_early_1k");
+    s.log2             = 10;
+    s.guard            = 8;
+    s.nsym             = 2;
+    s.np2              = 1;
+    s.backoff          = 0;
+    s.search           = 0;
+    s.avg_shift        = 0;
+    s.frames           = 12;
+    s.false_early_from = 5;
+    run_scenario(s);
+
+    // warm frames whose adoption waits for a bank still in use: the warm windows
+    // completed before it are unread, the later ones read out
+    s                 = base("warm_bank_busy_1k");
+    s.log2            = 10;
+    s.guard           = 32;
+    s.nsym            = 3;
+    s.np2             = 1;
+    s.search          = 0;
+    s.frames          = 14;
+    s.sig_lat         = 1500;
+    s.warm_frames     = 4;
+    s.bank_busy_frame = 6;
+    s.bank_busy_until = 3900;
+    run_scenario(s);
+
+    // 1K, GI 1/128: a strong preamble 3,000 samples early. The two windows
+    // completed behind it are taken back at its report, and tracking ends at
+    // its decode with the held windows discarded.
+    s           = base("early_1k");
+    s.log2      = 10;
+    s.guard     = 8;
+    s.nsym      = 4;
+    s.np2       = 1;
+    s.backoff   = 0;
+    s.search    = 0;
+    s.frames    = 10;
+    s.ending    = END_MISS;
+    s.end_frame = 8;
+    s.early     = 3000;
+    run_scenario(s);
+
+    // the same detection decoded weak: the windows behind it are taken back,
+    // those completed until its decode held, and tracking goes on
+    s                 = base("far_false_1k");
+    s.log2            = 10;
+    s.guard           = 8;
+    s.nsym            = 4;
+    s.np2             = 1;
+    s.backoff         = 0;
+    s.search          = 0;
+    s.frames          = 10;
+    s.far_false_frame = 7;
+    s.far_false_lead  = 3000;
     run_scenario(s);
 
     $display("tb_sync: %0d checks, %0d errors", checks, errors);
