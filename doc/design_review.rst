@@ -282,18 +282,25 @@ known issues.
        of frame k+2 opens before the last warm symbol of frame k is read out,
        so a detection there adopts into the bank that symbol still reads.
      - minor
-     - None yet. Warm symbols keep no bank in use, which is safe only while
-       TRACK.TOLERANCE is below about half a frame.
-     - None
+     - Warm symbols count in their bank's use like any symbol that is read
+       out, so the adoption waits whatever TRACK.TOLERANCE (DR-29 for the
+       ends of the count).
+     - ``unit_sync`` (every window read out, warm or not, is tagged;
+       ``warm_bank_busy_1k``: a warm frame's adoption waits for its bank and
+       its warm windows completed before it are unread); ``unit_fdi`` (a warm
+       symbol ends its bank's use at its last carrier)
    * - DR-23
      - 1K, GI 1/128. A false detection 40 samples early takes the capture, the
        real preamble finds the banks busy, and the false one, decoded weak
        inside the window, is the first arrival block of one and moves every
        window 40 samples early until the next block.
      - major
-     - None yet. Measuring only preambles that decode strong with the current
-       size would close it.
-     - None
+     - A preamble is measured at its detection and joins an arrival block only
+       when its capture decodes strong with the current size, less the moves
+       made in between.
+     - ``unit_sync`` (``false_early_1k``: 1K, GI 1/128, a false detection 40
+       samples early on every frame decoded weak with the real preamble busy,
+       and no window moves)
    * - DR-24
      - 32K, GI 1/128, three symbols a frame, twelve taps, 45 ppm, with the
        clock estimate 0 and MER_CTRL's loss threshold at 15 dB. Every warm
@@ -334,3 +341,48 @@ known issues.
      - minor
      - Renamed, and the row says measured preambles.
      - Specification (Register map)
+
+Findings of the review of the changes after the full-size runs
+---------------------------------------------------------------
+
+One reviewer worked cases through the plan's fixes for the acquisition and
+tracking cases left open. The two rows below are the reviewer's CR-1 and CR-4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - 1K, GI 1/128, two warm frames. A warm frame's first P2 window completes
+       before its verdict and is discarded unread. If warm symbols counted in
+       their bank until their readout ended, this one would never end, and
+       every later adoption into the bank would wait. The same for a warm
+       symbol taken back behind a stalled output.
+     - critical
+     - A window is counted from its tag only when it will be read out, and
+       every path out ends it once: the last carrier into fdi (warm or not),
+       a drop or take-back at pmap (warm ones uncounted), a take-back that
+       fft makes unread, a refused configuration. Unread windows are never
+       tagged.
+     - ``unit_csr`` (an unread take-back ends the count); ``unit_fdi`` (warm
+       ends, none for the one taken back); ``unit_sync`` (tag rule)
+   * - DR-30
+     - 1K, GI 1/128, tracking, a strong preamble 3,000 samples early. Its peak
+       is reported up to 2,688 samples after its start, so windows completed
+       before then carried no hold and were output, made of preamble samples
+       on the old timing.
+     - major
+     - Windows behind a preamble off its expected start that complete after
+       its report are held until its decode and discarded if tracking ends.
+       Those completed before are taken back at the report (made unread in
+       the FFT, readout aborted, or dropped from fdi's cell buffer) unless
+       fdi has begun to output them. The specification lists which windows
+       can still escape at 1K, 2K and 4K.
+     - ``unit_sync`` (``early_1k``, ``far_false_1k`` and the late and false
+       peaks: the windows taken back at the report, the hold to the decode,
+       the discard at the end of tracking)

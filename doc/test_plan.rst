@@ -46,13 +46,25 @@ Unit tests
        frame without its preamble is confirmed at its miss deadline after
        the next frame has started (two symbols a frame at 1K and a tracking
        tolerance just short of overlapping windows), so two frames are held
-       at once and the test checks that it saw them
+       at once and the test checks that it saw them. Every window read out,
+       warm or not, is tagged in its bank, and a warm frame's adoption that
+       waits for its bank leaves its earlier warm windows unread
+       (``warm_bank_busy_1k``). At 1K, GI 1/128, a false detection 40
+       samples early on every frame, decoded weak with the real preamble
+       busy, moves no window (``false_early_1k``, DR-23). A preamble 3,000
+       samples early, decoded strong (``early_1k``) or weak
+       (``far_false_1k``), and the late and false peaks: the windows behind
+       it completed before its report are taken back, the later ones held
+       until its decode, and discarded when tracking ends (DR-30)
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
        SQNR and the worst bin against the error's spread, radix-2 pass,
        block floating point, preamble transform, fill, swap and abort, the
-       delay-line port with its data zero outside read results
+       delay-line port with its data zero outside read results, held symbols
+       under the miss hold and its discard, and symbols taken back before
+       their readout (made unread, untagged once unless held) and after it
+       (readout aborted without a drop)
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
@@ -87,10 +99,12 @@ Unit tests
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
        symbols abandoned after a late readout taken at full rate under a
        stalled output (DR-14), and warm symbols taken at full rate under a
-       stalled output with no output, drop or symbol end
+       stalled output with no output or drop, each ending its bank's use at
+       its last carrier, the one taken back at pmap instead (DR-29)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
-       through a delayed port, banks, resets
+       through a delayed port, banks and their use counts (a symbol made
+       unread by fft ends its count once), resets
 
 Top-level tests
 ---------------
