@@ -710,9 +710,11 @@ preamble is known, its windows may carry preamble samples on the old timing:
   stream ends with an abort beat), and a symbol waiting whole in the
   de-interleaver's cell buffer is discarded there, also when it arrives
   there after the report. A symbol taken back is not counted (no OUT_DROP,
-  CNT_DROP_SYM or CNT_DROP_CELL) and gives no pair. The take-back stays in
-  force for a symbol until the next window with the same symbol index and
-  bank begins, so a later symbol is never taken for it.
+  CNT_DROP_SYM or CNT_DROP_CELL). One taken back in the FFT or during its
+  readout gives no pair, while one discarded from the cell buffer has
+  already been read out whole and measured like any other. The take-back
+  stays in force for a symbol until the next window with the same symbol
+  index and bank begins, so a later symbol is never taken for it.
 
 Whatever the decode, the windows taken back never reach the output. A window
 behind ``P`` escapes only when the de-interleaver has begun its output at the
