@@ -721,8 +721,9 @@ behind ``P`` escapes only when the de-interleaver has begun its output at the
 report. That output begins at the earliest once the window is transformed and
 read out, and then only for a symbol that is flushed (the last of its frame,
 FDI.INDEPENDENT set, or tracking ended) or whose successor's readout has
-begun. The transform and the readout take about 3,200 cycles at 1K and 6,700
-cycles at 2K, which is 460 and 960 samples at one sample per 7 cycles. These
+begun. The transform and the readout take about 3,100 cycles at 1K and 6,600
+cycles at 2K (the transform alone 1,374 and 3,184), which is 450 and 950
+samples at one sample per 7 cycles. These
 windows can therefore escape, with FDI.INDEPENDENT at 0 and the output not
 stalled:
 
@@ -732,13 +733,13 @@ stalled:
    * - Size, guard
      - Windows behind ``P`` that can escape
    * - 1K, GI 1/128
-     - A window ending at most about 2,230 samples after ``P`` that is the
-       last of its frame, or whose successor ends at most about 2,480 samples
+     - A window ending at most about 2,240 samples after ``P`` that is the
+       last of its frame, or whose successor ends at most about 2,490 samples
        after ``P``, so at most three windows.
    * - 2K, GI 1/128
-     - The window that contains ``P``, when it ends at most about 1,730
+     - The window that contains ``P``, when it ends at most about 1,740
        samples after ``P`` and is the last of its frame, or ends at most about
-       150 samples after ``P``.
+       170 samples after ``P``.
    * - 4K
      - The window that contains ``P``, when it is the last of its frame and
        ends at most about 800 samples after ``P``.
@@ -750,7 +751,7 @@ strong preamble 3,000 samples early has three windows behind it, the last
 three of the frame, ending about 933, 1,965 and 2,997 samples after ``P``. The
 third completes after the report and is held, then discarded at the decode.
 The second is taken back, since its successor has not been read out at the
-report. The first escapes when the report comes more than about 2,180 samples
+report. The first escapes when the report comes more than about 2,160 samples
 after ``P`` (once the second window's readout has begun), and is taken back
 otherwise. At 8K the window that contains ``P`` is held, or with a backoff of more
 than about 280 samples taken back before its readout, and no cell of the old
