@@ -288,7 +288,10 @@ known issues.
      - ``unit_sync`` (every window read out, warm or not, is tagged;
        ``warm_bank_busy_1k``: a warm frame's adoption waits for its bank and
        its warm windows completed before it are unread); ``unit_fdi`` (a warm
-       symbol ends its bank's use at its last carrier)
+       symbol ends its bank's use at its last carrier). With one symbol a
+       frame at 1K the only window of a warm frame always completes before
+       the frame's verdict and is unread, so the case cannot be made at the
+       ports in that configuration
    * - DR-23
      - 1K, GI 1/128. A false detection 40 samples early takes the capture, the
        real preamble finds the banks busy, and the false one, decoded weak
