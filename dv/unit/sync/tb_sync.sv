@@ -71,6 +71,7 @@ module tb_sync;
     int      early;             // END_MISS: the ending preamble this many samples early, not late
     int      far_false_frame;   // a detection this many samples ahead of this frame's
     int      far_false_lead;    // preamble takes the capture and decodes weak
+    bit      far_false_silent;  // its decode never comes
   } scenario_t;
 
   // CLOCK, RESET, DUT
@@ -313,9 +314,13 @@ module tb_sync;
       end
       if (k == sc.far_false_frame) begin
         false_pre_at[start-sc.far_false_lead+PRE_LEN+PRE_LAT] = start - sc.far_false_lead;
-        false_sig_at[start-sc.far_false_lead+PRE_LEN+PRE_LAT+sc.sig_lat] = start - sc.far_false_lead;
         mh_from  = start - sc.far_false_lead + PRE_LEN + PRE_LAT;
-        mh_until = mh_from + sc.sig_lat;
+        if (sc.far_false_silent) begin
+          mh_until = start - sc.far_false_lead + decode_due(lg);
+        end else begin
+          false_sig_at[mh_from+sc.sig_lat] = start - sc.far_false_lead;
+          mh_until = mh_from + sc.sig_lat;
+        end
       end
       if (false_early(k)) begin
         false_pre_at[start-40+PRE_LEN+PRE_LAT] = start - 40;
@@ -1148,6 +1153,7 @@ module tb_sync;
     s.early            = 0;
     s.far_false_frame  = -1;
     s.far_false_lead   = 0;
+    s.far_false_silent = 0;
     return s;
   endfunction
 
@@ -1426,6 +1432,11 @@ module tb_sync;
     s.frames          = 10;
     s.far_false_frame = 7;
     s.far_false_lead  = 3000;
+    run_scenario(s);
+
+    // the same detection with no decode: the hold ends at its deadline
+    s.name             = "far_false_silent_1k";
+    s.far_false_silent = 1;
     run_scenario(s);
 
     $display("tb_sync: %0d checks, %0d errors", checks, errors);
