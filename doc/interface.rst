@@ -222,11 +222,19 @@ Offsets and the words sent to the front end
 The front end resamples and derotates the input. Output sample ``n`` of the
 front end is the input interpolated at time ``n * (1 + rate * 2^-32)``, where
 ``rate`` is the signed 24-bit rate word. It is then multiplied by
-``exp(-j*2*pi*phi_n)``, where ``phi`` advances by ``freq * 2^-32`` each output
-sample and the phase word (``* 2^-16`` turns) is added. A positive frequency
-word removes a positive carrier offset. One carrier of a 1K symbol is
-``2^22`` in the frequency word. A positive rate word is a receiver clock faster
-than the transmitter's.
+``5/16 * exp(-j*2*pi*phi_n)``, where ``phi`` advances by ``freq * 2^-32`` each
+output sample and the phase word (``* 2^-16`` turns) is added. A positive
+frequency word removes a positive carrier offset. One carrier of a 1K symbol
+is ``2^22`` in the frequency word. A positive rate word is a receiver clock
+faster than the transmitter's.
+
+The fixed gain of 5/16 leaves room for every rotation of every 12-bit input,
+whose magnitude reaches 2,048 times sqrt(2), and for the interpolator's
+overshoot, whose largest sum of tap magnitudes is 2.15 (half way between two
+input samples). No output sample is clipped, and neither part exceeds 1,944
+in magnitude. The output keeps the 12-bit format, so the preamble correlator
+and capture, the guard correlator, the FFT and everything after it work at
+5/16 of the input's scale.
 
 Every acquisition estimate is added to the current word (the preamble's coarse
 fractional offset and its integer offset, the guard correlator's fractional
@@ -1141,9 +1149,10 @@ order they were received.
      - High on ``q = Cd - 1``
 
 ``H`` is the channel estimate of the cell's carrier, as the ratio of the
-received FFT bin (an unnormalized DFT of the 12-bit input samples, in
-integer units) to the transmitted cell value. The equalized cell is the
-received bin divided by ``H``. CSI_SHIFT is a field of register CHEST.
+received FFT bin (an unnormalized DFT of the front end's output samples, in
+their integer units, so 5/16 of the DFT of the input) to the transmitted cell
+value. The equalized cell is the received bin divided by ``H``. CSI_SHIFT is
+a field of register CHEST.
 
 Channel estimation
 ~~~~~~~~~~~~~~~~~~
@@ -1352,10 +1361,11 @@ Register map
      - 0x0040300A
      - [4:0] forgetting shift; [15:8] threshold factor x 16; [31:16] floor
        of the detection metric (the sum of the two branch magnitudes over
-       16). The threshold is the larger of the floor and the factor times the
-       forgotten mean of the metric; a preamble starts when the metric
-       exceeds it and each branch magnitude over 16 exceeds half of it
-       (Acquisition and tracking gives the shortest rise kept).
+       16, each branch a running sum of products of two front-end samples
+       divided by 128). The threshold is the larger of the floor and the
+       factor times the forgotten mean of the metric; a preamble starts when
+       the metric exceeds it and each branch magnitude over 16 exceeds half of
+       it (Acquisition and tracking gives the shortest rise kept).
    * - 0x05C
      - SIG
      - RW
@@ -1816,7 +1826,8 @@ the unit testbenches use them.
    * - Item
      - Format
    * - Sample after the front end
-     - 12-bit I and Q, signed, same scale as the input
+     - 12-bit I and Q, signed, 5/16 of the input's scale, each at most
+       1,944 in magnitude
    * - Sample index
      - 32 bits, free running, one per front-end output sample
    * - FFT word

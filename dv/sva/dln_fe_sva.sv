@@ -1,4 +1,4 @@
-// Bound checker of dln_fe: input drops, output spacing and index order.
+// Bound checker of dln_fe: input drops, output spacing, index order and headroom.
 module dln_fe_sva (
     input logic        clk,
     input logic        rst_n,
@@ -11,8 +11,42 @@ module dln_fe_sva (
     input logic [ 3:0] pending,
     input logic        fe_valid,
     input logic [31:0] fe_index,
-    input logic        fe_ovf
+    input logic        fe_ovf,
+    input logic        rot_start,
+    input logic [17:0] interp_i,
+    input logic [17:0] interp_q,
+    input logic        out_take,
+    input logic [15:0] rot_x,
+    input logic [15:0] rot_y
 );
+
+  // HEADROOM
+  // The gain stage takes interp * 5 / 8 (3 to 4 fractional bits) into 16 bits, and the output
+  // rounds away 4 bits into 12. Neither may saturate for any input.
+  function automatic logic gain_fits(input logic [17:0] value);
+    longint scaled;
+    scaled = (longint'($signed(value)) * 5 + 4) >>> 3;
+    return (scaled <= 32767) && (scaled >= -32768);
+  endfunction
+
+  function automatic logic output_fits(input logic [15:0] value);
+    return ($signed(value) <= 16'sd32759) && ($signed(value) >= -16'sd32760);
+  endfunction
+
+  wire gain_ok = gain_fits(interp_i) && gain_fits(interp_q);
+  wire output_ok = output_fits(rot_x) && output_fits(rot_y);
+
+  property p_gain_unsaturated;
+    @(posedge clk) disable iff (!rst_n) rot_start |-> gain_ok;
+  endproperty
+  a_gain_unsaturated :
+  assert property (p_gain_unsaturated);
+
+  property p_output_unclipped;
+    @(posedge clk) disable iff (!rst_n) out_take |-> output_ok;
+  endproperty
+  a_output_unclipped :
+  assert property (p_output_unclipped);
 
   // INPUT FIFO
   // A sample that finds the FIFO full is flagged in the next cycle, and only such a sample.
@@ -89,5 +123,11 @@ bind dln_fe dln_fe_sva u_fe_sva (
     .pending       (fe_pending_q),
     .fe_valid      (fe_valid),
     .fe_index      (fe_index),
-    .fe_ovf        (fe_ovf)
+    .fe_ovf        (fe_ovf),
+    .rot_start     (fe_phase_sr_q[8]),
+    .interp_i      (fe_t_i_q),
+    .interp_q      (fe_t_q_q),
+    .out_take      (fe_out_take),
+    .rot_x         (fe_rot_x),
+    .rot_y         (fe_rot_y)
 );

@@ -1390,7 +1390,7 @@ class dln_env;
     // CSI scale and the reference receiver
     foreach (tx.frame_cfg[i]) begin
       dln_cfg c = tx.frame_cfg[i];
-      real mean_h2 = (real'(c.n) * base.level_rms) ** 2 / tx.symbol_power(c);
+      real mean_h2 = (real'(c.n) * base.level_rms * FE_GAIN) ** 2 / tx.symbol_power(c);
       c.csi_shift = int'($floor($ln(mean_h2) / $ln(2.0))) - 6;
       if (c.csi_shift < 0) c.csi_shift = 0;
       if (c.csi_shift > 63) c.csi_shift = 63;

@@ -2,6 +2,7 @@
 
 // CONSTANTS
 localparam real PI = 3.14159265358979323846;
+localparam real FE_GAIN = 5.0 / 16.0;  // front end's output against its input
 
 // carrier types
 localparam int CT_DATA = 0;
@@ -727,7 +728,7 @@ class dln_sym;
   real v_re[], v_im[];  // transmitted cells, output order
   real m_re[], m_im[];  // reference receiver, output order
   real sig2[];  // noise variance per output cell, unit-cell scale
-  real h2[];  // reference receiver |H|^2 in input units
+  real h2[];  // reference receiver |H|^2 at the front end's output
   int dpos[];  // carrier of data cell p
   int h[];  // interleaver sequence
 endclass
@@ -1259,7 +1260,7 @@ class dln_rx;
       // The port saturates the cell, so a cell in a deep notch is compared as the port carries it.
       sym.m_re[q] = port_cell(sym.m_re[q]);
       sym.m_im[q] = port_cell(sym.m_im[q]);
-      sym.h2[q] = den;
+      sym.h2[q] = den * FE_GAIN * FE_GAIN;
       ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
       den = gain * gain * (chr * chr + chi * chi);
       if (den < 1e-30) den = 1e-30;

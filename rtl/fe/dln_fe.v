@@ -21,17 +21,22 @@ module dln_fe (
   // shared include files define more than this unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "dln_defs.vh"
+  `include "dln_fe_farrow_coef.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer FIFO_DEPTH = 4;
-  localparam integer C_W = 18;  // branch outputs and Horner terms, 3 fractional bits
+  localparam integer C_W = 18;  // branch outputs and Horner terms
+  localparam integer C_FRAC = 3;
   localparam integer NU_W = 18;  // nu = mu - 1/2, 18 fractional bits
   localparam integer PROD_W = C_W + NU_W;
   localparam integer ROT_W = 16;
+  localparam integer ROT_FRAC = 4;  // rotator and output, 4 fractional bits
+  localparam integer GAIN_W = C_W + 3;
+  localparam integer GAIN_DROP = FE_GAIN_SHIFT + C_FRAC - ROT_FRAC;
+  localparam signed [GAIN_W-1:0] GAIN_NUM = FE_GAIN_NUM[GAIN_W-1:0];
   localparam integer ROT_ITER = 14;
   localparam integer ROT_PER_STAGE = 3;
   localparam integer ROT_LAT = (ROT_ITER + ROT_PER_STAGE - 1) / ROT_PER_STAGE + 2;
-  localparam integer OUT_FRAC = 3;
   localparam [3:0] FILL_TAPS = 4'd9;  // window fill before output 0, which sits on input 0
   localparam [2:0] SLOT_GAP = 3'd5;  // launches at least 6 cycles apart
   localparam integer PHASES = 8;
@@ -252,20 +257,31 @@ module dln_fe (
     end
   end
 
-  // DEROTATION
-  function signed [ROT_W-1:0] narrow;
+  // FIXED GAIN
+  // Any rotation of a 12-bit input can grow a component by sqrt(2), and the interpolator by
+  // its tap magnitude sum. The gain keeps the worst case of both inside 12 bits, so nothing
+  // after it clips. The coefficient script checks the bound.
+  function signed [ROT_W-1:0] scale_gain;
     input signed [C_W-1:0] value;
+    reg signed [GAIN_W-1:0] product;
+    reg signed [GAIN_W-1:0] rounded;
     begin
-      if (value > $signed({{(C_W - ROT_W + 1) {1'b0}}, {(ROT_W - 1) {1'b1}}})) begin
-        narrow = {1'b0, {(ROT_W - 1) {1'b1}}};
-      end else if (value < $signed({{(C_W - ROT_W + 1) {1'b1}}, {(ROT_W - 1) {1'b0}}})) begin
-        narrow = {1'b1, {(ROT_W - 1) {1'b0}}};
+      product = $signed({{(GAIN_W - C_W) {value[C_W-1]}}, value}) * GAIN_NUM;
+      rounded = (product + $signed({{(GAIN_W - 1) {1'b0}}, 1'b1} << (GAIN_DROP - 1))) >>> GAIN_DROP;
+      if (rounded > $signed({{(GAIN_W - ROT_W + 1) {1'b0}}, {(ROT_W - 1) {1'b1}}})) begin
+        scale_gain = {1'b0, {(ROT_W - 1) {1'b1}}};
+      end else if (rounded < $signed({{(GAIN_W - ROT_W + 1) {1'b1}}, {(ROT_W - 1) {1'b0}}})) begin
+        scale_gain = {1'b1, {(ROT_W - 1) {1'b0}}};
       end else begin
-        narrow = value[ROT_W-1:0];
+        scale_gain = rounded[ROT_W-1:0];
       end
     end
   endfunction
 
+  wire signed [      ROT_W-1:0] fe_gain_i = scale_gain(fe_t_i_q);
+  wire signed [      ROT_W-1:0] fe_gain_q = scale_gain(fe_t_q_q);
+
+  // DEROTATION
   wire                          fe_rot_valid;
   wire signed [      ROT_W-1:0] fe_rot_x;
   wire signed [      ROT_W-1:0] fe_rot_y;
@@ -284,8 +300,8 @@ module dln_fe (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (fe_phase_sr_q[8]),
-      .in_x     (narrow(fe_t_i_q)),
-      .in_y     (narrow(fe_t_q_q)),
+      .in_x     (fe_gain_i),
+      .in_y     (fe_gain_q),
       .in_angle (fe_angle_s2),
       .out_valid(fe_rot_valid),
       .out_x    (fe_rot_x),
@@ -311,7 +327,8 @@ module dln_fe (
     input signed [ROT_W-1:0] value;
     reg signed [ROT_W:0] rounded;
     begin
-      rounded = ($signed({value[ROT_W-1], value}) + $signed(17'sd4)) >>> OUT_FRAC;
+      rounded = ($signed({value[ROT_W-1], value}) + $signed(17'sd1 <<< (ROT_FRAC - 1))) >>>
+          ROT_FRAC;
       if (rounded > $signed(17'sd2047)) begin
         round_out = 12'h7FF;
       end else if (rounded < -$signed(17'sd2048)) begin

@@ -20,7 +20,10 @@ module dln_fe_farrow #(
     output reg signed  [     C_W-1:0] c3_q
 );
 
+  // the front-end gain in the same file is applied by dln_fe
+  /* verilator lint_off UNUSEDPARAM */
   `include "dln_fe_farrow_coef.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TAPS = 16;
   localparam integer PAIRS = TAPS / 2;

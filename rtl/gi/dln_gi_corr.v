@@ -62,7 +62,7 @@ module dln_gi_corr #(
   localparam integer HALF_W = MAG_W + 1;
   localparam integer AVG_W = HALF_W + 18;
   localparam integer LEVEL_W = HALF_W + 2;
-  localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd32;
+  localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd3;
   localparam [2:0] BELOW_LAST = 3'd3;  // four samples below close a region
   localparam [14:0] LONG_WINDOW = 15'd32;
   localparam [14:0] BROAD_WINDOW = 15'd2048;

@@ -41,7 +41,7 @@ module dln_pre (
   localparam integer SW = DLN_SAMPLE_W;
   localparam integer CW = DLN_CPLX_W;
   localparam integer PROD_W = 2 * SW + 1;
-  localparam integer PROD_SHIFT = 10;  // stored products keep 12 bits after this shift
+  localparam integer PROD_SHIFT = 7;  // stored products keep 12 bits after this shift
   localparam integer ACC_W = 24;  // running sums of up to 1024 stored products
   localparam integer ANGLE_W = 16;
   localparam integer ROT_ITER = 12;

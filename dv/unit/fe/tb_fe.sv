@@ -1,13 +1,19 @@
-// Front end against a real-arithmetic model: resampling, derotation and input drops
+// Front end against a real-arithmetic model: resampling, derotation, headroom and input drops
 module tb_fe;
+
+  // branch coefficients of the interpolator, for the headroom model
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dln_fe_farrow_coef.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam real TWO_PI = 6.283185307179586;
   localparam real TWO_32 = 4294967296.0;
   localparam integer TONES = 12;
   localparam real TONE_AMP = 120.0;
+  localparam real FE_GAIN = 5.0 / 16.0;  // output scale against the input
   localparam real MER_MIN_DB = 40.0;  // pass threshold of every resampling segment
   localparam integer SKIP = 16;  // outputs that still see the zero window after a reset
-  localparam integer WATCHDOG = 2_000_000;
+  localparam integer WATCHDOG = 3_000_000;
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -94,8 +100,8 @@ module tb_fe;
       tone_value(t, re, im);
       turns  = real'(model_phi) / TWO_32 + real'(model_phase) / 65536.0;
       angle  = -TWO_PI * turns;
-      ref_re = re * $cos(angle) - im * $sin(angle);
-      ref_im = re * $sin(angle) + im * $cos(angle);
+      ref_re = FE_GAIN * (re * $cos(angle) - im * $sin(angle));
+      ref_im = FE_GAIN * (re * $sin(angle) + im * $cos(angle));
       got_re = real'($signed(fe_i));
       got_im = real'($signed(fe_q));
       if (skip_left > 0) begin
@@ -142,14 +148,36 @@ module tb_fe;
     end
   endtask
 
-  // away from a block edge every output sits at its block's rail, never wrapped around
+  // away from a block edge every output sits near its block's level times the gain, never
+  // wrapped around
+  localparam integer STEP_LOW = 600;
+  localparam integer STEP_HIGH = 680;
+
   always @(posedge clk) begin
     if (fe_valid && step_mode) begin
       if (step_out % 64 >= 10 && step_out % 64 < 54) begin
         if ((step_out / 64) % 2 == 0) begin
-          if ($signed(fe_i) < 2000 || $signed(fe_q) > -2000) step_errors++;
+          if ($signed(
+                  fe_i
+              ) < STEP_LOW || $signed(
+                  fe_i
+              ) > STEP_HIGH || $signed(
+                  fe_q
+              ) > -STEP_LOW || $signed(
+                  fe_q
+              ) < -STEP_HIGH)
+            step_errors++;
         end else begin
-          if ($signed(fe_i) > -2000 || $signed(fe_q) < 2000) step_errors++;
+          if ($signed(
+                  fe_i
+              ) > -STEP_LOW || $signed(
+                  fe_i
+              ) < -STEP_HIGH || $signed(
+                  fe_q
+              ) < STEP_LOW || $signed(
+                  fe_q
+              ) > STEP_HIGH)
+            step_errors++;
         end
       end
       step_out++;
@@ -200,10 +228,164 @@ module tb_fe;
     end
   endtask
 
+  // HEADROOM
+  // Full-scale corners in patterns that meet the interpolator's largest tap sum, at rates
+  // that sweep the delay and frequency words that turn through every phase. Each output is
+  // compared with the coefficients' interpolation in real arithmetic, rotated and scaled by
+  // the gain. No output may clip, and the largest expected component must come near full
+  // scale, or the patterns missed the worst case.
+  localparam real HEAD_TOL = 1.25;  // rounding and rotator error, output units
+  localparam real HEAD_REACH = 1800.0;
+  localparam integer PAT_FLIP = 0;  // alternating signs, reversed every 16 samples
+  localparam integer PAT_RANDOM = 1;  // a random corner in every sample
+
+  real coef[4][8];
+
+  function automatic integer branch_coef(input int p, input int m);
+    integer table_row[4][8];
+    table_row = '{
+        '{FE_H0_0, FE_H0_1, FE_H0_2, FE_H0_3, FE_H0_4, FE_H0_5, FE_H0_6, FE_H0_7},
+        '{FE_H1_0, FE_H1_1, FE_H1_2, FE_H1_3, FE_H1_4, FE_H1_5, FE_H1_6, FE_H1_7},
+        '{FE_H2_0, FE_H2_1, FE_H2_2, FE_H2_3, FE_H2_4, FE_H2_5, FE_H2_6, FE_H2_7},
+        '{FE_H3_0, FE_H3_1, FE_H3_2, FE_H3_3, FE_H3_4, FE_H3_5, FE_H3_6, FE_H3_7}
+    };
+    return table_row[p][m];
+  endfunction
+  real    head_in_re     [$];
+  real    head_in_im     [$];
+  bit     head_on = 1'b0;
+  integer head_errors;
+  integer head_clips;
+  integer head_outputs;
+  real    head_worst_err;
+  real    head_peak;
+
+  function automatic real head_sample(input int k, input bit imag);
+    if (k < 0 || k >= head_in_re.size()) return 0.0;
+    return imag ? head_in_im[k] : head_in_re[k];
+  endfunction
+
+  // output n of the segment: the window around floor(t) at delay nu, as the branches see it
+  function automatic void head_interp(input longint unsigned n, input longint rate, output real re,
+                                      output real im);
+    longint t_fixed;
+    longint k0;
+    longint unsigned frac;
+    real nu, even, odd;
+    t_fixed = longint'(n) * 64'sd4294967296 + longint'(n) * rate;
+    k0 = t_fixed >>> 32;
+    frac = t_fixed & 64'hFFFF_FFFF;
+    nu = (real'(frac >> 14) - 131072.0) / 262144.0;
+    re = 0.0;
+    im = 0.0;
+    for (int m = 0; m < 8; m++) begin
+      even = coef[0][m] + nu * nu * coef[2][m];
+      odd  = nu * coef[1][m] + nu * nu * nu * coef[3][m];
+      re += (even + odd) * head_sample(
+          int'(k0) + 1 + m, 1'b0
+      ) + (even - odd) * head_sample(
+          int'(k0) - m, 1'b0
+      );
+      im += (even + odd) * head_sample(
+          int'(k0) + 1 + m, 1'b1
+      ) + (even - odd) * head_sample(
+          int'(k0) - m, 1'b1
+      );
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (fe_valid && head_on) begin
+      real re, im, angle, turns, exp_re, exp_im, err;
+      head_interp(out_count, model_rate, re, im);
+      turns  = real'(model_phi) / TWO_32 + real'(model_phase) / 65536.0;
+      angle  = -TWO_PI * turns;
+      exp_re = FE_GAIN * (re * $cos(angle) - im * $sin(angle));
+      exp_im = FE_GAIN * (re * $sin(angle) + im * $cos(angle));
+      if (exp_re > head_peak) head_peak = exp_re;
+      if (-exp_re > head_peak) head_peak = -exp_re;
+      if (exp_im > head_peak) head_peak = exp_im;
+      if (-exp_im > head_peak) head_peak = -exp_im;
+      err = abs_real(real'($signed(fe_i)) - exp_re);
+      if (abs_real(real'($signed(fe_q)) - exp_im) > err)
+        err = abs_real(real'($signed(fe_q)) - exp_im);
+      if (err > head_worst_err) head_worst_err = err;
+      if (err > HEAD_TOL) begin
+        if (head_errors < 5) begin
+          $display("headroom: output %0d is (%0d, %0d), expected (%0.2f, %0.2f)", out_count,
+                   $signed(fe_i), $signed(fe_q), exp_re, exp_im);
+        end
+        head_errors++;
+      end
+      if (fe_i == 12'h7FF || fe_i == 12'h800 || fe_q == 12'h7FF || fe_q == 12'h800) head_clips++;
+      head_outputs++;
+      out_count++;
+      model_phi = (model_phi + model_freq) & 64'hFFFF_FFFF;
+    end
+  end
+
+  function automatic real abs_real(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real corner(input int sign);
+    return (sign > 0) ? 2047.0 : -2048.0;
+  endfunction
+
+  task automatic send_headroom(input int pattern, input integer length);
+    int block_sign;
+    int corner_i;
+    int corner_q;
+    int sign;
+    block_sign = 1;
+    corner_i   = 1;
+    corner_q   = 1;
+    for (int s = 0; s < length; s++) begin
+      real re, im;
+      if (pattern == PAT_FLIP) begin
+        if (s % 16 == 0) begin
+          block_sign = -block_sign;
+          if ($urandom_range(0, 3) == 0) begin
+            corner_i = ($urandom_range(0, 1) == 1) ? 1 : -1;
+            corner_q = ($urandom_range(0, 1) == 1) ? 1 : -1;
+          end
+        end
+        sign = ((s % 2) == 0) ? block_sign : -block_sign;
+        re   = corner(sign * corner_i);
+        im   = corner(sign * corner_q);
+      end else begin
+        re = corner(($urandom_range(0, 1) == 1) ? 1 : -1);
+        im = corner(($urandom_range(0, 1) == 1) ? 1 : -1);
+      end
+      head_in_re.push_back(re);
+      head_in_im.push_back(im);
+      in_i     <= 12'($rtoi(re));
+      in_q     <= 12'($rtoi(im));
+      in_valid <= 1'b1;
+      @(posedge clk);
+      in_valid <= 1'b0;
+      in_count++;
+      repeat ($urandom_range(7, 5)) @(posedge clk);
+    end
+  endtask
+
+  task automatic headroom_segment(input longint rate, input logic [31:0] freq,
+                                  input logic [15:0] phase, input int pattern);
+    start_segment(rate, freq, phase);
+    compare_on = 1'b0;
+    head_in_re.delete();
+    head_in_im.delete();
+    head_on = 1'b1;
+    send_headroom(pattern, 1536);
+    drain();
+    head_on = 1'b0;
+  endtask
+
   // FIFO OVERFLOW
   // The samples that were not flagged must come out in order. With no offset the filter
-  // is close to identity, so each output is compared with the accepted sample it stands on.
-  localparam integer TOL_IDENTITY = 40;
+  // is close to identity, so each output is compared with the accepted sample it stands on,
+  // times the gain.
+  localparam integer TOL_IDENTITY = 13;
   integer        ovf_count;
   integer        accepted;
   integer        burst_out;
@@ -221,8 +403,8 @@ module tb_fe;
     if (fe_valid) begin
       if (order_check) begin
         int di, dq;
-        di = $signed(fe_i) - $signed(kept[burst_out][11:0]);
-        dq = $signed(fe_q) - $signed(kept[burst_out][23:12]);
+        di = $signed(fe_i) - $rtoi(FE_GAIN * real'($signed(kept[burst_out][11:0])));
+        dq = $signed(fe_q) - $rtoi(FE_GAIN * real'($signed(kept[burst_out][23:12])));
         if (di > TOL_IDENTITY || di < -TOL_IDENTITY || dq > TOL_IDENTITY || dq < -TOL_IDENTITY) begin
           order_errors++;
         end
@@ -232,6 +414,12 @@ module tb_fe;
   end
 
   initial begin
+    for (int m = 0; m < 8; m++) begin
+      coef[0][m] = real'(branch_coef(0, m)) / real'(1 << FE_COEF_FRAC);
+      coef[1][m] = real'(branch_coef(1, m)) / real'(1 << FE_COEF_FRAC);
+      coef[2][m] = real'(branch_coef(2, m)) / real'(1 << FE_COEF_FRAC);
+      coef[3][m] = real'(branch_coef(3, m)) / real'(1 << FE_COEF_FRAC);
+    end
     for (int k = 0; k < TONES; k++) begin
       tone_freq[k] = -0.42 + 0.84 * real'(k) / real'(TONES - 1) +
           0.003 * real'($urandom_range(100)) / 100.0;
@@ -287,7 +475,7 @@ module tb_fe;
     tracking <= 1'b0;
     check_mer("words held until the update strobe");
 
-    // full-scale steps: the interpolator's overshoot saturates
+    // full-scale steps
     start_segment(214748, 32'h0, 16'h0);
     compare_on  = 1'b0;
     step_errors = 0;
@@ -296,9 +484,35 @@ module tb_fe;
     send_step(1024);
     drain();
     step_mode = 1'b0;
-    $display("full-scale steps: %0d outputs, %0d off their rail", step_out, step_errors);
+    $display("full-scale steps: %0d outputs, %0d off their level", step_out, step_errors);
     if (step_errors != 0 || step_out < 1000) begin
-      $error("full-scale steps: %0d outputs off their rail", step_errors);
+      $error("full-scale steps: %0d outputs off their level", step_errors);
+      errors++;
+    end
+
+    // every rotation of full-scale corners, at rates that sweep the delay
+    head_errors    = 0;
+    head_clips     = 0;
+    head_outputs   = 0;
+    head_worst_err = 0.0;
+    head_peak      = 0.0;
+    headroom_segment(8388607, 32'h0123_4567, 16'h0000, PAT_FLIP);
+    headroom_segment(-8388608, 32'hFEDC_BA99, 16'h2000, PAT_FLIP);
+    headroom_segment(4194304, 32'h0A00_0000, 16'h6000, PAT_FLIP);
+    headroom_segment(-3000001, 32'hF600_0000, 16'hA000, PAT_FLIP);
+    headroom_segment(6543210, 32'h3333_3333, 16'hE000, PAT_FLIP);
+    headroom_segment(214748, 32'h0050_0000, 16'h1000, PAT_FLIP);
+    headroom_segment(-214748, 32'h7000_0001, 16'h5000, PAT_RANDOM);
+    headroom_segment(8000000, 32'hC000_0000, 16'h9000, PAT_RANDOM);
+    $display(
+        "headroom: %0d outputs, largest expected component %0.1f, worst error %0.3f, %0d clipped, %0d off",
+        head_outputs, head_peak, head_worst_err, head_clips, head_errors);
+    if (head_errors != 0 || head_clips != 0) begin
+      $error("headroom: %0d outputs off the model, %0d clipped", head_errors, head_clips);
+      errors++;
+    end
+    if (head_peak < HEAD_REACH || head_outputs < 10000) begin
+      $error("headroom: the patterns reached only %0.1f in %0d outputs", head_peak, head_outputs);
       errors++;
     end
 
