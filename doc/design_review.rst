@@ -147,9 +147,9 @@ Findings of the second review
        number of measured pairs.
      - ``unit_trk`` (the loss count, passes); ``top_loop_dr13`` (a jump of
        0.86 carrier in a fade ends tracking, no wrong cell, and no symbol
-       windowed after the loss is output, but one P2 symbol after
-       re-acquisition misses the MER bound, because the front end clips one
-       derotated sample of it; see the known issues)
+       windowed after the loss is output; every symbol after re-acquisition
+       within 0.5 dB of the reference receiver since the front end's headroom
+       of DR-29, passes)
    * - DR-14
      - Long backpressure stalls the readout, so chest and trk see no pilots
        while the carrier drifts, and the first cells after the stall are
@@ -334,3 +334,46 @@ known issues.
      - minor
      - Renamed, and the row says measured preambles.
      - Specification (Register map)
+
+Findings of the review of the changes after the full-size runs
+--------------------------------------------------------------
+
+The full-size runs showed faults that changed the design. One reviewer read
+the requirements, the plan with its changes and the specification, and worked
+cases through the changes. Each change has a row here, with the run that
+showed the fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - 2K, the DR-13 run after re-acquisition. An input sample of magnitude
+       about 2,285 is derotated to a real part of 2,262, which the 12-bit
+       output clips to 2,047, and the P2 symbol of frame 18 is 0.9 dB under
+       the reference receiver where 0.5 dB is allowed. Any rotation of a
+       12-bit input can reach 2,896 in one part, and the interpolator's taps
+       add up to 2.15 half way between two samples, so the worst case from
+       the coefficients is 6,217.
+     - major
+     - A fixed gain of 5/16 (one shift and add, no multiplier) before the
+       derotator brings the worst case to 1,942.8, and the coefficient
+       script refuses a gain that does not fit. We chose the gain over a
+       wider sample because pre's delay line and capture banks, gi's delay
+       line in the FFT banks and the FFT's mantissas all hold fe's output,
+       and one more bit in them does not fit the small build's SRAM margin
+       of about 4 Kbit (the interpolator's overshoot would need a second
+       bit). pre divides its products by 128 instead of 1,024 and gi's level
+       floor moves from 32 to 3, so both keep their range of input levels.
+       The specification states the output scale, the products behind
+       PRE_THR and ``H`` at the new scale.
+     - ``unit_fe`` (full-scale corners at every rotation and a sweep of the
+       delay against the coefficients in real arithmetic: largest expected
+       part 1,942, no output clipped, passes); ``top_loop_dr13`` (the 84
+       symbols after re-acquisition within 0.23 dB of the reference receiver,
+       passes)

@@ -19,7 +19,13 @@ Unit tests
      - Rotation and vectoring against real arithmetic over random vectors
    * - ``unit_fe``
      - Resampling at plus and minus 50 ppm against an ideal resampler (MER),
-       derotation, word updates on the strobe in tracking, FIFO overflow
+       derotation, word updates on the strobe in tracking, FIFO overflow.
+       Headroom: full-scale corners in patterns that meet the interpolator's
+       largest tap sum, at eight rates and frequency words that sweep the
+       delay and turn through every phase, against the branch coefficients'
+       interpolation in real arithmetic with the gain of 5/16; every output
+       within 1.25 of it, none on a rail, and the largest expected part above
+       1,800
    * - ``unit_pre``
      - Detection index and coarse offset on noisy preambles, capture
        contents, busy captures, a plateau echo with one detection, resets in
