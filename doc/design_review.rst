@@ -149,7 +149,7 @@ Findings of the second review
        0.86 carrier in a fade ends tracking, no wrong cell, and no symbol
        windowed after the loss is output; every symbol after re-acquisition
        within 0.5 dB of the reference receiver since the front end's headroom
-       of DR-29, passes)
+       of DR-35, passes)
    * - DR-14
      - Long backpressure stalls the readout, so chest and trk see no pilots
        while the carrier drifts, and the first cells after the stall are
@@ -352,7 +352,7 @@ showed the fault.
      - Severity
      - Fix
      - Covered by
-   * - DR-29
+   * - DR-35
      - 2K, the DR-13 run after re-acquisition. An input sample of magnitude
        about 2,285 is derotated to a real part of 2,262, which the 12-bit
        output clips to 2,047, and the P2 symbol of frame 18 is 0.9 dB under
