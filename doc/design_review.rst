@@ -414,5 +414,5 @@ specification (FFT window).
      - ``unit_fe`` (full-scale corners at every rotation and a sweep of the
        delay against the coefficients in real arithmetic: largest expected
        part 1,942, no output clipped, passes); ``top_loop_dr13`` (the 84
-       symbols after re-acquisition within 0.23 dB of the reference receiver,
+       symbols after re-acquisition within 0.27 dB of the reference receiver,
        passes)
