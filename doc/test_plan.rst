@@ -19,7 +19,13 @@ Unit tests
      - Rotation and vectoring against real arithmetic over random vectors
    * - ``unit_fe``
      - Resampling at plus and minus 50 ppm against an ideal resampler (MER),
-       derotation, word updates on the strobe in tracking, FIFO overflow
+       derotation, word updates on the strobe in tracking, FIFO overflow.
+       Headroom: full-scale corners in patterns that meet the interpolator's
+       largest tap sum, at eight rates and frequency words that sweep the
+       delay and turn through every phase, against the branch coefficients'
+       interpolation in real arithmetic with the gain of 5/16; every output
+       within 1.25 of it, none on a rail, and the largest expected part above
+       1,800
    * - ``unit_pre``
      - Detection index and coarse offset on noisy preambles, capture
        contents, busy captures, a plateau echo with one detection, resets in
@@ -46,20 +52,41 @@ Unit tests
        frame without its preamble is confirmed at its miss deadline after
        the next frame has started (two symbols a frame at 1K and a tracking
        tolerance just short of overlapping windows), so two frames are held
-       at once and the test checks that it saw them
+       at once and the test checks that it saw them. Every window read out,
+       warm or not, is tagged in its bank, and a warm frame's adoption that
+       waits for its bank leaves its earlier warm windows unread
+       (``warm_bank_busy_1k``). At 1K, GI 1/128, a false detection 40
+       samples early on every frame, decoded weak with the real preamble
+       busy, moves no window (``false_early_1k``, DR-23). A preamble 3,000
+       samples early, decoded strong (``early_1k``) or weak
+       (``far_false_1k``), and the late and false peaks: the windows behind
+       it completed before its report are taken back, the later ones held
+       until its decode, and discarded when tracking ends (DR-30).
+       ``backoff_write`` and ``backoff_write_down`` write SYNC.BACKOFF in
+       mid-window in TRACK at 8K
+       (0 to 48, 96 to 8): each window must land on the timing less its own
+       offset and carry that offset in its descriptor (DR-25)
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
        SQNR and the worst bin against the error's spread, radix-2 pass,
        block floating point, preamble transform, fill, swap and abort, the
-       delay-line port with its data zero outside read results
+       delay-line port with its data zero outside read results, held symbols
+       under the miss hold and its discard, and symbols taken back before
+       their readout (made unread, untagged once unless held) and after it
+       (readout aborted without a drop), and every descriptor field but the
+       exponent carried from fill to work buffer
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
        check at the fill sample the specification gives (DR-14), the
        mark on the first symbol streamed after a P2 symbol dropped unread,
        and warm symbols read out whole, taken back or mismatched without a
-       drop or a count error
+       drop or a count error. Every streamed cell is checked against the
+       readout turn computed in real arithmetic from its bin and the
+       descriptor's window offset (within 2 LSB), with random offsets and
+       sizes and a directed run at 1K, 8K (K0 = 688) and 32K whose offset
+       changes from symbol to symbol (DR-31)
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts; the time
@@ -76,7 +103,8 @@ Unit tests
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
        on the twelve-tap channel at 1K, 8K and 32K with offsets across the
-       full range and window advances from 4 to 288 samples; each
+       full range and window advances from 4 to 288 samples, given only in
+       the searched buffer's descriptor (DR-32); each
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
        pairs held back by their quarter ratio (noise alone, loss threshold)
@@ -87,10 +115,12 @@ Unit tests
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
        symbols abandoned after a late readout taken at full rate under a
        stalled output (DR-14), and warm symbols taken at full rate under a
-       stalled output with no output, drop or symbol end
+       stalled output with no output or drop, each ending its bank's use at
+       its last carrier, the one taken back at pmap instead (DR-29)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
-       through a delayed port, banks, resets
+       through a delayed port, banks and their use counts (a symbol made
+       unread by fft ends its count once), resets
 
 Top-level tests
 ---------------

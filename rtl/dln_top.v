@@ -129,6 +129,10 @@ module dln_top #(
   wire                    sync_tag_bank;
   wire [             1:0] sync_open;
   wire [             1:0] sync_discard;
+  wire                    sync_miss_hold;
+  wire                    sync_miss_discard;
+  wire [             2:0] sync_take_valid;
+  wire [            38:0] sync_take_id;
   wire                    sync_frame;
   wire                    sync_pre_miss;
   wire [             2:0] sync_state;
@@ -136,7 +140,6 @@ module dln_top #(
   wire                    sync_lock_lost;
   wire [             2:0] sync_lock_cause;
   wire                    sync_stop;
-  wire [            14:0] sync_advance;
 
   // MER AND STATISTICS
   wire [            15:0] trk_mer;
@@ -154,6 +157,9 @@ module dln_top #(
   wire                    fft_drop;
   wire                    fft_tag;
   wire                    fft_tag_bank;
+  wire                    fft_untag;
+  wire                    fft_take;
+  wire                    pmap_drop_end;
 
   // INTEGER SEARCH PORTS
   wire                    trk_search_active;
@@ -177,7 +183,7 @@ module dln_top #(
   wire                    pm_first;
   wire                    pm_last;
   wire                    pm_abort;
-  wire [  DLN_DESC_W-1:0] pm_desc;
+  wire [DLN_DESC_STREAM_W-1:0] pm_desc;
   wire                    pmap_drop_sym;
   wire                    pmap_late;
   wire [            11:0] pmap_late_sym;
@@ -197,13 +203,13 @@ module dln_top #(
   wire                    ch_first;
   wire                    ch_last;
   wire                    ch_abort;
-  wire [  DLN_DESC_W-1:0] ch_desc;
+  wire [DLN_DESC_STREAM_W-1:0] ch_desc;
   wire                    ch_tap_valid;
   wire [            14:0] ch_tap_carrier;
   wire [            23:0] ch_tap_est;
   wire                    ch_tap_first;
   wire                    ch_tap_last;
-  wire [  DLN_DESC_W-1:0] ch_tap_desc;
+  wire [DLN_DESC_STREAM_W-1:0] ch_tap_desc;
   wire                    ch_tap_loop;
   wire                    chest_cfg_err;
 
@@ -259,7 +265,8 @@ module dln_top #(
       .sync_tag_bank   (sync_tag_bank),
       .fft_tag         (fft_tag),
       .fft_tag_bank    (fft_tag_bank),
-      .pmap_drop_sym   (pmap_drop_sym),
+      .fft_untag       (fft_untag),
+      .pmap_drop_end   (pmap_drop_end),
       .pmap_drop_bank  (pmap_drop_bank),
       .pmap_drop_held  (pmap_drop_held),
       .fdi_end         (fdi_end),
@@ -486,14 +493,17 @@ module dln_top #(
       .sync_tag_bank  (sync_tag_bank),
       .sync_open      (sync_open),
       .sync_discard   (sync_discard),
+      .sync_miss_hold (sync_miss_hold),
+      .sync_miss_discard(sync_miss_discard),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .sync_frame     (sync_frame),
       .sync_pre_miss  (sync_pre_miss),
       .sync_state     (sync_state),
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
       .sync_lock_cause(sync_lock_cause),
-      .sync_stop      (sync_stop),
-      .sync_advance   (sync_advance)
+      .sync_stop      (sync_stop)
   );
 
   dln_fft #(
@@ -510,6 +520,10 @@ module dln_top #(
       .sync_fill_desc (sync_fill_desc),
       .sync_open      (sync_open),
       .sync_discard   (sync_discard),
+      .sync_miss_hold (sync_miss_hold),
+      .sync_miss_discard(sync_miss_discard),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -534,7 +548,9 @@ module dln_top #(
       .work_done      (pmap_work_done | trk_work_done),
       .fft_drop       (fft_drop),
       .fft_tag        (fft_tag),
-      .fft_tag_bank   (fft_tag_bank)
+      .fft_tag_bank   (fft_tag_bank),
+      .fft_untag      (fft_untag),
+      .fft_take       (fft_take)
   );
 
   dln_pmap #(
@@ -555,6 +571,7 @@ module dln_top #(
       .fft_work_desc    (fft_work_desc),
       .fft_work_abort   (fft_work_abort),
       .fft_drop         (fft_drop),
+      .fft_take         (fft_take),
       .fft_rd_en        (fft_rd_en),
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
@@ -581,6 +598,7 @@ module dln_top #(
       .pmap_late        (pmap_late),
       .pmap_late_sym    (pmap_late_sym),
       .pmap_drop_sym    (pmap_drop_sym),
+      .pmap_drop_end    (pmap_drop_end),
       .pmap_drop_cells  (pmap_drop_cells),
       .pmap_drop_bank   (pmap_drop_bank),
       .pmap_drop_held   (pmap_drop_held),
@@ -647,7 +665,6 @@ module dln_top #(
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),
       .sync_tracking    (sync_tracking),
-      .sync_advance     (sync_advance),
       .fft_work_valid   (fft_work_valid),
       .fft_work_desc    (fft_work_desc),
       .fft_rd_data      (fft_rd_data),
@@ -697,6 +714,8 @@ module dln_top #(
       .pmap_late_sym  (pmap_late_sym),
       .pmap_drop_sym  (pmap_drop_sym),
       .pmap_drop_cells(pmap_drop_cells),
+      .sync_take_valid(sync_take_valid),
+      .sync_take_id   (sync_take_id),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),

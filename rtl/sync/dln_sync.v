@@ -43,7 +43,7 @@ module dln_sync #(
     output wire [14:0] sync_fill_addr,
     output wire [23:0] sync_fill_data,
     output wire        sync_fill_done,
-    output wire [31:0] sync_fill_desc,
+    output wire [47:0] sync_fill_desc,
 
     // STATUS AND STROBES
     output wire        sync_tracking,
@@ -56,14 +56,17 @@ module dln_sync #(
     output wire        sync_tag_bank,
     output wire [ 1:0] sync_open,
     output wire [ 1:0] sync_discard,
+    output wire        sync_miss_hold,
+    output wire        sync_miss_discard,
+    output wire [ 2:0] sync_take_valid,
+    output wire [38:0] sync_take_id,
     output wire        sync_frame,
     output wire        sync_pre_miss,
     output wire [ 2:0] sync_state,
     output wire        sync_lock,
     output wire        sync_lock_lost,
     output wire [ 2:0] sync_lock_cause,
-    output wire        sync_stop,
-    output wire [14:0] sync_advance
+    output wire        sync_stop
 );
 
   `include "dln_defs.vh"
@@ -98,7 +101,8 @@ module dln_sync #(
   // of the timing, because the preamble timing lands a few samples after the
   // first path on echo channels.
   reg  [LEN_W-1:0] geo_n_q;  // N
-  reg  [LEN_W-1:0] geo_b_q;  // advance plus backoff, at most G
+  reg  [LEN_W-1:0] geo_b_req_q;  // advance plus backoff, at most G, as written
+  reg  [LEN_W-1:0] geo_b_q;  // the same, in use by the grid
   reg  [LEN_W-1:0] geo_step_q;  // N + G
   reg  [LEN_W-1:0] geo_frame_step_q;  // N + G + preamble
   reg  [LEN_W-1:0] geo_pre_to_win_q;  // preamble + G - backoff
@@ -124,12 +128,9 @@ module dln_sync #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       geo_n_q          <= {LEN_W{1'b0}};
-      geo_b_q          <= {LEN_W{1'b0}};
+      geo_b_req_q      <= {LEN_W{1'b0}};
       geo_step_q       <= {LEN_W{1'b0}};
       geo_frame_step_q <= {LEN_W{1'b0}};
-      geo_pre_to_win_q <= {LEN_W{1'b0}};
-      geo_end_q        <= {LEN_W{1'b0}};
-      geo_lead_q       <= {LEN_W{1'b0}};
       geo_capture_q    <= {LEN_W{1'b0}};
       geo_nsym_q       <= 12'd0;
       geo_np2_q        <= 4'd0;
@@ -137,13 +138,9 @@ module dln_sync #(
       geo_known_q      <= 3'd0;
     end else begin
       geo_n_q <= fft_len;
-      geo_b_q <= backoff_len;
+      geo_b_req_q <= backoff_len;
       geo_step_q <= fft_len + guard_len;
       geo_frame_step_q <= fft_len + guard_len + PRE_LEN[LEN_W-1:0];
-      geo_pre_to_win_q <= PRE_LEN[LEN_W-1:0] + guard_len - backoff_len;
-      geo_end_q <= backoff_len + fft_len;
-      geo_lead_q       <= (guard_len > backoff_len) ? (guard_len - backoff_len) :
-          {{(LEN_W - 1) {1'b0}}, 1'b1};
       geo_capture_q <= fft_len >> 3;
       geo_nsym_q <= gi_nsym;
       geo_np2_q <= np2_field;
@@ -202,6 +199,26 @@ module dln_sync #(
   wire sym_last = ({1'b0, grd_sym_q} + 13'd1) >= {1'b0, geo_nsym_q};
   wire grd_new_frame = grd_advance & sym_last;
   wire grd_start = ~grd_run_q & ~trk_on_q & acq_fresh_q & (geo_known_q == KNOWN_ALL);
+
+  // WINDOW OFFSET
+  // A running grid takes a new offset only where it places the next window,
+  // which moves by the change so that the timing does not.
+  wire [LEN_W-1:0] b_next = (~grd_run_q | grd_advance) ? geo_b_req_q : geo_b_q;
+  wire [LEN_W-1:0] b_move = geo_b_q - geo_b_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      geo_b_q          <= {LEN_W{1'b0}};
+      geo_pre_to_win_q <= {LEN_W{1'b0}};
+      geo_end_q        <= {LEN_W{1'b0}};
+      geo_lead_q       <= {LEN_W{1'b0}};
+    end else begin
+      geo_b_q          <= b_next;
+      geo_pre_to_win_q <= PRE_LEN[LEN_W-1:0] + guard_len - b_next;
+      geo_end_q        <= b_next + fft_len;
+      geo_lead_q       <= (guard_len > b_next) ? (guard_len - b_next) : {{(LEN_W - 1) {1'b0}}, 1'b1};
+    end
+  end
 
   // DISTANCE DETECTOR
   reg dd_valid1_q;
@@ -355,24 +372,6 @@ module dln_sync #(
     end
   end
 
-  dln_sync_arrival u_arrival (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (sw_rst | ~trk_on_q | trk_end_q),
-      .pre_peak      (pre_peak),
-      .pre_peak_index(pre_peak_index),
-      .seed          (pa_seed),
-      .seed_index    (acq_pre_index_q),
-      .expect_cur    (grd_pre_q),
-      .expect_prev   (grd_pre_prev_q),
-      .tolerance     (cfg_track_tol),
-      .seed_tolerance(cfg_sync_tol),
-      .avg_shift     (cfg_avg_shift),
-      .new_frame     (grd_new_frame),
-      .miss          (pa_miss),
-      .move          (pa_move)
-  );
-
   wire [31:0] move_ext = grd_new_frame ? {{16{pa_move[15]}}, pa_move} : 32'd0;
   wire [31:0] end_ext = {{(32 - LEN_W) {1'b0}}, geo_end_q};
 
@@ -424,6 +423,29 @@ module dln_sync #(
       end
     end
   end
+
+  // Measured preambles join the arrival blocks at their strong decode.
+  dln_sync_arrival u_arrival (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (sw_rst | ~trk_on_q | trk_end_q),
+      .pre_peak      (pre_peak),
+      .pre_peak_index(pre_peak_index),
+      .pre_busy      (pre_busy_miss),
+      .decode        (sg_done_q),
+      .decode_index  (sg_index_q),
+      .decode_ok     (sg_strong_q & sg_valid_q & (sg_log2_q == geo_log2_q)),
+      .seed          (pa_seed),
+      .seed_index    (acq_pre_index_q),
+      .expect_cur    (grd_pre_q),
+      .expect_prev   (grd_pre_prev_q),
+      .tolerance     (cfg_track_tol),
+      .seed_tolerance(cfg_sync_tol),
+      .avg_shift     (cfg_avg_shift),
+      .new_frame     (grd_new_frame),
+      .miss          (pa_miss),
+      .move          (pa_move)
+  );
 
   // RATE ANCHOR
   wire anchor_take = sg_accept & ~trk_on_q & (~rate_anchored_q | (sg_log2_q != rate_anchor_log2_q));
@@ -552,11 +574,10 @@ module dln_sync #(
   wire grd_retry = grd_run_q & sg_accept & (lk_run_q == 8'd0);
   wire grd_stop = trk_lose | (~trk_on_q & (gi_param_change | grd_retry |
       (geo_known_q != KNOWN_ALL)));
-  wire [31:0] step_ext = {{(32 - LEN_W) {1'b0}}, geo_step_q};
-  wire [31:0] frame_step_ext = {{(32 - LEN_W) {1'b0}}, geo_frame_step_q};
   wire [31:0] pre_to_win_ext = {{(32 - LEN_W) {1'b0}}, geo_pre_to_win_q};
-  wire [31:0] win_base = grd_advance ? (grd_win_q + (sym_last ? frame_step_ext : step_ext)) :
-      grd_win_q;
+  wire [LEN_W-1:0] step_move = (sym_last ? geo_frame_step_q : geo_step_q) + b_move;
+  wire [31:0] step_move_ext = {{(32 - LEN_W) {1'b0}}, step_move};
+  wire [31:0] win_base = grd_advance ? (grd_win_q + step_move_ext) : grd_win_q;
   wire [31:0] pre_base = grd_new_frame ? (grd_win_q + end_ext) : grd_pre_q;
   wire [31:0] pre_prev_base = grd_new_frame ? grd_pre_q : grd_pre_prev_q;
   wire [31:0] useful_prev_base = grd_advance ? (grd_win_q + b_ext) : grd_useful_prev_q;
@@ -602,12 +623,13 @@ module dln_sync #(
   reg  [23:0] fl_data_q;
   reg         fl_last_q;  // last sample of the window on the fill port
   reg         fl_done_q;
-  reg  [31:0] fl_desc_q;
+  reg  [47:0] fl_desc_q;
   reg  [11:0] ds_sym_q;
   reg         ds_p2_q;
   reg         ds_first_q;
   reg         ds_last_q;
   reg  [ 3:0] ds_log2_q;
+  reg  [14:0] ds_shift_q;
   reg         ds_discard_q;
   reg         ds_warm_q;
   reg         ds_pair_q;
@@ -631,6 +653,37 @@ module dln_sync #(
   wire        guard_reached = $signed(win_offset) >= $signed(32'd0 - lead_ext);
   wire        upd_due = upd_pending_q & smp_valid_q & ~grd_advance & guard_reached;
 
+  // PREAMBLES OFF THE EXPECTED START
+  wire        mh_hold;
+  wire        mh_discard;
+  wire [ 2:0] mh_take_valid;
+  wire [38:0] mh_take_id;
+
+  dln_sync_miss u_miss (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (sw_rst),
+      .tracking    (trk_on_q),
+      .lose        (trk_lose),
+      .restart     (lk_event),
+      .size_log2   (geo_log2_q),
+      .sample_index(smp_index_q),
+      .report      (pa_miss & ~tm_busy2_q),
+      .report_index(pre_peak_index),
+      .decode      (sg_done_q),
+      .decode_index(sg_index_q),
+      .fill_end    (fl_end),
+      .fill_id     ({ds_bank_q, ds_sym_q}),
+      .fill_begin  (fl_begin),
+      .begin_id    ({fr_bank, grd_sym_q}),
+      .hold        (mh_hold),
+      .discard     (mh_discard),
+      .take_valid  (mh_take_valid),
+      .take_id     (mh_take_id)
+  );
+
+  wire        ds_open = fr_open[ds_bank_q] | mh_hold;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_enable_q   <= 1'b0;
@@ -641,12 +694,13 @@ module dln_sync #(
       fl_data_q     <= 24'd0;
       fl_last_q     <= 1'b0;
       fl_done_q     <= 1'b0;
-      fl_desc_q     <= 32'd0;
+      fl_desc_q     <= 48'd0;
       ds_sym_q      <= 12'd0;
       ds_p2_q       <= 1'b0;
       ds_first_q    <= 1'b0;
       ds_last_q     <= 1'b0;
       ds_log2_q     <= 4'd0;
+      ds_shift_q    <= 15'd0;
       ds_discard_q  <= 1'b0;
       ds_warm_q     <= 1'b0;
       ds_pair_q     <= 1'b0;
@@ -697,6 +751,7 @@ module dln_sync #(
         ds_first_q   <= grd_sym_q == 12'd0;
         ds_last_q    <= sym_last;
         ds_log2_q    <= geo_log2_q;
+        ds_shift_q   <= geo_b_q[14:0];
         ds_discard_q <= ~out_next;
         ds_warm_q    <= ~out_next & warm_ready_q;
         ds_pair_q    <= sym_pair;
@@ -709,10 +764,12 @@ module dln_sync #(
         // A warm window of a frame still waiting for its verdict could be read
         // with the bank before its adoption, so it is discarded unread.
         fl_desc_q <= {
-          2'd0,
-          ds_warm_q & ~fr_open[ds_bank_q],
           1'b0,
-          ~ds_discard_q & fr_open[ds_bank_q],
+          ds_shift_q,
+          2'd0,
+          ds_warm_q & ~ds_open,
+          1'b0,
+          ~ds_discard_q & ds_open,
           ds_pair_q,
           ds_discard_q,
           5'd0,
@@ -804,10 +861,15 @@ module dln_sync #(
   assign sync_rate_est   = rate_word;
   assign sync_adopt      = fr_adopt;
   assign sync_adopt_bank = fr_adopt_bank;
-  assign sync_tag        = fl_done_q & ~fl_desc_q[DLN_DESC_DISCARD] & ~fl_desc_q[DLN_DESC_HOLD];
+  assign sync_tag        = fl_done_q & ~fl_desc_q[DLN_DESC_HOLD] &
+      (~fl_desc_q[DLN_DESC_DISCARD] | fl_desc_q[DLN_DESC_WARM]);
   assign sync_tag_bank   = fl_desc_q[DLN_DESC_BANK];
   assign sync_open       = fr_open;
   assign sync_discard    = fr_discard;
+  assign sync_miss_hold  = mh_hold;
+  assign sync_miss_discard = mh_discard;
+  assign sync_take_valid = mh_take_valid;
+  assign sync_take_id    = mh_take_id;
   assign sync_frame      = fr_start & (trk_mode_q == DLN_ST_TRACK);
   assign sync_pre_miss   = fr_miss;
   assign sync_state      = st_state_q;
@@ -815,7 +877,6 @@ module dln_sync #(
   assign sync_lock_lost  = trk_end_q;
   assign sync_lock_cause = lock_cause_q;
   assign sync_stop       = trk_end_q;
-  assign sync_advance    = geo_b_q[14:0];
 
   // The fft reports its own drops downstream; sync keeps no state on them.
   wire unused_ok = &{1'b0, fft_drop, cfg_acq, 1'b0};
