@@ -207,8 +207,11 @@ Findings of the review of the preamble-decode hold
      - ``unit_sync`` (``held_1k``: a busy preamble, a missing preamble with
        its CNT_PRE_MISS event, and a missing decode each end the hold at the
        specified sample); ``top_hold_miss`` (a frame sent without its
-       preamble is output and counted, passes). A busy preamble inside its
-       window cannot be made at the ports with legal frames
+       preamble is output and counted, passes);
+       ``top_case_dr17_busy_16k`` (a weak burst before the preamble holds
+       the capture banks at 16K, the preamble is counted busy and its frame
+       is output with its own values, passes). With legal frames a busy
+       preamble cannot be made at the ports
    * - DR-18
      - Firmware writes new banked registers for frame k with the cell count
        unchanged, and preamble k decodes weak. Nothing is adopted, so frame

@@ -733,6 +733,106 @@ More runs of ``make test-long``:
 ``make crosscheck`` exports the model's transforms and interleaver sequences
 and checks them against NumPy.
 
+Review cases after the full-size runs
+-------------------------------------
+
+These tests are in ``dv/top/tests_cases.svh`` and make each failing case of
+the review of the changes after the full-size runs at the ports. The 1K to 8K
+runs are in ``make test`` and the 16K and 32K runs in ``make test-long``.
+Where a case needs a signal that legal frames do not give, the test adds it
+to the channel's input: a burst is a preamble built with a random S2 (at
+least 100 bits from every S2 loaded, so that it decodes weak) added onto the
+stream, and the symbols that share samples with it are compared without
+failing. The state monitor checks every decoded PRE_INDEX against the
+preambles and the bursts sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_case_dr22_tolerance``
+     - 1K, GI 1/128, one symbol a frame, TRACK.TOLERANCE of 3,300 samples
+       (longer than the frame of 3,080, so every preamble lies in three
+       windows), two whole warm frames, and the banked values changed for
+       every frame alternately between two sets that differ in pilot
+       pattern, interleaver and mode. Frames of one symbol give the guard
+       correlator no estimate, so the plan acquires on a frame of one symbol
+       and two of two, which adopt the guard at the third preamble and the
+       count of one at the fourth. Every output cell is compared with its
+       own frame's values, no symbol may be dropped with ``tready`` high,
+       and the lock must hold (DR-22)
+   * - ``top_case_dr22_warm``
+     - 1K, GI 1/128, seven symbols a frame at +20 ppm with the loops on, two
+       whole warm frames by the recommendation, and the banked values
+       changed for every frame. The first P2 window of every warm frame is
+       discarded unread, so an in-use count that never ended would make a
+       later adoption wait and drop held symbols. Every output cell is
+       compared with its own frame's values, with no drop (DR-22 with CR-1)
+   * - ``top_case_dr23``
+     - 1K, GI 1/128, six symbols a frame, tracking: a burst at 1.5 times the
+       signal's amplitude starts 40 samples before one frame's preamble,
+       inside its window, and is decoded weak at its start (checked). The
+       timing must not move: every symbol windowed after it must be within
+       0.5 dB of the reference receiver, since a window 40 samples early
+       takes samples of the previous symbol at this guard, and every symbol
+       of that frame and the later ones is output whole
+   * - ``top_case_cr4_1k``, ``top_case_cr4_8k``
+     - 1K and 8K, GI 1/128, tracking: one frame's preamble comes 3,000
+       samples early, cut out of the stream before it. Tracking must end at
+       its decode with LOCK_CAUSE 1 and start again. Windows of the old
+       timing begun before the preamble finish their output and are
+       compared without failing. Of those begun after it, a window that
+       completes before the latest detection report (2,688 samples after
+       the preamble's start) may reach the output, and every later one
+       must not; the frame behind the preamble outputs nothing. At 8K the
+       frame's last window begins before the early preamble, so only the
+       restart is checked there (CR-4)
+   * - ``top_case_dr26``
+     - 8K, a CP list of 20 entries 340 carriers apart (no two within
+       ``N / 32``), and the carrier moved by one carrier of 8K at the fifth
+       preamble, after FRAME is entered (checked), where only the integer
+       search can take it out. The core must set a CFG_ERR cause with its
+       interrupt and a loss-of-lock cause above 4, and must never enter
+       TRACK with FREQ_WORD more than half a carrier off the channel; every
+       symbol is forbidden from the output (DR-26)
+   * - ``top_case_dr17_busy_16k``
+     - 16K, GI 1/32, three symbols a frame, tracking: a burst starts 2,500
+       samples before frame ``k``'s preamble, outside its window and past the
+       detector's hold-off of one preamble length. Its capture comes while
+       the previous symbol is transformed, so its decode waits for the
+       engine and is still running when the real preamble is detected, which
+       finds the banks busy. CNT_PRE_BUSY must count one and CNT_PRE_MISS
+       none, frame ``k`` must be output whole with the banked values written
+       for it, and the lock must hold. At 1K and 8K a decode ends before a
+       preamble past the hold-off is detected, so a busy preamble needs 16K
+       or 32K. At 16K the first window behind the preamble completes after
+       every verdict's deadline, so the output cannot tell the busy verdict
+       from the others, and the counters show which one confirmed the frame
+       (DR-17)
+   * - ``top_case_dr24_32k_p45``, ``top_case_dr24_32k_m50``,
+       ``top_case_dr24_16k_p45``, ``top_case_dr24_16k_m50``
+     - 32K and 16K, GI 1/128, three symbols a frame on the twelve-tap
+       channel, +45 and -50 ppm, the loops on with the recommended warm
+       frames, MER_CTRL's loss of lock at 15 dB over 4 pairs. The lock must
+       hold from the first TRACK, and the symbols after the settling point
+       (60 pairs, one a frame) must be within 0.5 dB of the reference
+       receiver together. At 16K the span at lock is below 2^18 samples, so
+       the rule's estimate is 0 (checked). At 32K the span is three frames,
+       and the rule's estimate is nonzero from about 26 ppm, so the 32K runs
+       start from the estimate's residual instead (DR-24)
+   * - ``top_case_dr13_32k``
+     - 32K, GI 1/16, twelve symbols a frame at +20 ppm with the loops on and
+       MER_CTRL's loss count at 8 pairs: after the settling point a 0.86
+       carrier jump at the bottom of a 40 dB fade ends tracking with
+       LOCK_CAUSE 4 by the eighth pair after it, and RATE_WORD read at the
+       first poll after the end must be within 2 ppm of the channel (CR-5)
+   * - ``top_case_guard_frac_p50``, ``top_case_guard_frac_m50``
+     - 32K, GI 1/128, long-echo profile, twelve symbols a frame with the
+       loops on, +50 and -50 ppm: the checks of ``top_mer_loops_8k_*`` at
+       32K, with FREQ_WORD at the start of TRACK, which the guard
+       correlator's fraction decides, within the monitor's 0.1 carrier
+
 Cover points
 ------------
 
@@ -777,14 +877,6 @@ when it reaches a line, a branch or a cover point that the set misses. No
 line or branch is excluded today; an exclusion would go into a list given to
 ``dv/py/coverage_report.py`` with its reason. The uncovered lines and
 branches are listed in ``holes.txt`` beside the counts.
-
-Planned cases
--------------
-
-- A preamble that finds the capture banks busy inside its window in
-  tracking (DR-17). With legal frames the previous decode ends before the
-  next preamble is detected, so it cannot be made at the ports; ``unit_sync``
-  covers it.
 
 Runs outside CI
 ---------------

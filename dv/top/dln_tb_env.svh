@@ -850,6 +850,8 @@ class dln_monitor;
   bit rate_on_track;  // the sample-clock estimate is checked too
   int track_start_sent[$], track_end_sent[$];  // input sample counts at which TRACK was seen to start and end
   int pre_error[$];  // each decoded preamble's index less the nearest preamble sent
+  int pre_pos[$];  // input sample of each decoded preamble's start
+  int burst_start[$];  // input samples of preamble-like bursts that a test adds to the channel
   virtual dln_tb_if vif;
   // entries into and exits from TRACK, each between the input samples of two polls
   int track_in_lo[$], track_in_hi[$], track_out_lo[$], track_out_hi[$];
@@ -990,7 +992,12 @@ class dln_monitor;
       int d = pos - frame_rx_start[f];
       if ((d < 0 ? -d : d) < (best < 0 ? -best : best)) best = d;
     end
+    foreach (burst_start[b]) begin
+      int d = pos - burst_start[b];
+      if ((d < 0 ? -d : d) < (best < 0 ? -best : best)) best = d;
+    end
     preambles_decoded++;
+    pre_pos.push_back(pos);
     if (index_valid) pre_error.push_back(best);
     $display("cycle %0d: preamble decoded, PRE_INDEX %0d (input sample %0d), %0d samples from the nearest preamble sent",
              vif.cycle, idx, pos, best);
@@ -1222,6 +1229,7 @@ class dln_env;
   bit check_out_start;  // the output starts where the warm frames after the first TRACK end, unless drops are allowed
   int rate_from;  // input sample from which the final RATE_WORD check holds
   int unsigned irq_enable;
+  int unsigned cfg_err_allow;  // CFG_ERR causes that a test expects
   bit done;
 
   function new(virtual dln_tb_if v, int s, int lg);
@@ -1258,6 +1266,7 @@ class dln_env;
     check_words = 1;
     check_out_start = 0;
     irq_enable = 32'h3FF;
+    cfg_err_allow = 0;
     done = 0;
     void'($value$plusargs("TOL_FIXED=%f", sb.tol_fixed));
   endfunction
@@ -1678,7 +1687,8 @@ class dln_env;
              sb.symbols, sb.cells, sb.missing_syms, sb.missing_cells, sb.opt_syms, sb.opt_cells, mon.history);
 
     tb_check(c_ovf == 0 && !irq_st[IRQ_IN_OVF], $sformatf("input overflow %0d within the rate rule", c_ovf));
-    tb_check(cfg_err == 0 && !irq_st[IRQ_CFG_ERR], $sformatf("CFG_ERR 0x%02x", cfg_err));
+    if (cfg_err_allow == 0) tb_check(cfg_err == 0 && !irq_st[IRQ_CFG_ERR], $sformatf("CFG_ERR 0x%02x", cfg_err));
+    else tb_check((cfg_err & ~cfg_err_allow) == 0, $sformatf("CFG_ERR 0x%02x, only 0x%02x expected", cfg_err, cfg_err_allow));
     tb_check(irq_st[IRQ_DECODED], "IRQ DECODED never set");
     tb_check(irq_st[IRQ_LOCK], "IRQ LOCK never set");
     tb_check(c_ll >= lock_lost_min && c_ll <= lock_lost_max, $sformatf("CNT_LOCK_LOST %0d, expected %0d to %0d", c_ll,

@@ -487,6 +487,8 @@ module tb;
 
 `include "tests_intoff.svh"
 
+`include "tests_cases.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -568,6 +570,20 @@ module tb;
           "intoff_8k": t_intoff(13);
           "intoff_32k": t_intoff(15);
           "hold_overlap": t_hold_overlap();
+          "case_dr22_tolerance": t_case_dr22_tolerance();
+          "case_dr22_warm": t_case_dr22_warm();
+          "case_dr23": t_case_dr23();
+          "case_cr4_1k": t_case_cr4(10);
+          "case_cr4_8k": t_case_cr4(13);
+          "case_dr24_32k_p45": t_case_dr24(15, 450);
+          "case_dr24_32k_m50": t_case_dr24(15, -500);
+          "case_dr24_16k_p45": t_case_dr24(14, 450);
+          "case_dr24_16k_m50": t_case_dr24(14, -500);
+          "case_dr13_32k": t_case_dr13_32k();
+          "case_dr26": t_case_dr26();
+          "case_guard_frac_p50": t_case_guard_frac(500);
+          "case_guard_frac_m50": t_case_guard_frac(-500);
+          "case_dr17_busy": t_case_dr17_busy();
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
