@@ -297,6 +297,7 @@ task automatic t_case_dr24(int lg, int ppm_tenths);
   dln_cfg c = loop_cfg(lg);
   dln_cfg list[$] = '{c};
   int from;
+  bit first_zero = 0;
   c.fft_log2 = lg;
   c.channel = CH_TWELVE;
   c.gi_frac = 32;
@@ -319,11 +320,15 @@ task automatic t_case_dr24(int lg, int ppm_tenths);
   fork
     poll_words(7 * c.n / 4);
     mark_first_frame("DR-24");
+    begin
+      while (env.mon.tracks_seen == 0) @(negedge clk);
+      first_zero = env.mon.estimate_zero;
+    end
   join_none
   env.wait_done();
   full_check_acquired(c);
-  $display("DR-24: acquisition rate estimate %s", env.mon.estimate_zero ? "0" : "nonzero");
-  if (lg < 15) tb_check(env.mon.estimate_zero, "test design: the rate estimate at TRACK is not 0");
+  $display("DR-24: acquisition rate estimate at the first TRACK %s", first_zero ? "0" : "nonzero");
+  if (lg < 15) tb_check(first_zero, "test design: the rate estimate at the first TRACK is not 0");
   tb_check(env.mon.tracks_seen == 1 && env.mon.track_end_sent.size() == 0, $sformatf(
            "DR-24: tracking ended (state history%s)", env.mon.history));
   from = settle_point(LOOP_SETTLE_PAIRS);
