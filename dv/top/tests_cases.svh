@@ -297,6 +297,7 @@ task automatic t_case_dr24(int lg, int ppm_tenths);
   dln_cfg c = loop_cfg(lg);
   dln_cfg list[$] = '{c};
   int from;
+  int unsigned cause;
   bit first_zero = 0;
   c.fft_log2 = lg;
   c.channel = CH_TWELVE;
@@ -329,8 +330,9 @@ task automatic t_case_dr24(int lg, int ppm_tenths);
   full_check_acquired(c);
   $display("DR-24: acquisition rate estimate at the first TRACK %s", first_zero ? "0" : "nonzero");
   if (lg < 15) tb_check(first_zero, "test design: the rate estimate at the first TRACK is not 0");
+  env.apb.read(A_LOCK_CAUSE, cause);
   tb_check(env.mon.tracks_seen == 1 && env.mon.track_end_sent.size() == 0, $sformatf(
-           "DR-24: tracking ended (state history%s)", env.mon.history));
+           "DR-24: tracking ended, LOCK_CAUSE %0d (state history%s)", cause[2:0], env.mon.history));
   from = settle_point(LOOP_SETTLE_PAIRS);
   env.rate_from = from;
   case_mer_after(from, c, "DR-24");
