@@ -780,14 +780,13 @@ preambles and the bursts sent.
    * - ``top_case_cr4_1k``, ``top_case_cr4_8k``
      - 1K and 8K, GI 1/128, tracking: one frame's preamble comes 3,000
        samples early, cut out of the stream before it. Tracking must end at
-       its decode with LOCK_CAUSE 1 and start again. Windows of the old
-       timing begun before the preamble finish their output and are
-       compared without failing. Of those begun after it, a window that
-       completes before the latest detection report (2,688 samples after
-       the preamble's start) may reach the output, and every later one
-       must not; the frame behind the preamble outputs nothing. At 8K the
-       frame's last window begins before the early preamble, so only the
-       restart is checked there (CR-4)
+       its decode with LOCK_CAUSE 1 and start again, with no drop counted.
+       Of the windows of the old timing behind the preamble (the last three
+       of the frame at 1K, the last one at 8K), only those that the
+       specification lets escape may reach the output, and they are compared
+       without failing: at 1K the one ending 933 samples after the preamble,
+       whose successor ends 1,965 samples after it. Every other must not,
+       and the frame behind the preamble outputs nothing (CR-4)
    * - ``top_case_dr26``
      - 8K, a CP list of 20 entries 340 carriers apart (no two within
        ``N / 32``), and the carrier moved by one carrier of 8K at the fifth

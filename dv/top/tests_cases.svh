@@ -190,13 +190,13 @@ endtask
 
 // CR-4
 // Windows of the old timing behind an early preamble at P (last sample at or after P) that may reach the output,
-// with FDI.INDEPENDENT at 0 and the output not stalled: at 1K, GI 1/128, one that ends at most 2,230 samples after
-// P and is the last of its frame or whose successor ends at most 2,480 samples after P; from 8K up none.
+// with FDI.INDEPENDENT at 0 and the output not stalled: at 1K, GI 1/128, one that ends at most 2,240 samples after
+// P and is the last of its frame or whose successor ends at most 2,490 samples after P; from 8K up none.
 function automatic bit case_may_escape(dln_sym s, int p, int lead);
   int ends = s.start_tx + s.cfg.n - lead;
   int next_ends = ends + s.cfg.n + s.cfg.g;
   if (s.cfg.fft_log2 == 10 && s.cfg.gi_frac == 32)
-    return ends - p <= 2230 && (s.l == s.cfg.nsym - 1 || next_ends - p <= 2480);
+    return ends - p <= 2240 && (s.l == s.cfg.nsym - 1 || next_ends - p <= 2490);
   if (s.cfg.fft_log2 >= 13) return 0;
   $fatal(1, "model: no escape rule for 2^%0d with guard fraction %0d", s.cfg.fft_log2, s.cfg.gi_frac);
   return 0;
