@@ -774,9 +774,11 @@ preambles and the bursts sent.
        signal's amplitude starts 40 samples before one frame's preamble,
        inside its window, and is decoded weak at its start (checked). The
        timing must not move: every symbol windowed after it must be within
-       0.5 dB of the reference receiver, since a window 40 samples early
-       takes samples of the previous symbol at this guard, and every symbol
-       of that frame and the later ones is output whole
+       1.5 dB of the reference receiver, and every symbol of that frame and
+       the later ones is output whole. A window moved 36 samples early takes
+       samples of the previous symbol at this guard and loses about 5 dB,
+       while the data symbols late in a frame are up to 1 dB under the
+       reference receiver at this guard without a burst
    * - ``top_case_cr4_1k``, ``top_case_cr4_8k``
      - 1K and 8K, GI 1/128, tracking: one frame's preamble comes 3,000
        samples early, cut out of the stream before it. Tracking must end at
