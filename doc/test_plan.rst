@@ -812,13 +812,14 @@ preambles and the bursts sent.
        from the others, and the counters show which one confirmed the frame
        (DR-17)
    * - ``top_case_dr24_32k_p45``, ``top_case_dr24_32k_m50``,
-       ``top_case_dr24_16k_p45``, ``top_case_dr24_16k_m50``
+       ``top_case_dr24_32k_p45_s2``, ``top_case_dr24_16k_p45``,
+       ``top_case_dr24_16k_m50``
      - 32K and 16K, GI 1/128, three symbols a frame on the twelve-tap
        channel, +45 and -50 ppm, the loops on with the recommended warm
        frames, MER_CTRL's loss of lock at 15 dB over 4 pairs. The lock must
        hold from the first TRACK, and the symbols after the settling point
        (60 pairs, one a frame) must be within 0.5 dB of the reference
-       receiver together. At 16K the span at lock is below 2^18 samples, so
+       receiver together. Seed 2 draws other tap phases at 32K. At 16K the span at lock is below 2^18 samples, so
        the rule's estimate is 0 (checked). At 32K the span is three frames,
        and the rule's estimate is nonzero from about 26 ppm, so the 32K runs
        start from the estimate's residual instead (DR-24)

@@ -315,7 +315,8 @@ task automatic t_case_dr24(int lg, int ppm_tenths);
   env.mer_margin = -1.0;
   env.min_cells = full_frame_cells(c);
   env.tx.add_idle(env.rng.range(300, 1500));
-  add_frames(c, loop_frames(c));
+  // six frames more than the loop tests, since acquisition at these sizes takes up to nine frames
+  add_frames(c, loop_frames(c) + 6);
   env.tx.add_frame(c, -1, 1);
   run_plan();
   full_check_model();
