@@ -58,6 +58,10 @@ module tb_fft_prelevel #(
       .sync_fill_desc (48'd0),
       .sync_open      (2'b00),
       .sync_discard   (2'b00),
+      .sync_miss_hold (1'b0),
+      .sync_miss_discard(1'b0),
+      .sync_take_valid(3'b000),
+      .sync_take_id   (39'd0),
       .gi_dl_en       (1'b0),
       .gi_dl_we       (1'b0),
       .gi_dl_addr     (16'd0),
@@ -82,7 +86,9 @@ module tb_fft_prelevel #(
       .work_done      (1'b0),
       .fft_drop       (fft_drop),
       .fft_tag        (),
-      .fft_tag_bank   ()
+      .fft_tag_bank   (),
+      .fft_untag      (),
+      .fft_take       ()
   );
 
   // CAPTURE BANK MODEL

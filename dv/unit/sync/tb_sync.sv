@@ -100,6 +100,7 @@ module tb_sync;
   logic [11:0] gi_nsym = 0;
   logic [ 2:0] gi_known = 0;
   logic gi_param_change = 0, trk_search_done = 0;
+  logic trk_mer_loss = 0;
 
   logic sync_fill_valid, sync_fill_done, sync_tracking, sync_fe_update, sync_rate_valid;
   logic sync_adopt, sync_lock, sync_lock_lost, sync_stop;
@@ -141,6 +142,7 @@ module tb_sync;
       .gi_known       (gi_known),
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
+      .trk_mer_loss   (trk_mer_loss),
       .fft_drop       (1'b0),
       .csr_bank_busy  (csr_bank_busy),
       .sync_fill_valid(sync_fill_valid),
