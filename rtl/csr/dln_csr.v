@@ -84,6 +84,7 @@ module dln_csr #(
     input wire [15:0] trk_phase_word,
     input wire [23:0] trk_rate_word,
     input wire        trk_search_done,
+    input wire        trk_search_no_pair,
     input wire [ 6:0] trk_int_offset,
     input wire        pmap_count_err,
     input wire        pmap_cfg_err,
@@ -108,7 +109,7 @@ module dln_csr #(
   localparam integer ACQ_REGS = DLN_ACQ_WORDS;
   localparam integer SYM_REGS = DLN_SYM_WORDS - 1;
   localparam integer CNT_REGS = 11;
-  localparam integer CFGERR_W = 6;
+  localparam integer CFGERR_W = 7;
   localparam [15:0] STATUS_LAST = DLN_REG_PRE_INDEX;
   localparam [15:0] CNT_LAST = DLN_REG_CNT_PRE_MISS;
   localparam [DLN_IRQ_W-1:0] IRQ_MASK = {DLN_IRQ_W{1'b1}};
@@ -420,16 +421,17 @@ module dln_csr #(
   wire [DLN_IRQ_W-1:0] irq_events;
   wire [ CFGERR_W-1:0] cfg_causes;
 
-  assign cfg_causes = ({CFGERR_W{pmap_cfg_err}} & pmap_cfg_cause) |
-      ({CFGERR_W{chest_cfg_err}} & (6'd1 << DLN_CFGERR_GRID)) |
-      ({CFGERR_W{fdi_cfg_err}} & (6'd1 << DLN_CFGERR_FDI));
+  assign cfg_causes = ({CFGERR_W{pmap_cfg_err}} & {1'b0, pmap_cfg_cause}) |
+      ({CFGERR_W{chest_cfg_err}} & (7'd1 << DLN_CFGERR_GRID)) |
+      ({CFGERR_W{fdi_cfg_err}} & (7'd1 << DLN_CFGERR_FDI)) |
+      ({CFGERR_W{trk_search_no_pair}} & (7'd1 << DLN_CFGERR_CP_PAIR));
 
   assign irq_events[DLN_IRQ_IN_OVF] = fe_ovf;
   assign irq_events[DLN_IRQ_DECODED] = decode_strong & sig_size_ok;
   assign irq_events[DLN_IRQ_DECODE_ERR] = decode_strong & ~sig_size_ok;
   assign irq_events[DLN_IRQ_LOCK] = sync_lock & ~csr_lock_q;
   assign irq_events[DLN_IRQ_LOCK_LOST] = sync_lock_lost;
-  assign irq_events[DLN_IRQ_CFG_ERR] = pmap_cfg_err | chest_cfg_err | fdi_cfg_err;
+  assign irq_events[DLN_IRQ_CFG_ERR] = pmap_cfg_err | chest_cfg_err | fdi_cfg_err | trk_search_no_pair;
   assign irq_events[DLN_IRQ_MISMATCH] = pmap_count_err | fdi_count_err;
   assign irq_events[DLN_IRQ_OUT_DROP] = fdi_drop_sym;
   assign irq_events[DLN_IRQ_PRE_BUSY] = pre_busy_miss;

@@ -34,6 +34,7 @@ localparam integer DLN_CFGERR_TABLE = 2;  // CP or TR count above the build's li
 localparam integer DLN_CFGERR_PILOT = 3;  // Dx or Dy out of range
 localparam integer DLN_CFGERR_SIZE = 4;  // FFT size above the build's maximum
 localparam integer DLN_CFGERR_FDI = 5;  // Nr or permutation out of range
+localparam integer DLN_CFGERR_CP_PAIR = 6;  // no two continual pilots within N/32 carriers
 
 // ACQUISITION REGISTERS (live, word w at DLN_ACQ_BASE + 4w)
 localparam [15:0] DLN_ACQ_BASE = 16'h0040;
@@ -99,6 +100,14 @@ localparam [15:0] DLN_REG_TRK_OFFSET = 16'h0224;  // [6:0] integer offset found 
 localparam [15:0] DLN_REG_PRE_INDEX = 16'h0228;
 localparam [15:0] DLN_REG_MER = 16'h022C;  // [15:0] pilot error to reference power x 2^16, [16] valid
 localparam [15:0] DLN_REG_LOCK_CAUSE = 16'h0230;  // [2:0] cause of the last loss of lock
+
+// loss-of-lock causes (DLN_REG_LOCK_CAUSE)
+localparam [2:0] DLN_LOCK_NONE = 3'd0;
+localparam [2:0] DLN_LOCK_TIMING = 3'd1;  // timing miss
+localparam [2:0] DLN_LOCK_SIZE = 3'd2;  // size change
+localparam [2:0] DLN_LOCK_UNMAPPED = 3'd3;  // unmapped size
+localparam [2:0] DLN_LOCK_MER = 3'd4;  // low MER
+localparam [2:0] DLN_LOCK_CP_PAIR = 3'd5;  // continual-pilot list gives the search no pair
 
 // COUNTERS (read; a write of any value clears; saturate at all ones)
 localparam [15:0] DLN_REG_CNT_IN_OVF = 16'h0240;

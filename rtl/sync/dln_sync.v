@@ -34,6 +34,7 @@ module dln_sync #(
     input wire        gi_param_change,
 
     input wire trk_search_done,
+    input wire trk_search_no_pair,
     input wire trk_mer_loss,
     input wire fft_drop,
     input wire [1:0] csr_bank_busy,
@@ -478,7 +479,8 @@ module dln_sync #(
 
   // ACQUISITION AND TRACKING CONTROL
   wire mer_lose;
-  wire trk_lose = trk_on_q & (timing_miss | sg_conflict | gi_param_change | mer_lose);
+  wire cp_lose;
+  wire trk_lose = trk_on_q & (timing_miss | sg_conflict | gi_param_change | mer_lose | cp_lose);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -730,9 +732,11 @@ module dln_sync #(
   // MER LOSS OF LOCK
   // A low MER ends tracking at the next guard, where no window is being filled.
   reg       mer_pending_q;
+  reg       cp_pending_q;
   reg [2:0] lock_cause_q;
 
   assign mer_lose = mer_pending_q & upd_due;
+  assign cp_lose  = cp_pending_q & upd_due;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -744,14 +748,26 @@ module dln_sync #(
     end
   end
 
+  // a continual-pilot list the search cannot use ends tracking the same way
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_pending_q <= 1'b0;
+    end else if (sw_rst || !trk_on_q || trk_lose) begin
+      cp_pending_q <= 1'b0;
+    end else if (trk_search_no_pair) begin
+      cp_pending_q <= 1'b1;
+    end
+  end
+
   // lowest cause number first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_cause_q <= 3'd0;
+      lock_cause_q <= DLN_LOCK_NONE;
     end else if (trk_lose) begin
-      lock_cause_q <= timing_miss ? 3'd1 :
-                      ((sg_conflict & sg_valid_q) | gi_param_change) ? 3'd2 :
-                      sg_conflict ? 3'd3 : 3'd4;
+      lock_cause_q <= timing_miss ? DLN_LOCK_TIMING :
+                      ((sg_conflict & sg_valid_q) | gi_param_change) ? DLN_LOCK_SIZE :
+                      sg_conflict ? DLN_LOCK_UNMAPPED :
+                      mer_lose ? DLN_LOCK_MER : DLN_LOCK_CP_PAIR;
     end
   end
 

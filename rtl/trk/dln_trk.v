@@ -50,6 +50,7 @@ module dln_trk #(
     output reg  [15:0] trk_phase_word,
     output reg  [23:0] trk_rate_word,
     output reg         trk_search_done,
+    output wire        trk_search_no_pair,
     output wire [ 6:0] trk_int_offset,
 
     // PILOT-BASED MER
@@ -108,6 +109,7 @@ module dln_trk #(
       .cp_data       (pmap_cp_data),
       .work_done     (trk_work_done),
       .done          (search_done),
+      .no_pair       (trk_search_no_pair),
       .offset        (trk_int_offset),
       .offset_word   (search_word)
   );
@@ -127,6 +129,8 @@ module dln_trk #(
   wire [  POWER_W-1:0]   pair_power_cur;
   wire signed [     2:0] pair_exp_diff;
   wire [          3:0]   pair_log2;
+  wire                   pair_warm;
+  reg                    pair_warm_q;
 
   dln_trk_pair #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
@@ -152,8 +156,20 @@ module dln_trk #(
       .pair_power_prev(pair_power_prev),
       .pair_power_cur (pair_power_cur),
       .pair_exp_diff  (pair_exp_diff),
-      .pair_log2      (pair_log2)
+      .pair_log2      (pair_log2),
+      .pair_warm      (pair_warm)
   );
+
+  // the next pair comes a symbol later, long after this one's evaluation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_warm_q <= 1'b0;
+    end else if (loop_clr) begin
+      pair_warm_q <= 1'b0;
+    end else if (pair_valid) begin
+      pair_warm_q <= pair_warm;
+    end
+  end
 
   // PAIR EVALUATION
   wire                     eval_valid;
@@ -192,6 +208,7 @@ module dln_trk #(
   // PILOT-BASED MER
   wire mer_pair_done;
   wire mer_pair_good;
+  wire mer_pair_rate;
 
   dln_trk_mer #(
       .WIDE_W(WIDE_W)
@@ -205,11 +222,13 @@ module dln_trk #(
       .eval_error    (eval_error),
       .eval_quarter_error(eval_quarter_error),
       .eval_reference(eval_reference),
+      .eval_warm     (pair_warm_q),
       .trk_mer       (trk_mer),
       .trk_mer_valid (trk_mer_valid),
       .trk_mer_loss  (trk_mer_loss),
       .mer_pair_done (mer_pair_done),
-      .mer_pair_good (mer_pair_good)
+      .mer_pair_good (mer_pair_good),
+      .mer_pair_rate (mer_pair_rate)
   );
 
   // LOOP FILTERS
@@ -315,7 +334,8 @@ module dln_trk #(
       loop_rate_q <= 1'b0;
     end else begin
       loop_step_q <= mer_pair_done && mer_pair_good && loop_enable && loop_track;
-      loop_rate_q <= mer_pair_done && mer_pair_good && loop_enable && loop_track && eval_slope_ok;
+      loop_rate_q <= mer_pair_done && (mer_pair_good || mer_pair_rate) && loop_enable && loop_track &&
+          eval_slope_ok;
     end
   end
 

@@ -13,12 +13,14 @@ module dln_trk_mer #(
     input wire [WIDE_W-1:0] eval_error,
     input wire [WIDE_W-1:0] eval_quarter_error,
     input wire [WIDE_W-1:0] eval_reference,
+    input wire              eval_warm,
 
     output reg  [15:0] trk_mer,
     output reg         trk_mer_valid,
     output reg         trk_mer_loss,
     output reg         mer_pair_done,  // the pair's ratio is known
-    output reg         mer_pair_good   // and the loops may use the pair
+    output reg         mer_pair_good,  // and the loops may use the pair
+    output reg         mer_pair_rate   // or the rate loop alone may
 );
 
   localparam integer QUOT_W = 17;  // the ratio is at most 1
@@ -37,6 +39,7 @@ module dln_trk_mer #(
   reg               div_run_q;
   reg               div_gate_q;  // second pass
   reg  [WIDE_W-1:0] gate_error_q;
+  reg               gate_warm_q;
   reg  [       4:0] div_step_q;
   reg  [  WIDE_W:0] div_rem_q;
   reg  [WIDE_W-1:0] div_den_q;
@@ -58,6 +61,7 @@ module dln_trk_mer #(
   wire [       8:0] block_count_next = block_count_q + 9'd1;
   wire              block_full = block_count_next == (9'd1 << ctrl_average);
   wire              ratio_high = div_quot_q > {1'b0, ctrl_threshold};
+  wire              gate_high = (ctrl_count != 8'd0) ? ratio_high : (div_quot_q >= GATE_LIMIT);
   wire              empty_pair = eval_valid && (eval_reference == {WIDE_W{1'b0}});
   wire              ratio_done = div_done_q && !div_gate_q;
   wire              gate_done = div_done_q && div_gate_q;
@@ -81,6 +85,8 @@ module dln_trk_mer #(
       trk_mer_loss  <= 1'b0;
       mer_pair_done <= 1'b0;
       mer_pair_good <= 1'b0;
+      mer_pair_rate <= 1'b0;
+      gate_warm_q   <= 1'b0;
     end else if (sw_rst || clr) begin
       div_run_q     <= 1'b0;
       div_gate_q    <= 1'b0;
@@ -93,6 +99,8 @@ module dln_trk_mer #(
       trk_mer_loss  <= 1'b0;
       mer_pair_done <= 1'b0;
       mer_pair_good <= 1'b0;
+      mer_pair_rate <= 1'b0;
+      gate_warm_q   <= 1'b0;
     end else begin
       trk_mer_loss <= 1'b0;
       div_done_q   <= div_last;
@@ -100,10 +108,15 @@ module dln_trk_mer #(
       // A pair whose quarter ratio is above the loss threshold, or half
       // or more with the loss check off, leaves the words alone, because a
       // fade or a carrier jump would walk them off and acquisition does not
-      // measure the rate again at 1K and 2K. The quarter error ignores most of
-      // the phase slope, so the rate loop still pulls in from a large residual.
+      // measure the rate again at 1K and 2K. A warm pair still moves the rate
+      // word, because a clock offset that acquisition left at 0 spreads the
+      // phase inside each quarter and so raises the ratio itself.
       mer_pair_done <= gate_done || empty_pair;
-      mer_pair_good <= gate_done && ((ctrl_count != 8'd0) ? !ratio_high : (div_quot_q < GATE_LIMIT));
+      mer_pair_good <= gate_done && !gate_high;
+      mer_pair_rate <= gate_done && gate_warm_q;
+      if (eval_valid) begin
+        gate_warm_q <= eval_warm;
+      end
       if (eval_valid && (eval_reference != {WIDE_W{1'b0}})) begin
         div_run_q  <= 1'b1;
         div_gate_q <= 1'b0;
@@ -131,8 +144,8 @@ module dln_trk_mer #(
       end
 
       // The loss count takes the quarter ratio, so the phase slope that the
-      // rate loop is pulling in does not end tracking.
-      if (gate_done) begin
+      // rate loop is pulling in does not end tracking. Warm pairs leave it.
+      if (gate_done && !gate_warm_q) begin
         loss_run_q   <= loss_run_next;
         trk_mer_loss <= (ctrl_count != 8'd0) && (loss_run_next == ctrl_count);
       end

@@ -28,7 +28,8 @@ module dln_trk_pair #(
     output reg  [ POWER_W-1:0] pair_power_prev,
     output reg  [ POWER_W-1:0] pair_power_cur,
     output reg signed [   2:0] pair_exp_diff,  // current minus previous exponent
-    output reg  [         3:0] pair_log2
+    output reg  [         3:0] pair_log2,
+    output reg                 pair_warm  // both symbols are warm
 );
 
   `include "dln_defs.vh"
@@ -52,6 +53,7 @@ module dln_trk_pair #(
   reg                  sym_bank_q;
   reg  [          4:0] sym_exp_q;
   reg  [          3:0] sym_log2_q;
+  reg                  sym_warm_q;
   reg                  prev_valid_q;  // the store holds a whole data symbol
   reg  [         11:0] prev_number_q;
   reg                  prev_bank_q;
@@ -243,6 +245,7 @@ module dln_trk_pair #(
       sym_bank_q   <= tap_desc[DLN_DESC_BANK];
       sym_exp_q    <= tap_exp;
       sym_log2_q   <= tap_desc[DLN_DESC_LOG2_LSB+:4];
+      sym_warm_q   <= tap_desc[DLN_DESC_DISCARD] && tap_desc[DLN_DESC_WARM];
       for (quarter_e = 0; quarter_e < 4; quarter_e = quarter_e + 1) begin
         sum_re_q[quarter_e] <= {SUM_W{1'b0}};
         sum_im_q[quarter_e] <= {SUM_W{1'b0}};
@@ -292,6 +295,7 @@ module dln_trk_pair #(
       pair_power_cur  <= sum_power_q;
       pair_exp_diff   <= sym_exp_diff[2:0];
       pair_log2       <= sym_log2_q;
+      pair_warm       <= sym_warm_q;
     end
   end
 

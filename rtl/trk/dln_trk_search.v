@@ -28,6 +28,7 @@ module dln_trk_search #(
 
     // RESULT
     output reg        done,
+    output reg        no_pair,  // no two listed pilots close enough
     output reg [ 6:0] offset,
     output reg [31:0] offset_word
 );
@@ -77,6 +78,7 @@ module dln_trk_search #(
   reg [ELAPSED_W-1:0] srch_budget_q;
   reg [11:0] srch_pilot_q;
   reg srch_phase_q;
+  reg srch_near_q;  // a pair within the span was summed
 
   // BEST CANDIDATE
   reg [MAG_W-1:0] best_mag_q;
@@ -242,6 +244,8 @@ module dln_trk_search #(
                  (srch_state_q != ST_WAIT) && (srch_state_q != ST_RELEASE) &&
                  (srch_state_q != ST_END);
 
+  wire pair_summed = pipe_valid_q[TURN_LEN+3] && !pipe_first_q[TURN_LEN+3] && pipe_near_q[TURN_LEN+3];
+
   wire unused_search = &{1'b0, load_cfg, pipe_ok_q[PIPE_LEN-1], pipe_ref_q[PIPE_LEN-1]};
 
   // CONTROL
@@ -260,6 +264,7 @@ module dln_trk_search #(
       srch_budget_q   <= {ELAPSED_W{1'b0}};
       srch_pilot_q    <= 12'd0;
       srch_phase_q    <= 1'b0;
+      srch_near_q     <= 1'b0;
       adv_mant_q      <= 4'd0;
       adv_exp_q       <= 4'd0;
       srch_mantissa_q <= 4'd0;
@@ -276,6 +281,7 @@ module dln_trk_search #(
       cp_addr         <= 11'd0;
       work_done       <= 1'b0;
       done            <= 1'b0;
+      no_pair         <= 1'b0;
       offset          <= 7'd0;
       offset_word     <= 32'd0;
     end else if (sw_rst) begin
@@ -285,16 +291,21 @@ module dln_trk_search #(
       cp_en           <= 1'b0;
       work_done       <= 1'b0;
       done            <= 1'b0;
+      no_pair         <= 1'b0;
       offset          <= 7'd0;
       offset_word     <= 32'd0;
     end else begin
       work_done  <= 1'b0;
       done       <= 1'b0;
+      no_pair    <= 1'b0;
       cp_en      <= 1'b0;
       adv_mant_q <= adv_float[3:0];
       adv_exp_q  <= adv_float[7:4];
       if (!fft_work_valid) begin
         srch_wait_low_q <= 1'b0;
+      end
+      if (pair_summed) begin
+        srch_near_q <= 1'b1;
       end
       if (srch_elapsed_q != {ELAPSED_W{1'b1}}) begin
         srch_elapsed_q <= srch_elapsed_q + 1'b1;
@@ -308,6 +319,7 @@ module dln_trk_search #(
             srch_last_q   <= {((range > RANGE_MAX) ? RANGE_MAX : range), 1'b0};
             best_valid_q  <= 1'b0;
             best_offset_q <= 7'd0;
+            srch_near_q   <= 1'b0;
             srch_state_q  <= ST_WAIT;
           end
         end
@@ -374,7 +386,8 @@ module dln_trk_search #(
             best_offset_q <= srch_offset_q;
             best_valid_q  <= 1'b1;
           end
-          if (srch_step_q == srch_last_q) begin
+          // every candidate sums the same pairs, so one empty pass ends the search
+          if ((srch_step_q == srch_last_q) || !srch_near_q) begin
             srch_state_q <= ST_FINISH;
           end else begin
             srch_step_q  <= srch_step_q + 7'd1;
@@ -383,8 +396,10 @@ module dln_trk_search #(
         end
 
         ST_FINISH: begin
-          offset          <= best_offset_q;
-          offset_word     <= result_word;
+          if (srch_near_q) begin
+            offset      <= best_offset_q;
+            offset_word <= result_word;
+          end
           work_done       <= fft_work_valid;
           srch_wait_low_q <= fft_work_valid;
           srch_state_q    <= ST_END;
@@ -400,7 +415,8 @@ module dln_trk_search #(
         ST_END: begin
           if (!srch_wait_low_q) begin
             active       <= 1'b0;
-            done         <= 1'b1;
+            done         <= srch_near_q;
+            no_pair      <= !srch_near_q;
             srch_state_q <= ST_IDLE;
           end
         end

@@ -63,6 +63,7 @@ module tb_trk;
   logic [          15:0] trk_phase_word;
   logic [          23:0] trk_rate_word;
   logic                  trk_search_done;
+  logic                  trk_search_no_pair;
   logic [           6:0] trk_int_offset;
 
   dln_trk #(
@@ -107,6 +108,7 @@ module tb_trk;
       .trk_phase_word   (trk_phase_word),
       .trk_rate_word    (trk_rate_word),
       .trk_search_done  (trk_search_done),
+      .trk_search_no_pair(trk_search_no_pair),
       .trk_int_offset   (trk_int_offset),
       .trk_mer          (trk_mer),
       .trk_mer_valid    (trk_mer_valid),
