@@ -474,6 +474,16 @@ half the smaller, and the candidate with the largest metric is the result (the
 earlier one in the order 0, +1, -1, +2, ... on a tie). Metrics from two
 buffers are compared at the larger of their exponents.
 
+A list in which no entry is within ``N / 32`` carriers of the entry before it
+gives every candidate a metric of 0, whatever the offset. This is a
+configuration error, not a result. The search stops after its first pass,
+adds nothing to FREQ_WORD, leaves TRK_OFFSET as it was, and sets CFG_ERR bit
+6 (CP_PAIR) and IRQ_STATUS bit CFG_ERR. The state stays OFFSET until
+tracking ends at the first sample of the next guard interval with LOCK_CAUSE
+5 (Loss of lock). Acquisition then restarts as after any loss of lock, so
+the error comes back at every lock until firmware loads a usable list. A list
+of fewer than two entries is such a list.
+
 The window advance and the delay of the echoes give the cells a phase slope
 across the band, and since continual pilots are spaced irregularly, the
 products of a whole band add with scattered phases and the true offset can lose
@@ -916,13 +926,28 @@ Every pair is also given a quarter ratio ``r_q = E_q / (P_(l-1) + P_l)``, with
 Pilot-based MER below. It sees the noise and the interference of the pilots
 but little of their phase slope. A pair whose ``floor(65536 * r_q)`` is above
 MER_CTRL[23:8] when MER_CTRL[31:24] is not 0, or at least 32,768 when it is
-0, is still measured for the MER and the loss of lock but changes neither the
-words nor the integrals. A fade or a carrier jump then ends tracking with the
-words it found, rather than with words walked off by the pairs that led to the
-loss, while the rate loop still pulls in from a residual whose slope alone
-makes the MER read low. With a threshold of 15 dB the quarter ratio stays
-below it up to about 0.65 sample of timing drift per symbol, which is 20 ppm
-at 32K with GI 1/128.
+0, is held back. It is still measured for the MER and, unless it is warm,
+for the loss of lock, but it changes neither the words nor the integrals. A
+fade or a carrier jump then ends tracking with the words it found, rather than
+with words walked off by the pairs that led to the loss. With a threshold of
+15 dB the quarter ratio stays below it up to about 0.65 sample of timing
+drift per symbol, which is 20 ppm at 32K with GI 1/128.
+
+Warm pairs (Symbols before the output) follow two other rules, because a
+clock offset that acquisition left in the rate word spreads the pilot phase
+inside each quarter and so raises the quarter ratio by itself:
+
+- A warm pair held back by its quarter ratio still updates RATE_WORD and
+  ``I_r`` by the rate rule above (when each quarter holds a loop pilot). It
+  leaves FREQ_WORD, PHASE_WORD and ``I_f`` alone.
+- A warm pair never adds to the loss count and never clears it.
+
+The rate loop therefore pulls in over the warm frames from a clock estimate
+of 0 at every size, 32K with GI 1/128 included, with the loss threshold set.
+From the first output symbol on, a held-back pair moves no word, so a fade
+cannot walk RATE_WORD off (DR-13). With TRACK[23:20] at 0 there are no warm
+pairs, and at 32K with GI 1/128 the loops then pull in only from a clock
+offset below about 20 ppm.
 
 FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
 plus and minus ``2^24 - 1``. The integrals and the carried fraction clear when
@@ -957,7 +982,8 @@ frequency path settles in about as many pairs. With the loops off the field stay
        to 1/4
    * - Rate pull-in range
      - residual up to plus or minus 50 ppm at every size and guard interval
-       up to 1/4
+       up to 1/4, with the recommended warm frames (at 32K with GI 1/128
+       the clock estimate may be 0)
    * - Settling
      - within 60 pairs from the edge of either range, to the accuracy below
    * - Accuracy at 30 dB SNR, flat channel, at least 8 loop pilots per
@@ -1080,14 +1106,18 @@ recorded.
    * - 4
      - low MER
      - ``floor(65536 * r_q)`` above MER_CTRL[23:8] for MER_CTRL[31:24]
-       consecutive measured pairs
+       consecutive measured pairs that are not warm
+   * - 5
+     - continual-pilot list
+     - an integer search whose CP list has no entry within ``N / 32``
+       carriers of the one before it (Acquisition and tracking)
    * - 0
      - none
      - reset value; LOCK_CAUSE is kept across a software reset
 
 For the MER cause, each measured pair whose quarter ratio is above the
 threshold adds one to a count and a measured pair at or below it clears the
-count. Skipped pairs
+count. Skipped pairs and warm pairs
 leave it. The count clears when tracking ends. When it reaches MER_CTRL[31:24]
 (0 turns the check off), tracking ends at the first sample of the next guard
 interval, as for a timing miss: STATE.LOCK clears, IRQ bit LOCK_LOST is set,
@@ -1329,7 +1359,8 @@ Register map
      - RO
      - 0
      - [0] cells, [1] grid, [2] table length, [3] pilot spacing, [4] size,
-       [5] interleaver; sticky, cleared with IRQ_STATUS bit CFG_ERR
+       [5] interleaver, [6] continual-pilot pairs (CP_PAIR); sticky,
+       cleared with IRQ_STATUS bit CFG_ERR
    * - 0x040
      - INIT
      - RW
@@ -1563,7 +1594,7 @@ Register map
      - RO
      - 0
      - [2:0] cause of the last loss of lock: 1 timing miss, 2 size change,
-       3 unmapped size, 4 low MER
+       3 unmapped size, 4 low MER, 5 continual-pilot list
    * - 0x240 .. 0x268
      - CNT_*
      - RC
@@ -1696,6 +1727,10 @@ Errors
        CNT_DECODE_ERR
    * - Configuration beyond a build limit
      - The symbol path does not start; CFG_ERR with its cause
+   * - CP list with no two neighbours within ``N / 32`` carriers, with
+       TRK.SEARCH_ENABLE set
+     - No search result; tracking ends with LOCK_CAUSE 5; CFG_ERR bit 6,
+       LOCK_LOST, CNT_LOCK_LOST
    * - A symbol's data-cell count differs from CELLS
      - That symbol is dropped whole, the symbols before and after it are
        output complete; MISMATCH, CNT_MISMATCH, OUT_DROP, CNT_DROP_SYM,
