@@ -100,6 +100,7 @@ module dln_top #(
   wire [            31:0] gi_peak_index;
   wire                    gi_frac_valid;
   wire [            31:0] gi_frac_word;
+  wire [            15:0] gi_centroid;
   wire [             3:0] gi_fft_log2;
   wire [             2:0] gi_guard_entry;
   wire [            14:0] gi_guard_len;
@@ -435,6 +436,7 @@ module dln_top #(
       .gi_peak_index  (gi_peak_index),
       .gi_frac_valid  (gi_frac_valid),
       .gi_frac_word   (gi_frac_word),
+      .gi_centroid    (gi_centroid),
       .gi_fft_log2    (gi_fft_log2),
       .gi_guard_entry (gi_guard_entry),
       .gi_guard_len   (gi_guard_len),
@@ -646,6 +648,7 @@ module dln_top #(
       .sig_frac_word    (sig_frac_word),
       .gi_frac_valid    (gi_frac_valid),
       .gi_frac_word     (gi_frac_word),
+      .gi_centroid      (gi_centroid),
       .sync_rate_valid  (sync_rate_valid),
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),

@@ -49,9 +49,21 @@ def resample(signal, stretch):
     return np.sum(signal[index] * kernel, axis=1)
 
 
+def smooth(signal, log2_n, window):
+    """The correlator's low-pass filter for this size and window, rounded to whole units."""
+    if log2_n >= 15 and window < 2048:
+        taps = np.array([1, 2, 3, 4, 3, 2, 1])
+    elif log2_n >= 14:
+        taps = np.array([4, 8, 4])
+    else:
+        return signal
+    return np.floor((np.convolve(signal.real, taps)[:len(signal)] + 8) / 16) + \
+        1j * np.floor((np.convolve(signal.imag, taps)[:len(signal)] + 8) / 16)
+
+
 def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, snr_db, script,
               init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY, count_periods=False,
-              ppm=0.0):
+              ppm=0.0, channel=()):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
     assert (fractions[tx_entry] * size) % 4096 == 0
@@ -73,6 +85,13 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     tail = 2 * PREAMBLE + decode_delay
     pieces.append(RMS / np.sqrt(2) * (rng.standard_normal(tail) + 1j * rng.standard_normal(tail)))
     signal = np.concatenate(pieces)
+
+    # static echoes, (delay in samples, complex amplitude)
+    if channel:
+        echoed = np.zeros(len(signal), dtype=complex)
+        for delay, amplitude in channel:
+            echoed[delay:] += amplitude * signal[:len(signal) - delay]
+        signal = echoed
 
     # receiver clock slower by ppm: every position is taken to the received samples
     if ppm != 0.0:
@@ -141,6 +160,20 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
             whole_frame = False
             events.append([at, KIND_TRACK_OFF, 0, 0, known, cur_size, entry, nsym])
 
+    # Clock estimate that sync would give (-ppm * 2^32 / 10^6), and the angle of
+    # the sum of r[n] * conj(r[n-1]) of the filtered samples from the guard
+    # adoption to the start of tracking, in turns x 2^16.
+    estimate = int(round(-ppm * 1e-6 * 2 ** 32))
+    adopted = [e[0] for e in events if e[4] & 2]
+    track_on = [e[0] for e in events if e[1] == KIND_TRACK_ON]
+    centroid = 0
+    if adopted:
+        first = adopted[0]
+        last = track_on[0] if track_on else len(i_part)
+        filtered = smooth(i_part + 1j * q_part, log2_n, guard)[first:last]
+        product = np.sum(filtered[1:] * np.conj(filtered[:-1]))
+        centroid = int(round(np.angle(product) / (2 * np.pi) * 65536))
+
     folder = OUT / name
     folder.mkdir(parents=True, exist_ok=True)
     gi_words = [0, 0, 0, 0]
@@ -149,7 +182,8 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     init_word = init_log2 | (init_entry << 4) | (len(fractions) << 8)
     eps_word = int(round(epsilon * 2 ** (32 - log2_n))) & 0xFFFFFFFF
     config = [init_word] + gi_words + [len(signal), len(events), len(useful_starts), INDEX_BASE, eps_word,
-                                       log2_n, guard]
+                                       log2_n, guard, estimate & 0xFFFFFFFF, centroid & 0xFFFFFFFF,
+                                       max([delay for delay, _ in channel], default=0)]
     (folder / "config.hex").write_text(HEADER + "".join(f"{w:08x}\n" for w in config))
     (folder / "samples.hex").write_text(
         "".join(f"{((q & 0xFFF) << 12) | (i & 0xFFF):06x}\n" for i, q in zip(i_part, q_part)))
@@ -157,7 +191,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     (folder / "starts.hex").write_text(
         "".join(f"{(INDEX_BASE + s) & 0xFFFFFFFF:08x}\n" for s in useful_starts))
     print(f"{name}: N {size} G {guard} entry {tx_entry} L {symbols} samples {len(signal)} events {len(events)} "
-          f"counts {[e[7] for e in events if e[4] & 4]}")
+          f"counts {[e[7] for e in events if e[4] & 4]} estimate {estimate} centroid {centroid}")
 
 
 def main():
@@ -266,6 +300,22 @@ def main():
             ("decode", 4, True, True, None),
             ("decode", 5, True, True, None),
         ], init_entry=2, count_periods=True, ppm=clock_ppm)
+
+    # the same on the long-echo profile, whose spectrum leans to one side: a
+    # sample shift of 1.64 against its copy then turns the guard correlation
+    # by about 0.04 turn, which the centroid term must take out
+    long_echo = [(0, 1.0), (2, 0.5623 * np.exp(2j * np.pi * 0.7)), (17, 0.4467 * np.exp(2j * np.pi * 0.8)),
+                 (36, 0.36 * np.exp(2j * np.pi * 0.1)), (75, 0.3162 * np.exp(2j * np.pi * 0.6)),
+                 (137, 0.3162 * np.exp(2j * np.pi * 0.3))]
+    for label, clock_ppm in (("slow", 50.0), ("fast", -50.0)):
+        make_case(rng, f"long_echo_{label}_50ppm_32k", 15, t2_list, 0, 2, 6, -0.15, 30.0, [
+            ("decode", 0, True, True, None),
+            ("decode", 1, True, True, None),
+            ("decode", 2, True, True, None),
+            ("decode", 3, True, True, None),
+            ("decode", 4, True, True, None),
+            ("decode", 5, True, True, None),
+        ], init_entry=2, count_periods=True, ppm=clock_ppm, channel=long_echo)
 
 
 if __name__ == "__main__":

@@ -40,6 +40,7 @@ module dln_gi #(
     output wire [31:0] gi_peak_index,
     output wire        gi_frac_valid,
     output wire [31:0] gi_frac_word,
+    output wire [15:0] gi_centroid,  // mean frequency of the spectrum, turns per sample x 2^16
     output wire [ 3:0] gi_fft_log2,
     output wire [ 2:0] gi_guard_entry,
     output wire [14:0] gi_guard_len,
@@ -172,6 +173,13 @@ module dln_gi #(
   wire [VECTOR_W-1:0] frac_vector_im;
   wire frac_angle_done;
   wire [15:0] frac_angle;
+  wire centroid_clear;
+  wire centroid_run;
+  wire [47:0] centroid_re;
+  wire [47:0] centroid_im;
+  wire angle_start;
+  wire [VECTOR_W-1:0] angle_re;
+  wire [VECTOR_W-1:0] angle_im;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,9 +215,13 @@ module dln_gi #(
       .corr_peak_level(corr_peak_level),
       .corr_peak_re   (corr_peak_re),
       .corr_peak_im   (corr_peak_im),
-      .angle_start    (frac_start),
-      .angle_re       (frac_vector_re),
-      .angle_im       (frac_vector_im),
+      .centroid_clear (centroid_clear),
+      .centroid_run   (centroid_run),
+      .centroid_re    (centroid_re),
+      .centroid_im    (centroid_im),
+      .angle_start    (angle_start),
+      .angle_re       (angle_re),
+      .angle_im       (angle_im),
       .angle_done     (frac_angle_done),
       .angle_value    (frac_angle)
   );
@@ -543,11 +555,28 @@ module dln_gi #(
   reg frac_valid_q;
   reg [31:0] frac_word_q;
 
+  // CENTROID ANGLE AT THE SEND
+  localparam integer CENTROID_W = 48;
+  localparam [1:0] CEN_IDLE = 2'd0;
+  localparam [1:0] CEN_SHIFT = 2'd1;
+  localparam [1:0] CEN_ANGLE = 2'd2;
+  reg [1:0] cen_step_q;
+  reg cen_start_q;
+  reg signed [CENTROID_W-1:0] cen_work_re_q;
+  reg signed [CENTROID_W-1:0] cen_work_im_q;
+  reg [15:0] centroid_q;
+
   wire signed [FRAC_ACC_W-1:0] peak_re_wide = {{(FRAC_ACC_W - PEAK_W) {corr_peak_re[PEAK_W-1]}}, corr_peak_re};
   wire signed [FRAC_ACC_W-1:0] peak_im_wide = {{(FRAC_ACC_W - PEAK_W) {corr_peak_im[PEAK_W-1]}}, corr_peak_im};
   wire frac_collect = corr_peak && !corr_clear && !too_close && known_q[KNOWN_GUARD] && !frac_sent_q &&
       (frac_peaks_q != FRAC_PEAKS_MAX);
   wire frac_send = sync_tracking && known_q[KNOWN_GUARD] && !frac_sent_q && frac_have_q && !frac_busy_q;
+
+  // both parts within the CORDIC's input, as for the peak sum
+  wire [CENTROID_W-VECTOR_TOP-1:0] cen_top_re = cen_work_re_q[CENTROID_W-1:VECTOR_TOP];
+  wire [CENTROID_W-VECTOR_TOP-1:0] cen_top_im = cen_work_im_q[CENTROID_W-1:VECTOR_TOP];
+  wire cen_fits = ((&cen_top_re) || !(|cen_top_re)) && ((&cen_top_im) || !(|cen_top_im));
+  wire cen_done = (cen_step_q == CEN_ANGLE) && frac_angle_done;
   wire [4:0] frac_word_shift = 5'd16 - {1'b0, size_q};
 
   // NORMALISATION FOR THE CORDIC
@@ -585,6 +614,9 @@ module dln_gi #(
       frac_sent_q  <= 1'b0;
       frac_valid_q <= 1'b0;
       frac_word_q  <= 32'd0;
+      cen_step_q   <= CEN_IDLE;
+      cen_start_q  <= 1'b0;
+      centroid_q   <= 16'd0;
     end else if (sw_rst || !known_q[KNOWN_GUARD]) begin
       frac_peaks_q <= {FRAC_COUNT_W{1'b0}};
       frac_re_q    <= {FRAC_ACC_W{1'b0}};
@@ -594,12 +626,15 @@ module dln_gi #(
       frac_have_q  <= 1'b0;
       frac_sent_q  <= 1'b0;
       frac_valid_q <= 1'b0;
+      cen_step_q   <= CEN_IDLE;
+      cen_start_q  <= 1'b0;
       // an angle still in the CORDIC comes back while this holds, and is dropped
       frac_busy_q  <= 1'b0;
     end else begin
       frac_norm_q  <= frac_collect;
       frac_start_q <= frac_norm_q;
-      frac_valid_q <= frac_send;
+      frac_valid_q <= cen_done;
+      cen_start_q  <= 1'b0;
       if (frac_collect) begin
         frac_peaks_q <= frac_peaks_q + 1'b1;
         frac_re_q    <= frac_re_q + peak_re_wide;
@@ -611,7 +646,7 @@ module dln_gi #(
       if (frac_norm_q) begin
         frac_shift_q <= frac_shift;
       end
-      if (frac_angle_done) begin
+      if (frac_angle_done && !frac_sent_q) begin
         frac_have_q  <= 1'b1;
         frac_angle_q <= frac_angle;
       end
@@ -619,8 +654,48 @@ module dln_gi #(
         frac_sent_q <= 1'b1;
         frac_word_q <= {{16{frac_angle_q[15]}}, frac_angle_q} << frac_word_shift;
       end
+
+      // the word goes out with the centroid, a few tens of cycles later
+      case (cen_step_q)
+        CEN_IDLE: begin
+          if (frac_send) begin
+            cen_step_q <= CEN_SHIFT;
+          end
+        end
+        CEN_SHIFT: begin
+          if (cen_fits) begin
+            cen_start_q <= 1'b1;
+            cen_step_q  <= CEN_ANGLE;
+          end
+        end
+        CEN_ANGLE: begin
+          if (frac_angle_done) begin
+            centroid_q <= frac_angle;
+            cen_step_q <= CEN_IDLE;
+          end
+        end
+        default: begin
+          cen_step_q <= CEN_IDLE;
+        end
+      endcase
     end
   end
+
+  always @(posedge clk) begin
+    if (frac_send) begin
+      cen_work_re_q <= centroid_re;
+      cen_work_im_q <= centroid_im;
+    end else if ((cen_step_q == CEN_SHIFT) && !cen_fits) begin
+      cen_work_re_q <= cen_work_re_q >>> 1;
+      cen_work_im_q <= cen_work_im_q >>> 1;
+    end
+  end
+
+  assign centroid_clear = sw_rst || !known_q[KNOWN_GUARD];
+  assign centroid_run = known_q[KNOWN_GUARD] && !frac_sent_q;
+  assign angle_start = frac_start || cen_start_q;
+  assign angle_re = cen_start_q ? cen_work_re_q[VECTOR_W-1:0] : frac_vector_re;
+  assign angle_im = cen_start_q ? cen_work_im_q[VECTOR_W-1:0] : frac_vector_im;
 
   assign frac_start     = frac_start_q;
   assign frac_vector_re = frac_re_scaled[VECTOR_W-1:0];
@@ -658,6 +733,7 @@ module dln_gi #(
   assign gi_peak_index   = peak_index_q;
   assign gi_frac_valid   = frac_valid_q;
   assign gi_frac_word    = frac_word_q;
+  assign gi_centroid     = centroid_q;
   assign gi_fft_log2     = size_q;
   assign gi_guard_entry  = entry_q;
   assign gi_guard_len    = guard_len_q;

@@ -31,6 +31,12 @@ module dln_gi_corr #(
     output wire [17:0] corr_peak_re,     // correlation at the largest coherent sample
     output wire [17:0] corr_peak_im,
 
+    // SPECTRAL CENTROID
+    input  wire        centroid_clear,
+    input  wire        centroid_run,
+    output wire [47:0] centroid_re,  // sum of r[n] * conj(r[n-1])
+    output wire [47:0] centroid_im,
+
     // ANGLE OF A VECTOR ON THE SHARED CORDIC
     input  wire        angle_start,
     input  wire [17:0] angle_re,
@@ -90,6 +96,7 @@ module dln_gi_corr #(
   localparam integer SL_SUM = 13;
   localparam integer SL_SCALE = 14;
   localparam integer SL_CORDIC = 15;
+  localparam integer SL_CENTROID = 12;  // free of products unless the next sample is close
 
   // DERIVED LENGTHS
   function [3:0] ceil_log2;
@@ -346,6 +353,20 @@ module dln_gi_corr #(
   wire signed [PROD_W-1:0] mul_diff = mul_a_q[PROD_W-1:0] - mul_b_q[PROD_W-1:0];
   wire mul_slot = slot_q[6] || slot_q[7] || slot_q[8] || slot_q[9] || slot_q[10] || slot_q[11];
 
+  // SPECTRAL CENTROID OPERANDS
+  localparam integer CENTROID_W = 48;
+  localparam integer CENTROID_COUNT_W = 22;  // products summed, at most
+  reg signed [11:0] cen_cur_i_q;
+  reg signed [11:0] cen_cur_q_q;
+  reg signed [11:0] cen_prev_i_q;
+  reg signed [11:0] cen_prev_q_q;
+  reg cen_part_q;  // 0 real part, 1 imaginary part
+  reg cen_take_q;
+  reg cen_take_im_q;
+  reg [CENTROID_COUNT_W-1:0] cen_count_q;
+  wire cen_slot = slot_q[SL_CENTROID] && !mul_slot && centroid_run &&
+      (cen_count_q != {CENTROID_COUNT_W{1'b1}});
+
   // r[n] * conj(r[n-N]), r[n-W] * conj(r[n-W-N]), then both squared differences
   always @* begin
     mul_a_left  = {sample_i_s1[11], sample_i_s1};
@@ -377,11 +398,21 @@ module dln_gi_corr #(
       mul_a_right = diff_old_i;
       mul_b_left  = diff_old_q;
       mul_b_right = diff_old_q;
+    end else if (cen_slot && !cen_part_q) begin
+      mul_a_left  = {cen_cur_i_q[11], cen_cur_i_q};
+      mul_a_right = {cen_prev_i_q[11], cen_prev_i_q};
+      mul_b_left  = {cen_cur_q_q[11], cen_cur_q_q};
+      mul_b_right = {cen_prev_q_q[11], cen_prev_q_q};
+    end else if (cen_slot) begin
+      mul_a_left  = {cen_cur_q_q[11], cen_cur_q_q};
+      mul_a_right = {cen_prev_i_q[11], cen_prev_i_q};
+      mul_b_left  = {cen_cur_i_q[11], cen_cur_i_q};
+      mul_b_right = {cen_prev_q_q[11], cen_prev_q_q};
     end
   end
 
   always @(posedge clk) begin
-    if (mul_slot) begin
+    if (mul_slot || cen_slot) begin
       mul_a_q <= mul_a_left * mul_a_right;
       mul_b_q <= mul_b_left * mul_b_right;
     end
@@ -402,6 +433,54 @@ module dln_gi_corr #(
     end
     if (slot_q[12]) begin
       energy_old <= mul_sum;
+    end
+  end
+
+  // SPECTRAL CENTROID
+  // r[n] * conj(r[n-1]) summed over the acquisition has the angle of the
+  // power-weighted mean frequency, which the clock offset turns into a phase
+  // of the guard correlation. The products take only cycles that no sample
+  // needs, and alternate pairs give the real and the imaginary part.
+  reg signed [CENTROID_W-1:0] cen_re_q;
+  reg signed [CENTROID_W-1:0] cen_im_q;
+
+  always @(posedge clk) begin
+    if (slot_q[2]) begin
+      cen_cur_i_q  <= sample_i_s1;
+      cen_cur_q_q  <= sample_q_s1;
+      cen_prev_i_q <= cen_cur_i_q;
+      cen_prev_q_q <= cen_cur_q_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cen_part_q  <= 1'b0;
+      cen_take_q  <= 1'b0;
+      cen_take_im_q <= 1'b0;
+      cen_count_q <= {CENTROID_COUNT_W{1'b0}};
+      cen_re_q    <= {CENTROID_W{1'b0}};
+      cen_im_q    <= {CENTROID_W{1'b0}};
+    end else if (centroid_clear) begin
+      cen_part_q  <= 1'b0;
+      cen_take_q  <= 1'b0;
+      cen_take_im_q <= 1'b0;
+      cen_count_q <= {CENTROID_COUNT_W{1'b0}};
+      cen_re_q    <= {CENTROID_W{1'b0}};
+      cen_im_q    <= {CENTROID_W{1'b0}};
+    end else begin
+      cen_take_q    <= cen_slot;
+      cen_take_im_q <= cen_part_q;
+      if (cen_slot) begin
+        cen_part_q  <= !cen_part_q;
+        cen_count_q <= cen_count_q + 1'b1;
+      end
+      if (cen_take_q && cen_take_im_q) begin
+        cen_im_q <= cen_im_q + {{(CENTROID_W - PROD_W) {mul_diff[PROD_W-1]}}, mul_diff};
+      end
+      if (cen_take_q && !cen_take_im_q) begin
+        cen_re_q <= cen_re_q + {{(CENTROID_W - ENERGY_W) {mul_sum[ENERGY_W-1]}}, mul_sum};
+      end
     end
   end
 
@@ -773,6 +852,8 @@ module dln_gi_corr #(
   assign corr_peak_level = peak_out_level_q;
   assign corr_peak_re    = peak_out_re_q;
   assign corr_peak_im    = peak_out_im_q;
+  assign centroid_re     = cen_re_q;
+  assign centroid_im     = cen_im_q;
   assign angle_done      = tag_out;
   assign angle_value     = cordic_angle;
 

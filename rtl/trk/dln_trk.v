@@ -18,6 +18,7 @@ module dln_trk #(
     input wire [31:0] sig_frac_word,
     input wire        gi_frac_valid,
     input wire [31:0] gi_frac_word,
+    input wire [15:0] gi_centroid,
     input wire        sync_rate_valid,
     input wire [23:0] sync_rate_est,
     input wire [ 2:0] sync_state,
@@ -349,6 +350,89 @@ module dln_trk #(
     end
   end
 
+  // CLOCK TERM OF THE GUARD FRACTION
+  // Before the rate word is loaded a sample meets its copy N(1 + d) samples
+  // later, so the guard fraction also holds d N times the spectrum's mean
+  // frequency. With the clock estimate e = -d 2^32 that error is
+  // -e * centroid / 2^16 in word units at every size, and the term takes it
+  // out once both are known, before the first window.
+  localparam integer PRODUCT_W = 40;
+  localparam [4:0] PRODUCT_STEPS = 5'd16;
+
+  reg                       clock_cen_have_q;
+  reg                       clock_est_have_q;
+  reg                       clock_busy_q;
+  reg                       clock_apply_q;
+  reg [4:0]                 clock_step_q;
+  reg [15:0]                clock_multiplier_q;
+  reg signed [PRODUCT_W-1:0] clock_multiplicand_q;
+  reg signed [PRODUCT_W-1:0] clock_product_q;
+
+  wire clock_ready = clock_cen_have_q && clock_est_have_q && !clock_busy_q && !clock_apply_q;
+  wire clock_last = clock_busy_q && (clock_step_q == PRODUCT_STEPS - 5'd1);
+  // the top bit of the centroid weighs -2^15
+  wire signed [PRODUCT_W-1:0] clock_addend = !clock_multiplier_q[0] ? {PRODUCT_W{1'b0}} :
+      clock_last ? -clock_multiplicand_q : clock_multiplicand_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PRODUCT_W-1:0] clock_product_shift = clock_product_q >>> 16;  // within 2^19 words
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] clock_term = clock_apply_q ? clock_product_shift[31:0] : 32'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_cen_have_q <= 1'b0;
+      clock_est_have_q <= 1'b0;
+      clock_busy_q     <= 1'b0;
+      clock_apply_q    <= 1'b0;
+      clock_step_q     <= 5'd0;
+    end else if (sw_rst || !sync_tracking) begin
+      clock_cen_have_q <= 1'b0;
+      clock_est_have_q <= 1'b0;
+      clock_busy_q     <= 1'b0;
+      clock_apply_q    <= 1'b0;
+      clock_step_q     <= 5'd0;
+    end else begin
+      clock_apply_q <= clock_last;
+      if (gi_frac_valid) begin
+        clock_cen_have_q <= 1'b1;
+      end
+      if (sync_rate_valid) begin
+        clock_est_have_q <= 1'b1;
+      end
+      if (clock_ready) begin
+        clock_busy_q <= 1'b1;
+        clock_step_q <= 5'd0;
+      end else if (clock_last) begin
+        clock_busy_q     <= 1'b0;
+        clock_cen_have_q <= 1'b0;
+        clock_est_have_q <= 1'b0;
+      end else if (clock_busy_q) begin
+        clock_step_q <= clock_step_q + 5'd1;
+      end
+    end
+  end
+
+  reg        [15:0] clock_centroid_q;
+  reg signed [23:0] clock_est_q;
+
+  always @(posedge clk) begin
+    if (gi_frac_valid) begin
+      clock_centroid_q <= gi_centroid;
+    end
+    if (sync_rate_valid) begin
+      clock_est_q <= sync_rate_est;
+    end
+    if (clock_ready) begin
+      clock_multiplier_q   <= clock_centroid_q;
+      clock_multiplicand_q <= {{(PRODUCT_W - 24) {clock_est_q[23]}}, clock_est_q};
+      clock_product_q      <= {PRODUCT_W{1'b0}};
+    end else if (clock_busy_q) begin
+      clock_multiplier_q   <= clock_multiplier_q >> 1;
+      clock_multiplicand_q <= clock_multiplicand_q <<< 1;
+      clock_product_q      <= clock_product_q + clock_addend;
+    end
+  end
+
   // FREQUENCY, PHASE AND RATE WORDS
   // Every estimate is a residual measured after the front end, so each is added.
   // The preamble's coarse fraction is taken only until the guard is adopted. A
@@ -378,7 +462,8 @@ module dln_trk #(
       int_freq_q      <= 25'sd0;
       int_rate_q      <= 21'sd0;
     end else begin
-      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term + loop_freq_term + ramp_term;
+      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term + loop_freq_term + ramp_term +
+          clock_term;
       trk_search_done <= search_done || (offset_enter && !search_enable);
       if (sync_rate_valid) begin
         trk_rate_word <= trk_rate_word + sync_rate_est;

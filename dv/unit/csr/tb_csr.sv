@@ -681,6 +681,16 @@ module tb_csr;
     write_ok(16'h008, 32'h020);
     read_expect(16'h010, 32'h0, "CFG_ERR cleared with its status bit");
     read_expect(16'h008, 32'h0, "CFG_ERR status cleared");
+
+    // a continual-pilot list that gives the search no pair, and no result
+    trk_int_offset = 7'h12;
+    pulse(trk_search_no_pair);
+    trk_int_offset = 7'h00;
+    read_expect(16'h010, 32'h40, "CFG_ERR continual-pilot pairs");
+    read_expect(16'h008, 32'h020, "CFG_ERR interrupt from the search");
+    read_expect(16'h224, 32'h0, "TRK_OFFSET after a search with no pair");
+    write_ok(16'h008, 32'h020);
+    read_expect(16'h010, 32'h0, "CFG_ERR continual-pilot pairs cleared");
   endtask
 
   task automatic test_readback();
@@ -763,6 +773,9 @@ module tb_csr;
     @(negedge clk);
     read_expect(16'h22C, 32'h0000_A5C3, "MER without valid");
     read_expect(16'h230, 32'h1, "LOCK_CAUSE timing miss");
+    sync_lock_cause = 3'd5;
+    @(negedge clk);
+    read_expect(16'h230, 32'h5, "LOCK_CAUSE continual-pilot list");
     trk_mer = 16'h0;
     sync_lock_cause = 3'd0;
   endtask

@@ -4,14 +4,14 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 10;
+  localparam integer CASES = 12;
   localparam integer MAX_SAMPLES = 450000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
   localparam integer CHECK_DELAY = 150;  // samples from an event to its state check
   localparam integer PEAK_TOLERANCE = 4;  // samples, plus a sixteenth of the guard
-  localparam integer WATCHDOG = 20000000;
-  localparam integer TRACK_END_WAIT = 64;  // cycles for the estimate at the start of tracking
+  localparam integer WATCHDOG = 30000000;
+  localparam integer TRACK_END_WAIT = 100;  // cycles for the estimate at the start of tracking
 
   localparam integer KIND_DECODE = 0;
   localparam integer KIND_TRACK_ON = 1;
@@ -27,7 +27,9 @@ module tb_gi;
       "short_frames_32k",
       "clock_offset_32k",
       "clock_slow_50ppm_32k",
-      "clock_fast_50ppm_32k"
+      "clock_fast_50ppm_32k",
+      "long_echo_slow_50ppm_32k",
+      "long_echo_fast_50ppm_32k"
   };
 
   // CLOCK AND RESET
@@ -59,6 +61,7 @@ module tb_gi;
   wire [31:0] gi_peak_index;
   wire gi_frac_valid;
   wire [31:0] gi_frac_word;
+  wire [15:0] gi_centroid;
   wire [3:0] gi_fft_log2;
   wire [2:0] gi_guard_entry;
   wire [14:0] gi_guard_len;
@@ -94,6 +97,7 @@ module tb_gi;
       .gi_peak_index  (gi_peak_index),
       .gi_frac_valid  (gi_frac_valid),
       .gi_frac_word   (gi_frac_word),
+      .gi_centroid    (gi_centroid),
       .gi_fft_log2    (gi_fft_log2),
       .gi_guard_entry (gi_guard_entry),
       .gi_guard_len   (gi_guard_len),
@@ -159,12 +163,14 @@ module tb_gi;
   end
 
   // CASE DATA
-  logic [31:0] config_words[0:11];
+  logic [31:0] config_words[0:14];
   logic [23:0] samples[0:MAX_SAMPLES-1];
   logic [31:0] event_words[0:8*MAX_EVENTS-1];
   logic [31:0] starts[0:MAX_STARTS-1];
   integer start_count;
   integer eps_word;
+  integer estimate_word;  // clock estimate of sync, -ppm * 2^32 / 10^6
+  integer centroid_expected;
   integer case_log2;
   logic [10:0] fractions[0:7];
 
@@ -212,13 +218,37 @@ module tb_gi;
     end
     if (gi_frac_valid) begin
       integer error_word;
+      integer centroid_error;
+      integer centroid_limit;
+      longint clock_term;
+      integer corrected_error;
       frac_count++;
       error_word = $signed(gi_frac_word) - eps_word;
       if (error_word < 0) error_word = -error_word;
-      $display("fractional offset word %0d, expected %0d, error %0.5f carrier", $signed(gi_frac_word),
-               eps_word, real'(error_word) / real'(64'd1 << (32 - case_log2)));
-      if (error_word > frac_tolerance) begin
+      // the clock term as the tracking unit adds it, from this centroid
+      clock_term = (longint'(estimate_word) * longint'($signed(gi_centroid))) >>> 16;
+      corrected_error = $signed(gi_frac_word) + int'(clock_term) - eps_word;
+      if (corrected_error < 0) corrected_error = -corrected_error;
+      centroid_error = $signed(gi_centroid) - centroid_expected;
+      if (centroid_error < 0) centroid_error = -centroid_error;
+      $display("fractional offset word %0d, expected %0d, error %0.5f carrier, %0.5f with the clock term",
+               $signed(gi_frac_word), eps_word, real'(error_word) / real'(64'd1 << (32 - case_log2)),
+               real'(corrected_error) / real'(64'd1 << (32 - case_log2)));
+      $display("centroid %0d, expected %0d", $signed(gi_centroid), centroid_expected);
+      if (estimate_word == 0 && error_word > frac_tolerance) begin
         $error("fractional offset %0d off by %0d words", $signed(gi_frac_word), error_word);
+        errors++;
+      end
+      if (estimate_word != 0 && corrected_error > frac_tolerance / 2) begin
+        $error("fractional offset %0d with the clock term %0d off by %0d words", $signed(gi_frac_word),
+               clock_term, corrected_error);
+        errors++;
+      end
+      // below 16K the unfiltered band leaves the centroid too noisy to compare
+      centroid_limit = (centroid_expected < 0 ? -centroid_expected : centroid_expected) / 16;
+      if (centroid_limit < 16) centroid_limit = 16;
+      if (case_log2 >= 15 && centroid_error > centroid_limit) begin
+        $error("centroid %0d, expected %0d", $signed(gi_centroid), centroid_expected);
         errors++;
       end
       if (!gi_known[1]) begin
@@ -267,8 +297,11 @@ module tb_gi;
     index_base = config_words[8];
     eps_word = $signed(config_words[9]);
     case_log2 = config_words[10];
+    estimate_word = $signed(config_words[12]);
+    centroid_expected = $signed(config_words[13]);
     frac_tolerance = 32'd1 << (32 - case_log2 - 5);  // 1/32 carrier
-    peak_tolerance = PEAK_TOLERANCE + (config_words[11] >> 4);
+    // a peak may sit anywhere within the spread of the echoes
+    peak_tolerance = PEAK_TOLERANCE + (config_words[11] >> 4) + config_words[14];
     peak_error_max = 0;
     $readmemh({"dv/tests/cases/gi/", name, "/samples.hex"}, samples, 0, sample_count - 1);
     $readmemh({"dv/tests/cases/gi/", name, "/events.hex"}, event_words, 0, 8 * event_count - 1);

@@ -34,6 +34,7 @@ module tb_trk;
   logic [          31:0] sig_frac_word = '0;
   logic                  gi_frac_valid = 1'b0;
   logic [          31:0] gi_frac_word = '0;
+  logic [          15:0] gi_centroid = '0;
   logic                  sync_rate_valid = 1'b0;
   logic [          23:0] sync_rate_est = '0;
   logic [           2:0] sync_state = DLN_ST_SYNC;
@@ -82,6 +83,7 @@ module tb_trk;
       .sig_frac_word    (sig_frac_word),
       .gi_frac_valid    (gi_frac_valid),
       .gi_frac_word     (gi_frac_word),
+      .gi_centroid      (gi_centroid),
       .sync_rate_valid  (sync_rate_valid),
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),
@@ -201,6 +203,55 @@ module tb_trk;
       pulse_estimates($urandom_range(1, 0), $urandom_range(3, 0) != 0, $urandom_range(3, 0) != 0,
                       $urandom_range(1, 0), $urandom_range(1, 0));
     end
+  endtask
+
+  // CLOCK TERM OF THE GUARD FRACTION
+  // At the start of tracking the guard fraction and the clock estimate arrive in either order or
+  // together, and the word takes floor(estimate * centroid / 2^16) once, besides both estimates.
+  int clock_order = 0;
+  task automatic clock_term_case(input int order);
+    logic signed [15:0] centroid = 16'($urandom);
+    logic signed [23:0] estimate = 24'($urandom_range(32'h000FFFFE, 0) - 32'h0007FFFF);
+    logic [31:0] fraction = $urandom_range(32'h00100000, 0) - 32'h00080000;
+    longint product;
+    if (order == 3) begin
+      centroid = 16'sh8000;
+      estimate = -24'sd524287;
+    end
+    product = (longint'(estimate) * longint'(centroid)) >>> 16;
+    sync_state = DLN_ST_SYNC;
+    sync_tracking = 1'b0;
+    @(negedge clk);
+    sync_tracking = 1'b1;
+    repeat ($urandom_range(3, 1)) @(negedge clk);
+    for (int step = 0; step < 2; step++) begin
+      bit send_gi = (order == 0 || order == 3) ? (step == 0) : (order == 1) ? (step == 1) : (step == 0);
+      bit send_rate = (order == 0 || order == 3) ? (step == 1) : (order == 1) ? (step == 0) : (step == 0);
+      gi_frac_valid = send_gi;
+      gi_frac_word = fraction;
+      gi_centroid = centroid;
+      sync_rate_valid = send_rate;
+      sync_rate_est = estimate;
+      @(negedge clk);
+      gi_frac_valid = 1'b0;
+      sync_rate_valid = 1'b0;
+      gi_centroid = 16'($urandom);
+      sync_rate_est = 24'($urandom);
+      repeat ($urandom_range(40, 1)) @(negedge clk);
+    end
+    model_freq = model_freq + fraction + 32'(product);
+    model_rate = model_rate + estimate;
+    repeat (30) @(negedge clk);
+    check_words($sformatf("clock term, order %0d", order));
+    // a later fraction in the same tracking takes no second term
+    gi_centroid = 16'sd1000;
+    pulse_estimates(0, 0, 0, 1, 0);
+    sync_tracking = 1'b0;
+    // outside tracking neither estimate brings the term
+    gi_centroid = 16'sd1000;
+    pulse_estimates(0, 0, 0, 1, 1);
+    gi_centroid = '0;
+    $display("clock term, order %0d: estimate %0d, centroid %0d, term %0d", order, estimate, centroid, product);
   endtask
 
   // SYNTHETIC SYMBOL
@@ -419,6 +470,58 @@ module tb_trk;
   int done_count = 0;
   always @(posedge clk) if (rst_n && trk_search_done) done_count <= done_count + 1;
 
+  // a CP list with no two entries within N / 32 carriers: no result, a configuration error after one pass
+  int no_pair_count = 0;
+  always @(posedge clk) if (rst_n && trk_search_no_pair) no_pair_count <= no_pair_count + 1;
+
+  task automatic no_pair_search(input int log2n, input int c, input int first, input int spacing,
+                                input int entries, input bit expect_pair);
+    int n = 1 << log2n;
+    int k0 = (n - c) / 2;
+    int start_done = done_count;
+    int start_no_pair = no_pair_count;
+    int start_released = buffers_released;
+    int t = 0;
+    logic [6:0] offset_before = trk_int_offset;
+    build_symbol(log2n, k0, c, entries, 1, 0.0);
+    cp_entry.delete();
+    for (int i = 0; i < entries; i++) cp_entry.push_back({1'($urandom_range(1, 0)), 15'(first + i * spacing)});
+    sync_advance = 15'd0;
+    cfg_acq[32*DLN_A_TRK+:32] = 32'd32 | (32'd1 << 8);
+    feed_log2 = log2n;
+    hold_limit = 5 * n;
+    take_early_at = -1;
+    @(negedge clk);
+    sync_state   = DLN_ST_OFFSET;
+    feed_buffers = 1'b1;
+    while (done_count == start_done && no_pair_count == start_no_pair && t < 3_000_000) begin
+      @(negedge clk);
+      t++;
+    end
+    repeat (40) @(negedge clk);
+    feed_buffers = 1'b0;
+    if (expect_pair) begin
+      if (done_count != start_done + 1 || no_pair_count != start_no_pair)
+        fail($sformatf("%0dK list %0d apart: %0d results, %0d no-pair flags", n / 1024, spacing,
+                       done_count - start_done, no_pair_count - start_no_pair));
+      model_freq = model_freq + (32'(signed'(trk_int_offset)) << (32 - log2n));
+    end else begin
+      if (done_count != start_done || no_pair_count != start_no_pair + 1)
+        fail($sformatf("%0dK list %0d apart: %0d results, %0d no-pair flags", n / 1024, spacing,
+                       done_count - start_done, no_pair_count - start_no_pair));
+      if (trk_int_offset != offset_before) fail("a search with no pair changed the offset");
+      // one pass of 2 CP + 24 cycles after the buffer
+      if (t > 20 + 2 * entries + 24 + 60) fail($sformatf("search with no pair took %0d cycles", t));
+      if (buffers_released - start_released != 1) fail("search with no pair kept or lost its buffer");
+    end
+    if (trk_search_active) fail("search still active after its end");
+    check_words("search with no pair");
+    $display("%0dK, %0d CPs %0d apart: %0d results, %0d no-pair flags after %0d cycles", n / 1024, entries,
+             spacing, done_count - start_done, no_pair_count - start_no_pair, t);
+    sync_state = DLN_ST_SYNC;
+    repeat (5) @(negedge clk);
+  endtask
+
   // one integer search from the OFFSET state
   task automatic run_search(input int log2n, input int c, input int cp_count, input int range,
                             input int offset, input int take_early, input bit twelve = 1'b0,
@@ -492,6 +595,7 @@ module tb_trk;
   int  lp_cur_im[$];
   real lp_phase;  // turns
   real lp_tau;  // samples the window is early
+  bit  lp_warm = 1'b0;  // symbols read out for the loops only
   int  evals = 0;
 
   int  losses = 0;
@@ -568,6 +672,8 @@ module tb_trk;
     desc[DLN_DESC_BANK] = bank;
     desc[DLN_DESC_LOG2_LSB+:4] = 4'(lp_log2);
     desc[DLN_DESC_EXP_LSB+:5] = 5'(expo);
+    desc[DLN_DESC_DISCARD] = lp_warm;
+    desc[DLN_DESC_WARM] = lp_warm;
     lp_cur_re.delete();
     lp_cur_im.delete();
     for (int i = 0; i < count; i++) begin
@@ -607,6 +713,31 @@ module tb_trk;
       pc += real'(lp_cur_re[i]) ** 2 + real'(lp_cur_im[i]) ** 2;
     end
     r = (pp + pc - 2.0 * $sqrt(zr * zr + zi * zi)) / (pp + pc);
+    return (r * 65536.0 > 65535.0) ? 65535 : $rtoi(r * 65536.0);
+  endfunction
+
+  // quarter ratio of the pair, from the taps sent, as the register scales it
+  function automatic int expected_quarter_ratio();
+    real zr[4], zi[4], pp = 0.0, pc = 0.0, mag = 0.0, r;
+    int q1 = lp_c / 4, q2 = lp_c / 2;
+    int j = 0;
+    for (int b = 0; b < 4; b++) begin
+      zr[b] = 0.0;
+      zi[b] = 0.0;
+    end
+    foreach (lp_carrier[i]) begin
+      if (lp_loop[i]) begin
+        int k = lp_carrier[i];
+        int b = (k < q1) ? 0 : (k < q2) ? 1 : (k < q1 + q2) ? 2 : 3;
+        zr[b] += real'(lp_prev_re[j]) * real'(lp_cur_re[j]) + real'(lp_prev_im[j]) * real'(lp_cur_im[j]);
+        zi[b] += real'(lp_prev_re[j]) * real'(lp_cur_im[j]) - real'(lp_prev_im[j]) * real'(lp_cur_re[j]);
+        pp += real'(lp_prev_re[j]) ** 2 + real'(lp_prev_im[j]) ** 2;
+        pc += real'(lp_cur_re[j]) ** 2 + real'(lp_cur_im[j]) ** 2;
+        j++;
+      end
+    end
+    for (int b = 0; b < 4; b++) mag += $sqrt(zr[b] * zr[b] + zi[b] * zi[b]);
+    r = (pp + pc - 2.0 * mag) / (pp + pc);
     return (r * 65536.0 > 65535.0) ? 65535 : $rtoi(r * 65536.0);
   endfunction
 
@@ -934,6 +1065,94 @@ module tb_trk;
     if (losses != start_loss) fail("loss of lock with the count at 0");
     cfg_acq[32*DLN_A_MER_CTRL+:32] = '0;
 
+    // WARM PAIRS
+    // 32K, 45 ppm left in the rate word: 1.49 samples of drift per symbol spread the phase inside each
+    // quarter, so the quarter ratio is above a 15 dB threshold. Warm pairs still move the rate word by
+    // the rate rule and leave the frequency and phase words and the loss count; the same pairs after
+    // the warm frames move nothing and end tracking after MER_CTRL[31:24] pairs.
+    for (int warm = 1; warm >= 0; warm--) begin
+      int rate_moves = 0;
+      int high = 0;
+      loop_setup(15, 256, 27841, 400);
+      cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS;
+      cfg_acq[32*DLN_A_MER_CTRL+:32] = (32'd4 << 24) | (32'd2072 << 8);
+      lp_warm = warm;
+      sync_tracking = 1'b0;
+      @(negedge clk);
+      sync_tracking = 1'b1;
+      start_loss = losses;
+      send_symbol(70, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
+      for (int p = 0; p < 6; p++) begin
+        logic [31:0] f0 = trk_freq_word;
+        logic [23:0] r0 = trk_rate_word;
+        logic [15:0] p0 = trk_phase_word;
+        real theta, slope, exp_r;
+        lp_prev_re = lp_cur_re;
+        lp_prev_im = lp_cur_im;
+        lp_phase += 0.02;
+        lp_tau += 1.49;
+        send_symbol(71 + p, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
+        expected_angles(theta, slope);
+        if (expected_quarter_ratio() > 2072) high++;
+        // Kpr = 1, Kir = 0
+        exp_r = -slope * TWO32 / 32768.0 / 2.0;
+        if (trk_freq_word != f0 || trk_phase_word != p0)
+          fail($sformatf("%s pair %0d held back by its quarter ratio moved the frequency or phase word",
+                         warm ? "warm" : "output", p));
+        if (warm && rabs(real'($signed(24'(trk_rate_word - r0))) - exp_r) > 12.0 * 2.0) begin
+          fail($sformatf("warm pair %0d: rate step %0d, expected %0.1f", p, $signed(24'(trk_rate_word - r0)),
+                         exp_r));
+        end
+        if (trk_rate_word != r0) rate_moves++;
+        if (warm && losses != start_loss) fail($sformatf("loss of lock after %0d warm pairs", p + 1));
+        if (!warm && losses != start_loss + ((p >= 3) ? 1 : 0))
+          fail($sformatf("%0d losses after %0d output pairs above the threshold", losses - start_loss, p + 1));
+      end
+      if (high != 6) fail($sformatf("%0d of 6 pairs above the quarter threshold", high));
+      if (warm && rate_moves != 6) fail($sformatf("rate word moved on %0d of 6 warm pairs", rate_moves));
+      if (!warm && rate_moves != 0) fail($sformatf("rate word moved on %0d held-back output pairs", rate_moves));
+      $display("%s pairs at 1.49 samples a symbol: %0d of 6 above the quarter threshold, rate moved on %0d",
+               warm ? "warm" : "output", high, rate_moves);
+      checks++;
+    end
+    // warm pairs below the threshold move every word, and none of them counts towards the loss
+    begin
+      logic [31:0] f0;
+      logic [23:0] r0;
+      logic [15:0] p0;
+      loop_setup(11, 512, 1705, 64);
+      cfg_acq[32*DLN_A_TRK+:32] = LOOP_GAINS;
+      cfg_acq[32*DLN_A_MER_CTRL+:32] = (32'd1 << 24) | (32'd2072 << 8);
+      lp_warm = 1'b1;
+      sync_tracking = 1'b0;
+      @(negedge clk);
+      sync_tracking = 1'b1;
+      start_loss = losses;
+      send_symbol(80, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
+      f0 = trk_freq_word;
+      r0 = trk_rate_word;
+      p0 = trk_phase_word;
+      for (int p = 0; p < 3; p++) begin
+        lp_prev_re = lp_cur_re;
+        lp_prev_im = lp_cur_im;
+        lp_phase += 0.05;
+        lp_tau += 0.1;
+        send_symbol(81 + p, 0, 1, 1'b0, BASE_EXP, 2.0, 0);
+        if (expected_quarter_ratio() > 2072) fail("warm pair of low noise above the quarter threshold");
+      end
+      if (trk_freq_word == f0 || trk_rate_word == r0 || trk_phase_word == p0)
+        fail("warm pairs below the threshold left a word");
+      // a warm pair of noise alone, with a loss count of one, does not end tracking
+      lp_prev_re = lp_cur_re;
+      lp_prev_im = lp_cur_im;
+      send_symbol(84, 0, 1, 1'b0, BASE_EXP, 2000.0, 0);
+      if (expected_quarter_ratio() <= 2072) fail("warm pair of noise below the quarter threshold");
+      if (losses != start_loss) fail("loss of lock from warm pairs");
+      lp_warm = 1'b0;
+      checks++;
+    end
+    cfg_acq[32*DLN_A_MER_CTRL+:32] = '0;
+
     // CLOSED LOOPS
     // residuals at the edges of the pull-in ranges
     closed_loop(10, 256, 853, 48, 0.35, -50.0, 0.0, 5, 6.0, fe, re);
@@ -996,6 +1215,9 @@ module tb_trk;
       sync_state = DLN_ST_SYNC;
     end
 
+    // the guard fraction's clock term
+    for (int order = 0; order < 4; order++) clock_term_case(order);
+
     // searches at several sizes, offsets at and inside the range
     run_search(10, 853, 40, 12, $urandom_range(24, 0) - 12, -1);
     run_search(10, 853, 60, 32, 32, -1);
@@ -1007,6 +1229,14 @@ module tb_trk;
     // low edge: candidates below the first bin are read as zero, never outside the buffer
     run_search(11, -1700, 60, 32, $urandom_range(20, 0), -1);
     word_rules();
+
+    // lists that give the search no pair: 20 pilots 340 carriers apart at 8K, one entry, none; a
+    // list whose only neighbours are exactly N / 32 apart still gives a result
+    no_pair_search(13, 6817, 100, 340, 20, 1'b0);
+    no_pair_search(13, 6817, 3000, 340, 1, 1'b0);
+    no_pair_search(10, 853, 0, 0, 0, 1'b0);
+    no_pair_search(13, 6817, 100, 256, 2, 1'b1);
+    no_pair_search(10, 853, 10, 33, 25, 1'b0);
 
     // twelve-tap channel: offsets across the range, windows without and with a backoff
     begin
