@@ -301,9 +301,15 @@ known issues.
        and tracking ends after LOSS_COUNT pairs, again at every
        re-acquisition.
      - major
-     - None yet. Warm pairs could update the words whatever their quarter
-       ratio and stay out of the loss count.
-     - None (``top_loop_dr6_32k`` passes at 45 ppm with a nonzero estimate)
+     - Fixed with DR-29. A warm pair held back by its quarter ratio still
+       updates RATE_WORD by the rate rule, and leaves FREQ_WORD, PHASE_WORD
+       and the loss count. After the warm frames a held-back pair moves
+       nothing.
+     - ``unit_trk`` (32K, 1.49 samples of drift a symbol, a 15 dB
+       threshold: six warm pairs above it each move the rate word by the
+       rate rule and leave the other words and the loss count; the same
+       pairs after the warm frames move nothing and end tracking at the
+       fourth); ``top_loop_dr6_32k`` (45 ppm with a nonzero estimate)
    * - DR-25
      - 1K, SYNC.BACKOFF written from 0 to 32 after lock. If the window follows
        the write but the search's turn keeps the old advance, the turn is 32
@@ -317,9 +323,13 @@ known issues.
        carrier. No two pilots are within N/32 carriers, every metric is 0, the
        search returns 0, and no flag is raised.
      - minor
-     - None yet. A configuration error, or a fall-back to the whole band, for
-       a list with too few close pairs.
-     - None
+     - Fixed. A list with no entry within ``N / 32`` carriers of the one
+       before it ends the search after one pass with no result, sets
+       CFG_ERR bit 6 and IRQ CFG_ERR, and ends tracking with LOCK_CAUSE 5.
+     - ``unit_trk`` (20 entries 340 apart at 8K, one entry, an empty list,
+       25 entries 33 apart at 1K; two entries exactly ``N / 32`` apart still
+       give a result); ``unit_csr`` (CFG_ERR bit 6 with its interrupt, no
+       TRK_OFFSET capture, LOCK_CAUSE 5)
    * - DR-27
      - 1K with one or two symbols a frame. The warm-frame recommendation
        divides by zero or goes negative.
@@ -334,3 +344,51 @@ known issues.
      - minor
      - Renamed, and the row says measured preambles.
      - Specification (Register map)
+
+Findings of the review of the changes after the full-size runs
+--------------------------------------------------------------
+
+One reviewer read the requirements, the plan with its changes after the
+full-size runs and the specification, and worked cases through the fixes for
+the open acquisition and tracking cases. The guard fraction's row comes from
+the full-size random run, not from the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - 32K, GI 1/16, loops settled, then a 0.86-carrier jump in a fade for
+       LOSS_COUNT = 8 pairs. If held-back pairs moved the rate loop, each
+       would move RATE_WORD by about 7.6 ppm RMS on noise, about 22 ppm
+       after 8 pairs, tracking would end with that word kept, and about 6 %
+       of such events would never re-lock.
+     - major
+     - Only warm pairs with a high quarter ratio move the rate word, and
+       only the rate word. From the first output symbol on, a held-back
+       pair moves no word.
+     - ``unit_trk`` (the warm and output pairs of DR-24, and a warm pair of
+       noise alone that does not end tracking with a loss count of one);
+       ``top_loop_dr13``
+   * - DR-30
+     - 32K, long echo, G 8,192, -29.5 ppm, five warm frames (the full-size
+       random seed 9). Before the rate word is loaded each sample meets its
+       copy ``d * N`` samples off, and the long echo tilts the spectrum, so
+       the guard fraction carries ``d * N`` times the spectrum's mean
+       frequency: 0.033 carrier when tracking started, and wrong cells in
+       the first output frame.
+     - major
+     - The guard correlator also sums ``r[n] * conj(r[n-1])`` over the same
+       span, on multiplier cycles that no sample needs. Its angle, the
+       centroid ``c``, goes with the fraction, and trk adds
+       ``floor(e * c / 2^16)`` for the clock estimate ``e`` of the lock.
+     - ``unit_gi`` (32K, long echo, guard 256, 50 ppm slow and fast: the
+       fraction alone is 0.043 and 0.036 carrier off, with the term 0.0002
+       and 0.0072, and the centroid within a sixteenth of a NumPy sum over
+       the same samples); ``unit_trk`` (the term in either order of the two
+       estimates, once per lock); ``top_random_full_s9``

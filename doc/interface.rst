@@ -355,11 +355,25 @@ window a noise crossing of more energy can join the plateau, and its phase is
 of no use. The peaks of up to 64 symbols add up to one vector, so each peak
 weighs as much as its magnitude. The phase of that vector, in turns, is the offset in carriers of
 ``N``. The estimate is added to the frequency word once per adoption, within
-about 20 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
+100 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
 after its symbol's window has ended, so the first window after lock opens
 almost a whole symbol later and never sees the change. The word does not move
 over the peaks that are summed, and GI_FRAC shows the estimate. An
 acquisition that does not reach lock adds no estimate.
+
+Over the same span, from the adoption to the start of tracking, the
+correlator also sums ``r[n] * conj(r[n-1])`` of its filtered samples. It
+uses the cycles in which its multipliers are free, so it skips a sample now
+and then, it takes the real and the imaginary part from alternate pairs of
+samples, and it stops after 2^22 products. The angle of the sum is the
+power-weighted mean frequency of the received spectrum, the centroid ``c``,
+in turns per sample times 2^16. It goes to the tracking unit with the
+fraction. With ``e`` the clock estimate of the same lock (below), the
+tracking unit adds ``floor(e * c / 2^16)`` to FREQ_WORD once both are known,
+within 40 cycles of the later of the two. This takes out the part of the
+fraction that the clock offset causes (next paragraphs) at every size.
+GI_FRAC shows the fraction without this term.
+
 
 On a flat channel at signal-to-noise ratio ``r`` the phase of one peak has a
 variance of ``(1/r + 1/(2 r^2)) / G`` rad^2, so ``K`` peaks give a standard
@@ -402,17 +416,41 @@ acquisition we expect these figures:
 A window below 32 samples can take its peak a sample off the alignment, and
 at 1K, guard 1/128 and 30 dB we measured three times the figure above. A
 dispersive channel adds the echoes of the previous symbol that fall into the
-guard. Before the rate word is loaded, a clock offset also moves each sample
-against its copy by ``N`` times the offset, and the phase then carries that
-shift times the power-weighted mean frequency of the received spectrum. On a
-flat channel that mean is near zero, but on the long-echo profile at 32K and
-30 ppm the estimate was 0.033 carrier off, which only the tracking loops
-remove. The shift also lowers the correlation of each sample with its copy,
-and the part that no longer matches adds to the noise of the phase. At 32K
-with the guard of 256 samples, 30 dB and 50 ppm we measured errors of 0.0005
-and 0.0054 carrier for the two signs of the offset, in the unit test. The
-narrower band of the 32K filter also leaves fewer independent samples in a
-window, so with no clock offset its estimate is noisier than the figures
+guard. Before the rate word is loaded, a clock offset ``d`` also moves each
+sample against its copy by ``d * N`` samples, and the phase then carries
+that shift times the centroid, ``d * N * c / 2^16`` carrier. On a flat
+channel the centroid is near zero, but the long-echo profile tilts the
+spectrum, and at 32K the error reaches about 0.045 carrier at 50 ppm. The
+clock estimate is ``-d * 2^32``, so the term above takes this error out to
+within its second order, about 0.003 carrier at 50 ppm. Where the estimate
+is 0 (below about 20 ppm at 32K, and at 8K and below) the error stays, at
+most about 0.02 carrier at 20 ppm on the long echo, well inside the
+frequency loop's pull-in. The shift also lowers the correlation of each
+sample with its copy, and the part that no longer matches adds to the noise
+of the phase. In the unit test (32K, guard of 256 samples, 30 dB) we
+measured these errors against the true offset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel and clock offset
+     - Fraction alone (carrier)
+     - With the clock term (carrier)
+   * - flat, receiver clock 50 ppm slow
+     - 0.0005
+     - 0.0005
+   * - flat, receiver clock 50 ppm fast
+     - 0.0054
+     - 0.0056
+   * - long echo, 50 ppm slow
+     - 0.0435
+     - 0.0002
+   * - long echo, 50 ppm fast
+     - 0.0363
+     - 0.0072
+
+The narrower band of the 32K filter also leaves fewer independent samples in
+a window, so with no clock offset its estimate is noisier than the figures
 above: on the loops-off 32K runs at GI 1/128 the error grew by 0.0004 to
 0.002 carrier against the ``[1 2 1]`` filter.
 

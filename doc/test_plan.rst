@@ -33,7 +33,10 @@ Unit tests
        adoption order and the reset rules, 32K frames of two symbols whose
        periods across the preambles stay out of the estimates, a 32K
        guard of 2,432 samples measured with the receiver clock 30 ppm slow,
-       and the 32K guard of 256 samples with the clock 50 ppm slow and fast
+       the 32K guard of 256 samples with the clock 50 ppm slow and fast, on
+       a flat channel and on the long echo (DR-30), with the fraction plus
+       the clock term against the true offset and the centroid against a
+       NumPy sum over the same samples
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections
@@ -80,8 +83,13 @@ Unit tests
        loop's step for one pair against real arithmetic on the taps; skipped
        pairs (DR-9, DR-15); the MER of a block; the MER loss count (DR-13);
        pairs held back by their quarter ratio (noise alone, loss threshold)
-       and a pair taken with a phase slope alone; closed loops in real symbol
-       periods at 1K, 2K with a carrier ramp, and 32K at 45 ppm (DR-6)
+       and a pair taken with a phase slope alone; warm pairs at 32K with
+       1.49 samples of drift a symbol that move only the rate word and leave
+       the loss count, and the same pairs after the warm frames (DR-24,
+       DR-29); CP lists with no usable pair (DR-26); the guard fraction's
+       clock term in either order of its estimates (DR-30); closed loops in
+       real symbol periods at 1K, 2K with a carrier ramp, and 32K at 45 ppm
+       (DR-6)
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
@@ -90,7 +98,8 @@ Unit tests
        stalled output with no output, drop or symbol end
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
-       through a delayed port, banks, resets
+       through a delayed port, banks, resets, CFG_ERR bit 6 and LOCK_CAUSE 5
+       (DR-26)
 
 Top-level tests
 ---------------
