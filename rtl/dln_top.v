@@ -165,7 +165,7 @@ module dln_top #(
   wire [            10:0] trk_cp_addr;
   wire [            15:0] pmap_cp_data;
   wire                    trk_search_done;
-  wire                    trk_search_no_pair;
+  wire                    trk_cp_no_pair;
   wire [             6:0] trk_int_offset;
 
   // CARRIER STREAM
@@ -310,7 +310,7 @@ module dln_top #(
       .trk_phase_word  (trk_phase_word),
       .trk_rate_word   (trk_rate_word),
       .trk_search_done (trk_search_done),
-      .trk_search_no_pair(trk_search_no_pair),
+      .trk_cp_no_pair  (trk_cp_no_pair),
       .trk_int_offset  (trk_int_offset),
       .pmap_count_err  (pmap_count_err),
       .pmap_cfg_err    (pmap_cfg_err),
@@ -472,7 +472,7 @@ module dln_top #(
       .gi_known       (gi_known),
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
-      .trk_search_no_pair(trk_search_no_pair),
+      .trk_cp_no_pair (trk_cp_no_pair),
       .trk_mer_loss   (trk_mer_loss),
       .fft_drop       (fft_drop),
       .csr_bank_busy  (csr_bank_busy),
@@ -675,7 +675,7 @@ module dln_top #(
       .trk_phase_word   (trk_phase_word),
       .trk_rate_word    (trk_rate_word),
       .trk_search_done  (trk_search_done),
-      .trk_search_no_pair(trk_search_no_pair),
+      .trk_cp_no_pair   (trk_cp_no_pair),
       .trk_int_offset   (trk_int_offset),
       .trk_mer          (trk_mer),
       .trk_mer_valid    (trk_mer_valid),

@@ -12,7 +12,7 @@ module dln_trk_sva #(
     input logic        trk_cp_en,
     input logic        trk_work_done,
     input logic        trk_search_done,
-    input logic        trk_search_no_pair,
+    input logic        trk_cp_no_pair,
     input logic [31:0] trk_freq_word,
     input logic [15:0] trk_phase_word,
     input logic [23:0] trk_rate_word,
@@ -46,11 +46,11 @@ module dln_trk_sva #(
   else $error("search done longer than one cycle");
 
   a_no_pair_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_search_no_pair |=> !trk_search_no_pair)
+  assert property (@(posedge clk) disable iff (!rst_n) trk_cp_no_pair |=> !trk_cp_no_pair)
   else $error("no-pair flag longer than one cycle");
 
   a_no_pair_result :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_search_no_pair |-> !trk_search_done)
+  assert property (@(posedge clk) disable iff (!rst_n) trk_cp_no_pair |-> !trk_search_done)
   else $error("a search with no usable pair also gave a result");
 
   // WORDS
@@ -92,7 +92,7 @@ module dln_trk_sva #(
   cover property (@(posedge clk) trk_search_done && sync_state == 3'd5);
 
   c_no_pair :
-  cover property (@(posedge clk) trk_search_no_pair);
+  cover property (@(posedge clk) trk_cp_no_pair);
 
 endmodule
 

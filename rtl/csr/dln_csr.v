@@ -84,7 +84,7 @@ module dln_csr #(
     input wire [15:0] trk_phase_word,
     input wire [23:0] trk_rate_word,
     input wire        trk_search_done,
-    input wire        trk_search_no_pair,
+    input wire        trk_cp_no_pair,
     input wire [ 6:0] trk_int_offset,
     input wire        pmap_count_err,
     input wire        pmap_cfg_err,
@@ -424,14 +424,14 @@ module dln_csr #(
   assign cfg_causes = ({CFGERR_W{pmap_cfg_err}} & {1'b0, pmap_cfg_cause}) |
       ({CFGERR_W{chest_cfg_err}} & (7'd1 << DLN_CFGERR_GRID)) |
       ({CFGERR_W{fdi_cfg_err}} & (7'd1 << DLN_CFGERR_FDI)) |
-      ({CFGERR_W{trk_search_no_pair}} & (7'd1 << DLN_CFGERR_CP_PAIR));
+      ({CFGERR_W{trk_cp_no_pair}} & (7'd1 << DLN_CFGERR_CP_PAIR));
 
   assign irq_events[DLN_IRQ_IN_OVF] = fe_ovf;
   assign irq_events[DLN_IRQ_DECODED] = decode_strong & sig_size_ok;
   assign irq_events[DLN_IRQ_DECODE_ERR] = decode_strong & ~sig_size_ok;
   assign irq_events[DLN_IRQ_LOCK] = sync_lock & ~csr_lock_q;
   assign irq_events[DLN_IRQ_LOCK_LOST] = sync_lock_lost;
-  assign irq_events[DLN_IRQ_CFG_ERR] = pmap_cfg_err | chest_cfg_err | fdi_cfg_err | trk_search_no_pair;
+  assign irq_events[DLN_IRQ_CFG_ERR] = pmap_cfg_err | chest_cfg_err | fdi_cfg_err | trk_cp_no_pair;
   assign irq_events[DLN_IRQ_MISMATCH] = pmap_count_err | fdi_count_err;
   assign irq_events[DLN_IRQ_OUT_DROP] = fdi_drop_sym;
   assign irq_events[DLN_IRQ_PRE_BUSY] = pre_busy_miss;

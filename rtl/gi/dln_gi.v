@@ -40,7 +40,7 @@ module dln_gi #(
     output wire [31:0] gi_peak_index,
     output wire        gi_frac_valid,
     output wire [31:0] gi_frac_word,
-    output wire [15:0] gi_centroid,  // mean frequency of the spectrum, turns per sample x 2^16
+    output wire [15:0] gi_centroid,     // mean frequency of the spectrum, turns per sample x 2^16
     output wire [ 3:0] gi_fft_log2,
     output wire [ 2:0] gi_guard_entry,
     output wire [14:0] gi_guard_len,
@@ -692,10 +692,10 @@ module dln_gi #(
   end
 
   assign centroid_clear = sw_rst || !known_q[KNOWN_GUARD];
-  assign centroid_run = known_q[KNOWN_GUARD] && !frac_sent_q;
-  assign angle_start = frac_start || cen_start_q;
-  assign angle_re = cen_start_q ? cen_work_re_q[VECTOR_W-1:0] : frac_vector_re;
-  assign angle_im = cen_start_q ? cen_work_im_q[VECTOR_W-1:0] : frac_vector_im;
+  assign centroid_run   = known_q[KNOWN_GUARD] && !frac_sent_q;
+  assign angle_start    = frac_start || cen_start_q;
+  assign angle_re       = cen_start_q ? cen_work_re_q[VECTOR_W-1:0] : frac_vector_re;
+  assign angle_im       = cen_start_q ? cen_work_im_q[VECTOR_W-1:0] : frac_vector_im;
 
   assign frac_start     = frac_start_q;
   assign frac_vector_re = frac_re_scaled[VECTOR_W-1:0];

@@ -34,7 +34,7 @@ module dln_gi_corr #(
     // SPECTRAL CENTROID
     input  wire        centroid_clear,
     input  wire        centroid_run,
-    output wire [47:0] centroid_re,  // sum of r[n] * conj(r[n-1])
+    output wire [47:0] centroid_re,     // sum of r[n] * conj(r[n-1])
     output wire [47:0] centroid_im,
 
     // ANGLE OF A VECTOR ON THE SHARED CORDIC

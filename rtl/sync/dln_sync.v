@@ -34,7 +34,7 @@ module dln_sync #(
     input wire        gi_param_change,
 
     input wire trk_search_done,
-    input wire trk_search_no_pair,
+    input wire trk_cp_no_pair,
     input wire trk_mer_loss,
     input wire fft_drop,
     input wire [1:0] csr_bank_busy,
@@ -754,7 +754,7 @@ module dln_sync #(
       cp_pending_q <= 1'b0;
     end else if (sw_rst || !trk_on_q || trk_lose) begin
       cp_pending_q <= 1'b0;
-    end else if (trk_search_no_pair) begin
+    end else if (trk_cp_no_pair) begin
       cp_pending_q <= 1'b1;
     end
   end

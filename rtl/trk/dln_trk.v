@@ -51,7 +51,7 @@ module dln_trk #(
     output reg  [15:0] trk_phase_word,
     output reg  [23:0] trk_rate_word,
     output reg         trk_search_done,
-    output wire        trk_search_no_pair,
+    output wire        trk_cp_no_pair,
     output wire [ 6:0] trk_int_offset,
 
     // PILOT-BASED MER
@@ -110,7 +110,7 @@ module dln_trk #(
       .cp_data       (pmap_cp_data),
       .work_done     (trk_work_done),
       .done          (search_done),
-      .no_pair       (trk_search_no_pair),
+      .no_pair       (trk_cp_no_pair),
       .offset        (trk_int_offset),
       .offset_word   (search_word)
   );
@@ -359,12 +359,12 @@ module dln_trk #(
   localparam integer PRODUCT_W = 40;
   localparam [4:0] PRODUCT_STEPS = 5'd16;
 
-  reg                       clock_cen_have_q;
-  reg                       clock_est_have_q;
-  reg                       clock_busy_q;
-  reg                       clock_apply_q;
-  reg [4:0]                 clock_step_q;
-  reg [15:0]                clock_multiplier_q;
+  reg clock_cen_have_q;
+  reg clock_est_have_q;
+  reg clock_busy_q;
+  reg clock_apply_q;
+  reg [4:0] clock_step_q;
+  reg [15:0] clock_multiplier_q;
   reg signed [PRODUCT_W-1:0] clock_multiplicand_q;
   reg signed [PRODUCT_W-1:0] clock_product_q;
 

@@ -28,7 +28,7 @@ module dln_trk_search #(
 
     // RESULT
     output reg        done,
-    output reg        no_pair,  // no two listed pilots close enough
+    output reg        no_pair,     // no two listed pilots close enough
     output reg [ 6:0] offset,
     output reg [31:0] offset_word
 );

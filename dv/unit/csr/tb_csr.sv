@@ -126,7 +126,7 @@ module tb_csr;
   logic [6:0] sig_dist1 = '0, sig_int_offset = '0, trk_int_offset = '0;
   logic [8:0] sig_dist2 = '0;
   logic gi_frac_valid = 0, sync_lock = 0, sync_lock_lost = 0, trk_search_done = 0;
-  logic trk_search_no_pair = 0;
+  logic trk_cp_no_pair = 0;
   logic [2:0] gi_guard_entry = '0, gi_known = '0, sync_state = '0;
   logic [14:0] gi_guard_len = '0;
   logic [11:0] gi_nsym = '0;
@@ -215,7 +215,7 @@ module tb_csr;
       .trk_phase_word (trk_phase_word),
       .trk_rate_word  (trk_rate_word),
       .trk_search_done(trk_search_done),
-      .trk_search_no_pair(trk_search_no_pair),
+      .trk_cp_no_pair (trk_cp_no_pair),
       .trk_int_offset (trk_int_offset),
       .pmap_count_err (pmap_count_err),
       .pmap_cfg_err   (pmap_cfg_err),
@@ -684,7 +684,7 @@ module tb_csr;
 
     // a continual-pilot list that gives the search no pair, and no result
     trk_int_offset = 7'h12;
-    pulse(trk_search_no_pair);
+    pulse(trk_cp_no_pair);
     trk_int_offset = 7'h00;
     read_expect(16'h010, 32'h40, "CFG_ERR continual-pilot pairs");
     read_expect(16'h008, 32'h020, "CFG_ERR interrupt from the search");

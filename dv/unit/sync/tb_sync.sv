@@ -130,7 +130,7 @@ module tb_sync;
       .gi_known       (gi_known),
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
-      .trk_search_no_pair(1'b0),
+      .trk_cp_no_pair (1'b0),
       .fft_drop       (1'b0),
       .csr_bank_busy  (csr_bank_busy),
       .sync_fill_valid(sync_fill_valid),

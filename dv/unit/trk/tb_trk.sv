@@ -64,7 +64,7 @@ module tb_trk;
   logic [          15:0] trk_phase_word;
   logic [          23:0] trk_rate_word;
   logic                  trk_search_done;
-  logic                  trk_search_no_pair;
+  logic                  trk_cp_no_pair;
   logic [           6:0] trk_int_offset;
 
   dln_trk #(
@@ -110,7 +110,7 @@ module tb_trk;
       .trk_phase_word   (trk_phase_word),
       .trk_rate_word    (trk_rate_word),
       .trk_search_done  (trk_search_done),
-      .trk_search_no_pair(trk_search_no_pair),
+      .trk_cp_no_pair   (trk_cp_no_pair),
       .trk_int_offset   (trk_int_offset),
       .trk_mer          (trk_mer),
       .trk_mer_valid    (trk_mer_valid),
@@ -472,7 +472,7 @@ module tb_trk;
 
   // a CP list with no two entries within N / 32 carriers: no result, a configuration error after one pass
   int no_pair_count = 0;
-  always @(posedge clk) if (rst_n && trk_search_no_pair) no_pair_count <= no_pair_count + 1;
+  always @(posedge clk) if (rst_n && trk_cp_no_pair) no_pair_count <= no_pair_count + 1;
 
   task automatic no_pair_search(input int log2n, input int c, input int first, input int spacing,
                                 input int entries, input bit expect_pair);
