@@ -392,3 +392,16 @@ the full-size random run, not from the review.
        and 0.0072, and the centroid within a sixteenth of a NumPy sum over
        the same samples); ``unit_trk`` (the term in either order of the two
        estimates, once per lock); ``top_random_full_s9``
+   * - DR-31
+     - 32K, GI 1/128, three symbols a frame, twelve taps, 45 ppm (the top-level
+       DR-24 case). The plateaus inside the frames are weak and some are
+       missed, so the distance across a preamble (the guard plus 2,048
+       samples, nearest to the entry of 2,432) outvotes the guard of 256, and
+       the core adopts entry 6, counts two symbols and never locks. The same
+       at 16K with -50 ppm.
+     - major
+     - From 16K on, a distance with a preamble decode between its two
+       plateaus starts a new run and gives no vote.
+     - ``unit_gi`` (the 32K cases, no change); the top-level DR-24 case at
+       32K and 45 ppm locks with the guard of 256 and tracks with no wrong
+       cell

@@ -299,7 +299,11 @@ reset or the setting of ENABLE.
 The guard correlator runs with the current FFT size until tracking starts.
 Until the guard is adopted its window is the shortest listed guard, and every
 symbol gives a plateau whose distance from the previous one, less ``N``, is
-one guard estimate. A region of the correlator that is already above its
+one guard estimate. From 16K on, a distance with a preamble decode between its
+two plateaus spans that preamble and gives no estimate, since the decode
+always lands before the first plateau behind its preamble. Below 16K the
+decode can come later, and such a distance gives the guard plus the preamble
+length, which the plateaus inside the frame outvote. A region of the correlator that is already above its
 threshold when the correlator starts, after a new size or a new window, gives
 no estimate. No rate word is loaded yet, so a clock offset moves a sample and
 its copy ``N`` samples later by ``N`` times the offset, 0.82 sample at 16K and

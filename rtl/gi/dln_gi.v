@@ -70,6 +70,7 @@ module dln_gi #(
   localparam [FRAC_COUNT_W-1:0] FRAC_PEAKS_MAX = 7'd64;
   localparam integer VECTOR_W = 18;
   localparam integer VECTOR_TOP = 14;  // highest magnitude bit sent to the CORDIC
+  localparam [3:0] PRE_SPAN_LOG2 = 4'd14;  // smallest N whose decode precedes the next peak
   localparam integer CHAIN = 4;  // longest span of a guard estimate, in symbols
   localparam [HIST_W-1:0] GUARD_WEIGHT_MIN = 12'd2;
   localparam [GLEN_W-1:0] SHORT_WINDOW = 15'd32;
@@ -243,11 +244,32 @@ module dln_gi #(
   reg [2:0] match_best_q;
   reg [GLEN_W:0] match_err_q;
 
+  // PREAMBLE BETWEEN TWO PEAKS
+  // From 16K on a preamble's decode lands before the first peak behind it, so
+  // a period with a decode between its peaks spans that preamble. It starts a
+  // new run and gives no vote, because with weak plateaus it could outvote the
+  // periods inside the frames.
+  reg pre_between_q;
+  wire pre_between = pre_between_q && (size_q >= PRE_SPAN_LOG2);
+
   wire [31:0] len_n_wide = {{(32 - LEN_W) {1'b0}}, len_n};
   wire [31:0] mid_distance = corr_mid_index - chain_mid_q[0] - len_n_wide;
   // A second region less than a symbol after the latest one is a noise
   // crossing or the true plateau after one, so only the stronger stays.
   wire too_close = prev_mid_valid_q && mid_distance[31];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_between_q <= 1'b0;
+    end else if (sw_rst) begin
+      pre_between_q <= 1'b0;
+    end else if (sig_done) begin
+      pre_between_q <= 1'b1;
+    end else if (corr_peak && !too_close) begin
+      pre_between_q <= 1'b0;
+    end
+  end
+
   wire replace_head = too_close && (corr_peak_level > chain_level_q);
   wire distance_ok = (mid_distance[31:GLEN_W] == 0) && (mid_distance[GLEN_W-1:0] <= len_n[LEN_W-1:1]);
   // A period far from the one before it, such as a spurious region next to a
@@ -259,7 +281,7 @@ module dln_gi #(
   wire [LEN_W-1:0] len_sixteenth = len_n >> 4;
   wire [LEN_W-1:0] steady_limit = (len_sixteenth > STEADY_MAX) ? STEADY_MAX : len_sixteenth;
   wire interval_steady = (chain_len_q == 3'd0) || ({1'b0, interval_change} <= steady_limit);
-  wire chain_step = prev_mid_valid_q && distance_ok;
+  wire chain_step = prev_mid_valid_q && distance_ok && !pre_between;
   wire [2:0] chain_next = !interval_steady ? 3'd1 : (chain_len_q == CHAIN[2:0]) ? CHAIN[2:0] :
       chain_len_q + 3'd1;
   wire [1:0] span_log2 = (chain_next == CHAIN[2:0]) ? 2'd2 : (chain_next >= 3'd2) ? 2'd1 : 2'd0;
