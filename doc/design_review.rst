@@ -402,6 +402,5 @@ the full-size random run, not from the review.
      - major
      - From 16K on, a distance with a preamble decode between its two
        plateaus starts a new run and gives no vote.
-     - ``unit_gi`` (the 32K cases, no change); the top-level DR-24 case at
-       32K and 45 ppm locks with the guard of 256 and tracks with no wrong
-       cell
+     - ``top_case_dr24_32k_p45`` (not yet in this tree's lists) adopts the
+       guard of 256, locks and tracks with no wrong cell; no unit case yet
