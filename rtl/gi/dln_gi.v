@@ -249,8 +249,7 @@ module dln_gi #(
   // a period with a decode between its peaks spans that preamble. It starts a
   // new run and gives no vote, because with weak plateaus it could outvote the
   // periods inside the frames.
-  reg pre_between_q;
-  wire pre_between = pre_between_q && (size_q >= PRE_SPAN_LOG2);
+  reg pre_between_q;  // the size is taken at the decode, off the path to the vote
 
   wire [31:0] len_n_wide = {{(32 - LEN_W) {1'b0}}, len_n};
   wire [31:0] mid_distance = corr_mid_index - chain_mid_q[0] - len_n_wide;
@@ -264,7 +263,7 @@ module dln_gi #(
     end else if (sw_rst) begin
       pre_between_q <= 1'b0;
     end else if (sig_done) begin
-      pre_between_q <= 1'b1;
+      pre_between_q <= (size_q >= PRE_SPAN_LOG2);
     end else if (corr_peak && !too_close) begin
       pre_between_q <= 1'b0;
     end
@@ -281,7 +280,7 @@ module dln_gi #(
   wire [LEN_W-1:0] len_sixteenth = len_n >> 4;
   wire [LEN_W-1:0] steady_limit = (len_sixteenth > STEADY_MAX) ? STEADY_MAX : len_sixteenth;
   wire interval_steady = (chain_len_q == 3'd0) || ({1'b0, interval_change} <= steady_limit);
-  wire chain_step = prev_mid_valid_q && distance_ok && !pre_between;
+  wire chain_step = prev_mid_valid_q && distance_ok && !pre_between_q;
   wire [2:0] chain_next = !interval_steady ? 3'd1 : (chain_len_q == CHAIN[2:0]) ? CHAIN[2:0] :
       chain_len_q + 3'd1;
   wire [1:0] span_log2 = (chain_next == CHAIN[2:0]) ? 2'd2 : (chain_next >= 3'd2) ? 2'd1 : 2'd0;
