@@ -307,7 +307,11 @@ reset or the setting of ENABLE.
 The guard correlator runs with the current FFT size until tracking starts.
 Until the guard is adopted its window is the shortest listed guard, and every
 symbol gives a plateau whose distance from the previous one, less ``N``, is
-one guard estimate. A region of the correlator that is already above its
+one guard estimate. From 16K on, a distance with a preamble decode between its
+two plateaus spans that preamble and gives no estimate, since the decode
+always lands before the first plateau behind its preamble. Below 16K the
+decode can come later, and such a distance gives the guard plus the preamble
+length, which the plateaus inside the frame outvote. A region of the correlator that is already above its
 threshold when the correlator starts, after a new size or a new window, gives
 no estimate. No rate word is loaded yet, so a clock offset moves a sample and
 its copy ``N`` samples later by ``N`` times the offset, 0.82 sample at 16K and
@@ -363,11 +367,25 @@ window a noise crossing of more energy can join the plateau, and its phase is
 of no use. The peaks of up to 64 symbols add up to one vector, so each peak
 weighs as much as its magnitude. The phase of that vector, in turns, is the offset in carriers of
 ``N``. The estimate is added to the frequency word once per adoption, within
-about 20 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
+100 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
 after its symbol's window has ended, so the first window after lock opens
 almost a whole symbol later and never sees the change. The word does not move
 over the peaks that are summed, and GI_FRAC shows the estimate. An
 acquisition that does not reach lock adds no estimate.
+
+Over the same span, from the adoption to the start of tracking, the
+correlator also sums ``r[n] * conj(r[n-1])`` of its filtered samples. It
+uses the cycles in which its multipliers are free, so it skips a sample now
+and then, it takes the real and the imaginary part from alternate pairs of
+samples, and it stops after 2^22 products. The angle of the sum is the
+power-weighted mean frequency of the received spectrum, the centroid ``c``,
+in turns per sample times 2^16. It goes to the tracking unit with the
+fraction. With ``e`` the clock estimate of the same lock (below), the
+tracking unit adds ``floor(e * c / 2^16)`` to FREQ_WORD once both are known,
+within 40 cycles of the later of the two. This takes out the part of the
+fraction that the clock offset causes (next paragraphs) at every size.
+GI_FRAC shows the fraction without this term.
+
 
 On a flat channel at signal-to-noise ratio ``r`` the phase of one peak has a
 variance of ``(1/r + 1/(2 r^2)) / G`` rad^2, so ``K`` peaks give a standard
@@ -410,17 +428,41 @@ acquisition we expect these figures:
 A window below 32 samples can take its peak a sample off the alignment, and
 at 1K, guard 1/128 and 30 dB we measured three times the figure above. A
 dispersive channel adds the echoes of the previous symbol that fall into the
-guard. Before the rate word is loaded, a clock offset also moves each sample
-against its copy by ``N`` times the offset, and the phase then carries that
-shift times the power-weighted mean frequency of the received spectrum. On a
-flat channel that mean is near zero, but on the long-echo profile at 32K and
-30 ppm the estimate was 0.033 carrier off, which only the tracking loops
-remove. The shift also lowers the correlation of each sample with its copy,
-and the part that no longer matches adds to the noise of the phase. At 32K
-with the guard of 256 samples, 30 dB and 50 ppm we measured errors of 0.0005
-and 0.0054 carrier for the two signs of the offset, in the unit test. The
-narrower band of the 32K filter also leaves fewer independent samples in a
-window, so with no clock offset its estimate is noisier than the figures
+guard. Before the rate word is loaded, a clock offset ``d`` also moves each
+sample against its copy by ``d * N`` samples, and the phase then carries
+that shift times the centroid, ``d * N * c / 2^16`` carrier. On a flat
+channel the centroid is near zero, but the long-echo profile tilts the
+spectrum, and at 32K the error reaches about 0.045 carrier at 50 ppm. The
+clock estimate is ``-d * 2^32``, so the term above takes this error out to
+within its second order, about 0.003 carrier at 50 ppm. Where the estimate
+is 0 (below about 20 ppm at 32K, and at 8K and below) the error stays, at
+most about 0.02 carrier at 20 ppm on the long echo, well inside the
+frequency loop's pull-in. The shift also lowers the correlation of each
+sample with its copy, and the part that no longer matches adds to the noise
+of the phase. In the unit test (32K, guard of 256 samples, 30 dB) we
+measured these errors against the true offset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel and clock offset
+     - Fraction alone (carrier)
+     - With the clock term (carrier)
+   * - flat, receiver clock 50 ppm slow
+     - 0.0005
+     - 0.0005
+   * - flat, receiver clock 50 ppm fast
+     - 0.0054
+     - 0.0056
+   * - long echo, 50 ppm slow
+     - 0.0435
+     - 0.0002
+   * - long echo, 50 ppm fast
+     - 0.0363
+     - 0.0072
+
+The narrower band of the 32K filter also leaves fewer independent samples in
+a window, so with no clock offset its estimate is noisier than the figures
 above: on the loops-off 32K runs at GI 1/128 the error grew by 0.0004 to
 0.002 carrier against the ``[1 2 1]`` filter.
 
@@ -482,6 +524,16 @@ magnitude of the sum of the products, taken as the larger absolute part plus
 half the smaller, and the candidate with the largest metric is the result (the
 earlier one in the order 0, +1, -1, +2, ... on a tie). Metrics from two
 buffers are compared at the larger of their exponents.
+
+A list in which no entry is within ``N / 32`` carriers of the entry before it
+gives every candidate a metric of 0, whatever the offset. This is a
+configuration error, not a result. The search stops after its first pass,
+adds nothing to FREQ_WORD, leaves TRK_OFFSET as it was, and sets CFG_ERR bit
+6 (CP_PAIR) and IRQ_STATUS bit CFG_ERR. The state stays OFFSET until
+tracking ends at the first sample of the next guard interval with LOCK_CAUSE
+5 (Loss of lock). Acquisition then restarts as after any loss of lock, so
+the error comes back at every lock until firmware loads a usable list. A list
+of fewer than two entries is such a list.
 
 The window advance and the delay of the echoes give the cells a phase slope
 across the band, and since continual pilots are spaced irregularly, the
@@ -1018,13 +1070,28 @@ Every pair is also given a quarter ratio ``r_q = E_q / (P_(l-1) + P_l)``, with
 Pilot-based MER below. It sees the noise and the interference of the pilots
 but little of their phase slope. A pair whose ``floor(65536 * r_q)`` is above
 MER_CTRL[23:8] when MER_CTRL[31:24] is not 0, or at least 32,768 when it is
-0, is still measured for the MER and the loss of lock but changes neither the
-words nor the integrals. A fade or a carrier jump then ends tracking with the
-words it found, rather than with words walked off by the pairs that led to the
-loss, while the rate loop still pulls in from a residual whose slope alone
-makes the MER read low. With a threshold of 15 dB the quarter ratio stays
-below it up to about 0.65 sample of timing drift per symbol, which is 20 ppm
-at 32K with GI 1/128.
+0, is held back. It is still measured for the MER and, unless it is warm,
+for the loss of lock, but it changes neither the words nor the integrals. A
+fade or a carrier jump then ends tracking with the words it found, rather than
+with words walked off by the pairs that led to the loss. With a threshold of
+15 dB the quarter ratio stays below it up to about 0.65 sample of timing
+drift per symbol, which is 20 ppm at 32K with GI 1/128.
+
+Warm pairs (Symbols before the output) follow two other rules, because a
+clock offset that acquisition left in the rate word spreads the pilot phase
+inside each quarter and so raises the quarter ratio by itself:
+
+- A warm pair held back by its quarter ratio still updates RATE_WORD and
+  ``I_r`` by the rate rule above (when each quarter holds a loop pilot). It
+  leaves FREQ_WORD, PHASE_WORD and ``I_f`` alone.
+- A warm pair never adds to the loss count and never clears it.
+
+The rate loop therefore pulls in over the warm frames from a clock estimate
+of 0 at every size, 32K with GI 1/128 included, with the loss threshold set.
+From the first output symbol on, a held-back pair moves no word, so a fade
+cannot walk RATE_WORD off (DR-13). With TRACK[23:20] at 0 there are no warm
+pairs, and at 32K with GI 1/128 the loops then pull in only from a clock
+offset below about 20 ppm.
 
 FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
 plus and minus ``2^24 - 1``. The integrals and the carried fraction clear when
@@ -1059,7 +1126,8 @@ frequency path settles in about as many pairs. With the loops off the field stay
        to 1/4
    * - Rate pull-in range
      - residual up to plus or minus 50 ppm at every size and guard interval
-       up to 1/4
+       up to 1/4, with the recommended warm frames (at 32K with GI 1/128
+       the clock estimate may be 0)
    * - Settling
      - within 60 pairs from the edge of either range, to the accuracy below
    * - Accuracy at 30 dB SNR, flat channel, at least 8 loop pilots per
@@ -1182,14 +1250,18 @@ recorded.
    * - 4
      - low MER
      - ``floor(65536 * r_q)`` above MER_CTRL[23:8] for MER_CTRL[31:24]
-       consecutive measured pairs
+       consecutive measured pairs that are not warm
+   * - 5
+     - continual-pilot list
+     - an integer search whose CP list has no entry within ``N / 32``
+       carriers of the one before it (Acquisition and tracking)
    * - 0
      - none
      - reset value; LOCK_CAUSE is kept across a software reset
 
 For the MER cause, each measured pair whose quarter ratio is above the
 threshold adds one to a count and a measured pair at or below it clears the
-count. Skipped pairs
+count. Skipped pairs and warm pairs
 leave it. The count clears when tracking ends. When it reaches MER_CTRL[31:24]
 (0 turns the check off), tracking ends at the first sample of the next guard
 interval, as for a timing miss: STATE.LOCK clears, IRQ bit LOCK_LOST is set,
@@ -1433,7 +1505,8 @@ Register map
      - RO
      - 0
      - [0] cells, [1] grid, [2] table length, [3] pilot spacing, [4] size,
-       [5] interleaver; sticky, cleared with IRQ_STATUS bit CFG_ERR
+       [5] interleaver, [6] continual-pilot pairs (CP_PAIR); sticky,
+       cleared with IRQ_STATUS bit CFG_ERR
    * - 0x040
      - INIT
      - RW
@@ -1668,7 +1741,7 @@ Register map
      - RO
      - 0
      - [2:0] cause of the last loss of lock: 1 timing miss, 2 size change,
-       3 unmapped size, 4 low MER
+       3 unmapped size, 4 low MER, 5 continual-pilot list
    * - 0x240 .. 0x268
      - CNT_*
      - RC
@@ -1812,6 +1885,10 @@ Errors
        CNT_DECODE_ERR
    * - Configuration beyond a build limit
      - The symbol path does not start; CFG_ERR with its cause
+   * - CP list with no two neighbours within ``N / 32`` carriers, with
+       TRK.SEARCH_ENABLE set
+     - No search result; tracking ends with LOCK_CAUSE 5; CFG_ERR bit 6,
+       LOCK_LOST, CNT_LOCK_LOST
    * - A symbol's data-cell count differs from CELLS
      - That symbol is dropped whole, the symbols before and after it are
        output complete; MISMATCH, CNT_MISMATCH, OUT_DROP, CNT_DROP_SYM,

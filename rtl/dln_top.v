@@ -100,6 +100,7 @@ module dln_top #(
   wire [            31:0] gi_peak_index;
   wire                    gi_frac_valid;
   wire [            31:0] gi_frac_word;
+  wire [            15:0] gi_centroid;
   wire [             3:0] gi_fft_log2;
   wire [             2:0] gi_guard_entry;
   wire [            14:0] gi_guard_len;
@@ -170,6 +171,7 @@ module dln_top #(
   wire [            10:0] trk_cp_addr;
   wire [            15:0] pmap_cp_data;
   wire                    trk_search_done;
+  wire                    trk_cp_no_pair;
   wire [             6:0] trk_int_offset;
 
   // CARRIER STREAM
@@ -315,6 +317,7 @@ module dln_top #(
       .trk_phase_word  (trk_phase_word),
       .trk_rate_word   (trk_rate_word),
       .trk_search_done (trk_search_done),
+      .trk_cp_no_pair  (trk_cp_no_pair),
       .trk_int_offset  (trk_int_offset),
       .pmap_count_err  (pmap_count_err),
       .pmap_cfg_err    (pmap_cfg_err),
@@ -440,6 +443,7 @@ module dln_top #(
       .gi_peak_index  (gi_peak_index),
       .gi_frac_valid  (gi_frac_valid),
       .gi_frac_word   (gi_frac_word),
+      .gi_centroid    (gi_centroid),
       .gi_fft_log2    (gi_fft_log2),
       .gi_guard_entry (gi_guard_entry),
       .gi_guard_len   (gi_guard_len),
@@ -475,6 +479,7 @@ module dln_top #(
       .gi_known       (gi_known),
       .gi_param_change(gi_param_change),
       .trk_search_done(trk_search_done),
+      .trk_cp_no_pair (trk_cp_no_pair),
       .trk_mer_loss   (trk_mer_loss),
       .fft_drop       (fft_drop),
       .csr_bank_busy  (csr_bank_busy),
@@ -661,6 +666,7 @@ module dln_top #(
       .sig_frac_word    (sig_frac_word),
       .gi_frac_valid    (gi_frac_valid),
       .gi_frac_word     (gi_frac_word),
+      .gi_centroid      (gi_centroid),
       .sync_rate_valid  (sync_rate_valid),
       .sync_rate_est    (sync_rate_est),
       .sync_state       (sync_state),
@@ -686,6 +692,7 @@ module dln_top #(
       .trk_phase_word   (trk_phase_word),
       .trk_rate_word    (trk_rate_word),
       .trk_search_done  (trk_search_done),
+      .trk_cp_no_pair   (trk_cp_no_pair),
       .trk_int_offset   (trk_int_offset),
       .trk_mer          (trk_mer),
       .trk_mer_valid    (trk_mer_valid),

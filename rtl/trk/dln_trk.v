@@ -18,6 +18,7 @@ module dln_trk #(
     input wire [31:0] sig_frac_word,
     input wire        gi_frac_valid,
     input wire [31:0] gi_frac_word,
+    input wire [15:0] gi_centroid,
     input wire        sync_rate_valid,
     input wire [23:0] sync_rate_est,
     input wire [ 2:0] sync_state,
@@ -49,6 +50,7 @@ module dln_trk #(
     output reg  [15:0] trk_phase_word,
     output reg  [23:0] trk_rate_word,
     output reg         trk_search_done,
+    output wire        trk_cp_no_pair,
     output wire [ 6:0] trk_int_offset,
 
     // PILOT-BASED MER
@@ -106,6 +108,7 @@ module dln_trk #(
       .cp_data       (pmap_cp_data),
       .work_done     (trk_work_done),
       .done          (search_done),
+      .no_pair       (trk_cp_no_pair),
       .offset        (trk_int_offset),
       .offset_word   (search_word)
   );
@@ -125,6 +128,8 @@ module dln_trk #(
   wire [  POWER_W-1:0]   pair_power_cur;
   wire signed [     2:0] pair_exp_diff;
   wire [          3:0]   pair_log2;
+  wire                   pair_warm;
+  reg                    pair_warm_q;
 
   dln_trk_pair #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
@@ -150,8 +155,20 @@ module dln_trk #(
       .pair_power_prev(pair_power_prev),
       .pair_power_cur (pair_power_cur),
       .pair_exp_diff  (pair_exp_diff),
-      .pair_log2      (pair_log2)
+      .pair_log2      (pair_log2),
+      .pair_warm      (pair_warm)
   );
+
+  // the next pair comes a symbol later, long after this one's evaluation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_warm_q <= 1'b0;
+    end else if (loop_clr) begin
+      pair_warm_q <= 1'b0;
+    end else if (pair_valid) begin
+      pair_warm_q <= pair_warm;
+    end
+  end
 
   // PAIR EVALUATION
   wire                     eval_valid;
@@ -190,6 +207,7 @@ module dln_trk #(
   // PILOT-BASED MER
   wire mer_pair_done;
   wire mer_pair_good;
+  wire mer_pair_rate;
 
   dln_trk_mer #(
       .WIDE_W(WIDE_W)
@@ -203,11 +221,13 @@ module dln_trk #(
       .eval_error    (eval_error),
       .eval_quarter_error(eval_quarter_error),
       .eval_reference(eval_reference),
+      .eval_warm     (pair_warm_q),
       .trk_mer       (trk_mer),
       .trk_mer_valid (trk_mer_valid),
       .trk_mer_loss  (trk_mer_loss),
       .mer_pair_done (mer_pair_done),
-      .mer_pair_good (mer_pair_good)
+      .mer_pair_good (mer_pair_good),
+      .mer_pair_rate (mer_pair_rate)
   );
 
   // LOOP FILTERS
@@ -313,7 +333,8 @@ module dln_trk #(
       loop_rate_q <= 1'b0;
     end else begin
       loop_step_q <= mer_pair_done && mer_pair_good && loop_enable && loop_track;
-      loop_rate_q <= mer_pair_done && mer_pair_good && loop_enable && loop_track && eval_slope_ok;
+      loop_rate_q <= mer_pair_done && (mer_pair_good || mer_pair_rate) && loop_enable && loop_track &&
+          eval_slope_ok;
     end
   end
 
@@ -324,6 +345,89 @@ module dln_trk #(
       rate_prop_q     <= gain26(error_rate, gain_rate_p);
       rate_int_step_q <= gain26(error_rate, gain_rate_i);
       phase_step_q    <= (gain_phase == 4'd0) ? 16'sd0 : (eval_theta >>> gain_phase);
+    end
+  end
+
+  // CLOCK TERM OF THE GUARD FRACTION
+  // Before the rate word is loaded a sample meets its copy N(1 + d) samples
+  // later, so the guard fraction also holds d N times the spectrum's mean
+  // frequency. With the clock estimate e = -d 2^32 that error is
+  // -e * centroid / 2^16 in word units at every size, and the term takes it
+  // out once both are known, before the first window.
+  localparam integer PRODUCT_W = 40;
+  localparam [4:0] PRODUCT_STEPS = 5'd16;
+
+  reg clock_cen_have_q;
+  reg clock_est_have_q;
+  reg clock_busy_q;
+  reg clock_apply_q;
+  reg [4:0] clock_step_q;
+  reg [15:0] clock_multiplier_q;
+  reg signed [PRODUCT_W-1:0] clock_multiplicand_q;
+  reg signed [PRODUCT_W-1:0] clock_product_q;
+
+  wire clock_ready = clock_cen_have_q && clock_est_have_q && !clock_busy_q && !clock_apply_q;
+  wire clock_last = clock_busy_q && (clock_step_q == PRODUCT_STEPS - 5'd1);
+  // the top bit of the centroid weighs -2^15
+  wire signed [PRODUCT_W-1:0] clock_addend = !clock_multiplier_q[0] ? {PRODUCT_W{1'b0}} :
+      clock_last ? -clock_multiplicand_q : clock_multiplicand_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PRODUCT_W-1:0] clock_product_shift = clock_product_q >>> 16;  // within 2^19 words
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] clock_term = clock_apply_q ? clock_product_shift[31:0] : 32'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_cen_have_q <= 1'b0;
+      clock_est_have_q <= 1'b0;
+      clock_busy_q     <= 1'b0;
+      clock_apply_q    <= 1'b0;
+      clock_step_q     <= 5'd0;
+    end else if (sw_rst || !sync_tracking) begin
+      clock_cen_have_q <= 1'b0;
+      clock_est_have_q <= 1'b0;
+      clock_busy_q     <= 1'b0;
+      clock_apply_q    <= 1'b0;
+      clock_step_q     <= 5'd0;
+    end else begin
+      clock_apply_q <= clock_last;
+      if (gi_frac_valid) begin
+        clock_cen_have_q <= 1'b1;
+      end
+      if (sync_rate_valid) begin
+        clock_est_have_q <= 1'b1;
+      end
+      if (clock_ready) begin
+        clock_busy_q <= 1'b1;
+        clock_step_q <= 5'd0;
+      end else if (clock_last) begin
+        clock_busy_q     <= 1'b0;
+        clock_cen_have_q <= 1'b0;
+        clock_est_have_q <= 1'b0;
+      end else if (clock_busy_q) begin
+        clock_step_q <= clock_step_q + 5'd1;
+      end
+    end
+  end
+
+  reg        [15:0] clock_centroid_q;
+  reg signed [23:0] clock_est_q;
+
+  always @(posedge clk) begin
+    if (gi_frac_valid) begin
+      clock_centroid_q <= gi_centroid;
+    end
+    if (sync_rate_valid) begin
+      clock_est_q <= sync_rate_est;
+    end
+    if (clock_ready) begin
+      clock_multiplier_q   <= clock_centroid_q;
+      clock_multiplicand_q <= {{(PRODUCT_W - 24) {clock_est_q[23]}}, clock_est_q};
+      clock_product_q      <= {PRODUCT_W{1'b0}};
+    end else if (clock_busy_q) begin
+      clock_multiplier_q   <= clock_multiplier_q >> 1;
+      clock_multiplicand_q <= clock_multiplicand_q <<< 1;
+      clock_product_q      <= clock_product_q + clock_addend;
     end
   end
 
@@ -356,7 +460,8 @@ module dln_trk #(
       int_freq_q      <= 25'sd0;
       int_rate_q      <= 21'sd0;
     end else begin
-      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term + loop_freq_term + ramp_term;
+      trk_freq_word   <= trk_freq_word + sig_term + gi_term + search_term + loop_freq_term + ramp_term +
+          clock_term;
       trk_search_done <= search_done || (offset_enter && !search_enable);
       if (sync_rate_valid) begin
         trk_rate_word <= trk_rate_word + sync_rate_est;

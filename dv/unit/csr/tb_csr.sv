@@ -126,6 +126,7 @@ module tb_csr;
   logic [6:0] sig_dist1 = '0, sig_int_offset = '0, trk_int_offset = '0;
   logic [8:0] sig_dist2 = '0;
   logic gi_frac_valid = 0, sync_lock = 0, sync_lock_lost = 0, trk_search_done = 0;
+  logic trk_cp_no_pair = 0;
   logic [2:0] gi_guard_entry = '0, gi_known = '0, sync_state = '0;
   logic [14:0] gi_guard_len = '0;
   logic [11:0] gi_nsym = '0;
@@ -215,6 +216,7 @@ module tb_csr;
       .trk_phase_word (trk_phase_word),
       .trk_rate_word  (trk_rate_word),
       .trk_search_done(trk_search_done),
+      .trk_cp_no_pair (trk_cp_no_pair),
       .trk_int_offset (trk_int_offset),
       .pmap_count_err (pmap_count_err),
       .pmap_cfg_err   (pmap_cfg_err),
@@ -680,6 +682,16 @@ module tb_csr;
     write_ok(16'h008, 32'h020);
     read_expect(16'h010, 32'h0, "CFG_ERR cleared with its status bit");
     read_expect(16'h008, 32'h0, "CFG_ERR status cleared");
+
+    // a continual-pilot list that gives the search no pair, and no result
+    trk_int_offset = 7'h12;
+    pulse(trk_cp_no_pair);
+    trk_int_offset = 7'h00;
+    read_expect(16'h010, 32'h40, "CFG_ERR continual-pilot pairs");
+    read_expect(16'h008, 32'h020, "CFG_ERR interrupt from the search");
+    read_expect(16'h224, 32'h0, "TRK_OFFSET after a search with no pair");
+    write_ok(16'h008, 32'h020);
+    read_expect(16'h010, 32'h0, "CFG_ERR continual-pilot pairs cleared");
   endtask
 
   task automatic test_readback();
@@ -762,6 +774,9 @@ module tb_csr;
     @(negedge clk);
     read_expect(16'h22C, 32'h0000_A5C3, "MER without valid");
     read_expect(16'h230, 32'h1, "LOCK_CAUSE timing miss");
+    sync_lock_cause = 3'd5;
+    @(negedge clk);
+    read_expect(16'h230, 32'h5, "LOCK_CAUSE continual-pilot list");
     trk_mer = 16'h0;
     sync_lock_cause = 3'd0;
   endtask
