@@ -2,6 +2,8 @@
 # Simulator: poppy. Synthesis and elaboration checks: gatesyn. Router: laypnr. Equivalence: eqcheck.
 
 SIM_CMD ?= poppy sim -f {flist} --top {top} --seed {seed} {plusargs}
+# added once for each design module of the bench, whose registers and memories start from values drawn from the seed
+SIM_RANDOM_START ?= --two-state=random:{seed} --two-state-module {dut}
 SIM_ELAB_CMD ?= poppy elab -f {flist} --top {top}
 
 ELAB_CMD = gatesyn lint --rules chip --no-latches --check-all
