@@ -7,6 +7,19 @@ the real-arithmetic model in ``dv/top`` or NumPy, never from the RTL. A test
 prints ``TEST PASSED`` only when every check ran and passed, and each has a
 cycle watchdog.
 
+Every run starts the design from random register and memory values drawn
+from the run's seed. Verilator builds with unique X initialization and runs
+with a random reset of every variable that has no initial value. The
+simulator runs the design module of the bench (the unit, or ``dln_top``) in
+two states from random values, and the bench itself in four. The benches
+drive their own variables from set values and assert the reset with an edge
+after time 0, so an asynchronous reset acts at once, as it does in silicon.
+A register that the reset leaves unset then shows as a wrong or unknown
+output. Inside the core the reset passes a synchronizer, whose output can
+start low with no edge, so there the reset acts on the first clock edge, and
+the checkers of the outputs in reset leave that edge out, as the APB checker
+does.
+
 Unit tests
 ----------
 

@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -83,11 +84,39 @@ def passed(code, log):
     return code == 0 and bool(tail) and tail[-1] == PASS_LINE
 
 
+def list_files(flist):
+    files = []
+    for line in (ROOT / flist).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.startswith(("-f ", "-F ")):
+            files += list_files(line.split()[1])
+        elif line and not line.startswith(("+", "-")):
+            files.append(line)
+    return files
+
+
+def design_modules(flist, top):
+    """The RTL modules that the bench's top instantiates, which start from random register values."""
+    files = list_files(flist)
+    defined = set()
+    for name in files:
+        if name.startswith("rtl/"):
+            defined.update(re.findall(r"^\s*module\s+(\w+)", (ROOT / name).read_text(), re.M))
+    for name in files:
+        if name.startswith("rtl/"):
+            continue
+        text = re.sub(r"//.*", "", (ROOT / name).read_text())
+        bench = re.search(rf"^\s*module\s+{top}\b(.*?)^\s*endmodule", text, re.M | re.S)
+        if bench:
+            return sorted(m for m in defined if re.search(rf"^\s*{m}\s*(#\s*\(|\w+\s*\()", bench.group(1), re.M))
+    sys.exit(f"{flist}: no module {top}")
+
+
 def verilator_build(flist, top, build, timeout, coverage=False):
     key = f"{pathlib.Path(flist).with_suffix('').as_posix().replace('/', '_')}_{top}"
     obj = build / f"{key}.vobj"
     log = build / f"{key}.build.log"
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
            "-j", "4", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1", "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
@@ -100,7 +129,8 @@ def verilator_run(test, build, seed, timeout, built, coverage=None):
     if not ok:
         return False, secs, log
     run_log = build / f"{test['name']}.verilator.log"
-    plus = [f"+verilator+seed+{seed}"] + test["plusargs"]
+    # every variable without an initial value starts from a value drawn from the seed
+    plus = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + test["plusargs"]
     counts = None
     if coverage:
         counts = coverage / (test["name"] + ".dat")
@@ -123,6 +153,14 @@ def simulator_run(test, build, seed, timeout, built=None, coverage=None):
         return False, 0.0, log
     cmd = template.format(flist=test["flist"], top=test["top"], seed=seed,
                           plusargs=" ".join(shlex.quote(p) for p in test["plusargs"]))
+    # the design alone starts from random register values; the bench keeps its own start
+    design = design_modules(test["flist"], test["top"])
+    if design:
+        start = os.environ.get("SIM_RANDOM_START")
+        if not start:
+            pathlib.Path(log).write_text("SIM_RANDOM_START is not set\n")
+            return False, 0.0, log
+        cmd += "".join(" " + start.format(dut=module, seed=seed) for module in design)
     code, secs = run(cmd, log, timeout)
     return passed(code, log), secs, log
 

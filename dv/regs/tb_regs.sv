@@ -76,7 +76,7 @@ module tb_regs;
 
   // CLOCK AND PORTS
   logic        clk = 1'b0;
-  logic        rst_n;
+  logic        rst_n = 1'b1;  // the power-on test asserts it with an edge
   logic        in_valid = 1'b0;
   logic [11:0] in_i = '0;
   logic [11:0] in_q = '0;
@@ -652,7 +652,7 @@ module tb_regs;
     logic        err;
     int          waits;
     bit          aborted;
-    rst_n = 1'b0;
+    #1 rst_n = 1'b0;
     idle(12);
     // Release on a falling edge; the setup phase is in the next cycle, the first after the
     // release, so the access completes with exactly one wait state.

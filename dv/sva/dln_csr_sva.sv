@@ -31,9 +31,14 @@ module dln_csr_sva (
     input logic        ctrl_disable
 );
 
+  // The first rising edge of a run is left out of the reset check, because a simulation that
+  // starts from random state applies the reset on that edge.
+  logic first_edge_q = 1'b0;
+  always_ff @(posedge clk) first_edge_q <= 1'b1;
+
   // RESET
   csr_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq && !tbl_pmap_req && !tbl_sig_req)
+  assert property (@(posedge clk) !rst_n && first_edge_q |-> !pready && !pslverr && !irq && !tbl_pmap_req && !tbl_sig_req)
   else $error("csr: response, irq or table request during reset");
 
   // APB RESPONSE

@@ -59,6 +59,11 @@ module dln_fdi_sva #(
     end
   end
 
+  // The first rising edge of a run is left out of the reset check, because a simulation that
+  // starts from random state applies the reset on that edge.
+  logic first_edge_q = 1'b0;
+  always_ff @(posedge clk) first_edge_q <= 1'b1;
+
   // AXI4-STREAM
   a_beat_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,7 +76,7 @@ module dln_fdi_sva #(
   ));
 
   a_no_beat_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+  assert property (@(posedge clk) !rst_n && first_edge_q |-> !m_axis_tvalid);
 
   // FRAMING
   a_first_opens :

@@ -1464,6 +1464,8 @@ class dln_env;
   endtask
 
   task start();
+    // The design starts from random values, so the reset is asserted with an edge after time 0.
+    if ($time == 0) #1;
     vif.rst_n = 0;
     apb.idle_bus();
     vif.in_valid = 0;

@@ -3,7 +3,7 @@
 interface dln_tb_if (
     input logic clk
 );
-  logic        rst_n;
+  logic        rst_n = 1'b1;  // the first reset asserts it with an edge
   logic        in_valid;
   logic [11:0] in_i;
   logic [11:0] in_q;

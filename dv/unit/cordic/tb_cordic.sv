@@ -10,7 +10,9 @@ module tb_cordic;
   localparam real TWO_PI = 6.283185307179586;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
+  // The design starts from random values, so the reset is asserted with an edge after time 0.
+  initial #1 rst_n = 1'b0;
   always #5 clk = ~clk;
 
   reg                      in_valid;

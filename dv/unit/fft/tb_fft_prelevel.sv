@@ -17,7 +17,9 @@ module tb_fft_prelevel #(
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // The design starts from random values, so the reset is asserted with an edge after time 0.
+  initial #1 rst_n = 1'b0;
   always #5 clk = ~clk;
 
   longint cycle = 0;

@@ -16,7 +16,9 @@ module tb_pre;
   reg clk = 1'b0;
   always #5 clk = ~clk;
 
-  reg          rst_n = 1'b0;
+  reg          rst_n = 1'b1;
+  // The design starts from random values, so the reset is asserted with an edge after time 0.
+  initial #1 rst_n = 1'b0;
   reg          sw_rst = 1'b0;
   reg  [511:0] cfg_acq;
   reg          fe_valid = 1'b0;

@@ -22,7 +22,9 @@ module tb_trk;
 
   // DUT SIGNALS
   logic                  clk = 1'b0;
-  logic                  rst_n = 1'b0;
+  logic                  rst_n = 1'b1;
+  // The design starts from random values, so the reset is asserted with an edge after time 0.
+  initial #1 rst_n = 1'b0;
   logic                  sw_rst = 1'b0;
   logic [ DLN_ACQ_W-1:0] cfg_acq = '0;
   logic [ DLN_SYM_W-1:0] cfg_sym0 = '0;
