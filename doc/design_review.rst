@@ -244,7 +244,9 @@ Findings of the review of the preamble-decode hold
        capture and the end of the running symbol transform, with the full
        and the narrow search range, and the hold deadline per size.
      - ``unit_sig`` (full and narrow decodes against the bound with the
-       measured preamble transform, the narrow range in one pass)
+       measured preamble transform, the narrow range in one pass); the sig
+       checker, which states the bound per size and range and is bound into
+       the top-level benches with the symbol transforms in view
 
 Findings of the review of the warm frames and the search turn
 -------------------------------------------------------------

@@ -40,7 +40,8 @@ Unit tests
        bursts over the threshold between preambles that report nothing
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
-       weak decodes and ties, the 16,000-cycle bound, table access under load
+       weak decodes and ties, the decode bound of the specification from the
+       capture with the measured preamble transform, table access under load
    * - ``unit_gi``
      - Guard detection for several list entries, symbol count with rounding,
        adoption order and the reset rules, 32K frames of two symbols whose
@@ -778,11 +779,18 @@ The set holds every unit test with the register tests, which reach the
 lines and branches of each unit directly, and a few 1K top-level runs: the
 plain chain, backpressure with drops, a software reset under traffic and
 ``top_hold_overlap``. The bound checkers of ``dv/sva/`` are compiled into the
-unit, register and top-level test benches, except that the top level leaves
-out the sig checker: its decode bound is counted from the capture, which holds
-only where the engine is idle, as in the unit bench, and not at 16K and 32K
-where the specification counts from the end of the running symbol transform
-(``cover_two_open`` is hit by the ``held_overlap`` scenario of ``unit_sync``). The set leaves out the small build's top level, which would
+unit, register and top-level test benches (``cover_two_open`` is hit by the
+``held_overlap`` scenario of ``unit_sync``). The sig checker states the decode
+bound as the specification counts it: 7,700 cycles with the full search range
+and 5,500 with the narrow one, from the capture up to 8K and from the end of
+the symbol transform running at the capture at 16K and 32K. Bound into
+``dln_sig`` it sees no symbol transform and checks up to 8K. The top-level
+benches bind it a second time into ``dln_top``, where it sees the fills and
+the transformed symbols and checks every size. The end of a held symbol's
+transform shows at no port, so there the start of the preamble transform
+stands for it. The range in use is narrow after a strong, mapped decode and
+full again after a software reset, the end of tracking or a weak decode in
+acquisition. The set leaves out the small build's top level, which would
 add a second build of the whole core (the small build's register and CSR
 tests are in the set), and the reference model, which has no RTL. The
 figures of ``make coverage`` are those of this set only. A test joins the set

@@ -1,10 +1,16 @@
 // Handshake and bound checks for dln_sig, bound into every instance.
 module dln_sig_sva #(
-    parameter int FFT_MAX_LOG2 = 15
+    parameter int FFT_MAX_LOG2 = 15,
+    parameter bit ENGINE_SEEN  = 1'b0   // symbol transforms connected, for the bound at 16K and 32K
 ) (
     input logic       clk,
     input logic       rst_n,
     input logic       sw_rst,
+    input logic       sync_tracking,
+    input logic       sync_stop,
+    input logic       symbol_fill_done,
+    input logic       symbol_transformed,
+    input logic       pre_active,
     input logic       tbl_req,
     input logic       tbl_ack,
     input logic       pre_cap_ready,
@@ -14,17 +20,30 @@ module dln_sig_sva #(
     input logic       sig_cap_release,
     input logic       sig_done,
     input logic       sig_size_ok,
+    input logic       sig_strong,
     input logic [3:0] sig_size_log2
 );
 
   localparam int ACK_BOUND = 14;
-  localparam int DONE_BOUND = 16000;
+  localparam int DONE_BOUND_FULL = 7700;
+  localparam int DONE_BOUND_NARROW = 5500;
+  localparam int ENGINE_FROM_LOG2 = 14;  // from 16K the bound counts from the end of the running transform
 
   // AUXILIARY STATE
   logic        transform_done_q;  // bins are in the banks for this capture
   int unsigned tbl_wait_q;
   int unsigned capture_age_q;
   logic        capture_open_q;
+  logic        symbol_busy_q;  // a symbol transform holds the engine
+  logic        transformed_q;
+  logic        pre_active_q;
+  logic        engine_free;  // the transform running at the capture has ended
+  logic        waiting_q;  // the capture found a symbol transform running
+  int unsigned engine_age_q;  // cycles since the end of that transform
+  logic        narrow_q;  // the last decode was accepted, so the narrow range is in use
+  logic        narrow_at_capture_q;
+  int unsigned done_bound;
+  int unsigned done_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -32,6 +51,13 @@ module dln_sig_sva #(
       tbl_wait_q       <= 0;
       capture_age_q    <= 0;
       capture_open_q   <= 1'b0;
+      symbol_busy_q    <= 1'b0;
+      transformed_q    <= 1'b0;
+      pre_active_q     <= 1'b0;
+      waiting_q        <= 1'b0;
+      engine_age_q     <= 0;
+      narrow_q         <= 1'b0;
+      narrow_at_capture_q <= 1'b0;
     end else begin
       if (fft_pre_done) transform_done_q <= 1'b1;
       if (sig_cap_release || sw_rst || !pre_cap_ready) transform_done_q <= 1'b0;
@@ -45,7 +71,44 @@ module dln_sig_sva #(
       end else if (capture_open_q) begin
         capture_age_q <= capture_age_q + 1;
       end
+
+      // engine
+      transformed_q <= symbol_transformed;
+      pre_active_q  <= pre_active;
+      if (symbol_fill_done) symbol_busy_q <= 1'b1;
+      else if (engine_free || sw_rst) symbol_busy_q <= 1'b0;
+
+      // The end of a held symbol's transform shows at no port, so the preamble transform's start stands for it.
+      if (sw_rst || sig_done || !pre_cap_ready) begin
+        waiting_q    <= 1'b0;
+        engine_age_q <= 0;
+      end else if (pre_cap_ready && !capture_open_q && !transform_done_q) begin
+        waiting_q    <= symbol_busy_q && !engine_free;
+        engine_age_q <= 0;
+      end else if (waiting_q && engine_free) begin
+        waiting_q    <= 1'b0;
+        engine_age_q <= 0;
+      end else if (capture_open_q) begin
+        engine_age_q <= engine_age_q + 1;
+      end
+
+      // search range
+      if (pre_cap_ready && !capture_open_q && !transform_done_q) narrow_at_capture_q <= narrow_q;
+      if (sw_rst || sync_stop) narrow_q <= 1'b0;
+      else if (sig_done && sig_strong && sig_size_ok) narrow_q <= 1'b1;
+      else if (sig_done && !sync_tracking) narrow_q <= 1'b0;
     end
+  end
+
+  assign engine_free = (symbol_transformed && !transformed_q) || (pre_active && !pre_active_q);
+
+  // DECODE BOUND
+  // From the capture up to 8K; from 16K from the end of the symbol transform running at the capture, seen only
+  // where the engine is connected.
+  always_comb begin
+    done_bound = narrow_at_capture_q ? DONE_BOUND_NARROW : DONE_BOUND_FULL;
+    done_age   = capture_age_q;
+    if (sig_size_ok && 32'(sig_size_log2) >= ENGINE_FROM_LOG2) done_age = waiting_q ? 0 : engine_age_q;
   end
 
   // TABLE PORT
@@ -79,7 +142,9 @@ module dln_sig_sva #(
       sig_done
   ));
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_age_q <= DONE_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+                   sig_done && capture_open_q && (ENGINE_SEEN || !(sig_size_ok && 32'(sig_size_log2) >= ENGINE_FROM_LOG2))
+                   |-> done_age <= done_bound);
   a_size_ok_in_build :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sig_done && sig_size_ok |-> sig_size_log2 >= 4'd10 && 32'(sig_size_log2) <= FFT_MAX_LOG2);
@@ -89,12 +154,19 @@ module dln_sig_sva #(
 
 endmodule
 
+// The symbol transforms are outside dln_sig, so this instance checks the bound up to 8K only.
 bind dln_sig dln_sig_sva #(
-    .FFT_MAX_LOG2(FFT_MAX_LOG2)
+    .FFT_MAX_LOG2(FFT_MAX_LOG2),
+    .ENGINE_SEEN (1'b0)
 ) u_sig_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .sw_rst         (sw_rst),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sw_rst            (sw_rst),
+    .sync_tracking     (sync_tracking),
+    .sync_stop         (sync_stop),
+    .symbol_fill_done  (1'b0),
+    .symbol_transformed(1'b0),
+    .pre_active        (1'b0),
     .tbl_req        (tbl_req),
     .tbl_ack        (tbl_ack),
     .pre_cap_ready  (pre_cap_ready),
@@ -104,5 +176,6 @@ bind dln_sig dln_sig_sva #(
     .sig_cap_release(sig_cap_release),
     .sig_done       (sig_done),
     .sig_size_ok    (sig_size_ok),
+    .sig_strong     (sig_strong),
     .sig_size_log2  (sig_size_log2)
 );

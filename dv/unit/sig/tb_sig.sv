@@ -2,7 +2,6 @@
 module tb_sig;
 
   localparam integer FFT_MAX_LOG2 = 15;
-  localparam integer FFT_CYCLES = 6000;  // transform time assumed for the bound check
   localparam integer PRE_FFT_CYCLES = 2927;  // preamble transform of dln_fft, measured in unit_fft
   localparam integer BOUND_FULL = 7700;  // decode bound of the specification, full range
   localparam integer BOUND_NARROW = 5500;  // and narrow range
@@ -125,13 +124,13 @@ module tb_sig;
   end
 
   // TRANSFORM MODEL
-  // Answers a request after FFT_CYCLES; the banks already hold the bins.
+  // Answers a request after the measured preamble transform; the banks already hold the bins.
   integer fft_count = 0;
   always @(posedge clk) begin
     fft_pre_done <= 1'b0;
     if (sig_fft_req && !fft_pre_done && !cap_owned_by_sig) begin
       fft_count <= fft_count + 1;
-      if (fft_count == FFT_CYCLES - 1) begin
+      if (fft_count == PRE_FFT_CYCLES - 1) begin
         fft_pre_done <= 1'b1;
         cap_owned_by_sig <= 1'b1;
         fft_count <= 0;
