@@ -16,6 +16,7 @@ module tb_gi;
   localparam integer KIND_DECODE = 0;
   localparam integer KIND_TRACK_ON = 1;
   localparam integer KIND_TRACK_OFF = 2;
+  localparam string GENERATOR = "python3 dv/py/gi_cases.py --out ";
 
   string case_names[CASES] = '{
       "list4_sixteenth_1k",
@@ -249,6 +250,17 @@ module tb_gi;
     end
   endtask
 
+  // CASES
+  // written at start-up from the committed generator
+  string case_dir = "build/cases/gi/";
+
+  task automatic make_cases();
+    int status;
+    void'($value$plusargs("GI_CASES=%s", case_dir));
+    status = $system({GENERATOR, case_dir});
+    if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+  endtask
+
   // ONE CASE
   task automatic run_case(input string name);
     integer sample_count;
@@ -262,7 +274,7 @@ module tb_gi;
     logic [31:0] index_base;
     logic [2:0] known_before;
 
-    $readmemh({"dv/tests/cases/gi/", name, "/config.hex"}, config_words);
+    $readmemh({case_dir, name, "/config.hex"}, config_words);
     sample_count = config_words[5];
     event_count = config_words[6];
     start_count = config_words[7];
@@ -272,9 +284,9 @@ module tb_gi;
     frac_tolerance = 32'd1 << (32 - case_log2 - 5);  // 1/32 carrier
     peak_tolerance = PEAK_TOLERANCE + (config_words[11] >> 4);
     peak_error_max = 0;
-    $readmemh({"dv/tests/cases/gi/", name, "/samples.hex"}, samples, 0, sample_count - 1);
-    $readmemh({"dv/tests/cases/gi/", name, "/events.hex"}, event_words, 0, 8 * event_count - 1);
-    $readmemh({"dv/tests/cases/gi/", name, "/starts.hex"}, starts, 0, start_count - 1);
+    $readmemh({case_dir, name, "/samples.hex"}, samples, 0, sample_count - 1);
+    $readmemh({case_dir, name, "/events.hex"}, event_words, 0, 8 * event_count - 1);
+    $readmemh({case_dir, name, "/starts.hex"}, starts, 0, start_count - 1);
     cfg_acq[31:0] = config_words[0];
     for (int w = 0; w < 4; w++) begin
       cfg_acq[32*(1+w)+:32] = config_words[1+w];
@@ -470,6 +482,7 @@ module tb_gi;
 
   // SEQUENCE
   initial begin
+    make_cases();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     for (int c = 0; c < CASES; c++) begin
