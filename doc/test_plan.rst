@@ -155,8 +155,8 @@ Top-level tests
      - Requirement 3(b): MER within 0.5 dB of the reference receiver at
        30 dB SNR on the flat, long-echo and twelve-tap channels, two seeds
        each, and the reference receiver's own MER checked (below)
-   * - ``top_mer_loops_8k_*``
-     - Requirement 3(b) at 8K with the tracking loops on at the
+   * - ``top_mer_loops_8k_*``, ``top_mer_loops_32k_*``
+     - Requirement 3(b) at 8K and 32K with the tracking loops on at the
        recommended TRK value, as firmware runs them (below)
    * - ``top_guard_8k_twelve``, ``top_guard_8k_long``
      - Guard detection and lock on the two profiles at 8K with guards of 64
@@ -359,7 +359,12 @@ after TRACK starts, plus two symbols for the last update to take effect) must
 be within 0.5 dB of the reference receiver's on the same cells, with at least
 two frames of symbols there. The scoreboard checks every cell as in the other
 runs, and the whole-run MER, which holds the pull-in, is printed only. The
-loops-off runs stay as they are.
+loops-off runs stay as they are. ``make test-long`` runs the same at 32K
+(``top_mer_loops_32k_flat``, ``_long`` and ``_twelve``, seeds 1 and 2, GI
+1/128, Dx = 6), and ``top_round_loops_32k`` runs the rounding plan of
+``top_round_32k`` (shortest guard, long echo, +20 ppm, so the frame is not a
+whole number of symbols) with the loops on, frames of 12 symbols and the
+same MER comparison after the settling point.
 
 Model self-test
 ~~~~~~~~~~~~~~~
@@ -509,6 +514,9 @@ except the eight 8K moving-channel estimator runs, which are in
      - The shortest guard at 32K on the long-echo channel with a clock
        offset of 20 ppm, so that a frame is not a whole number of symbols in
        input samples and the count must be rounded
+   * - ``top_round_loops_32k``
+     - The same with the loops on and frames of 12 symbols: MER within
+       0.5 dB of the reference receiver after the settling point
    * - ``top_ext_16k``, ``top_ext_32k``, ``top_ext_32k_low``
      - Extended carriers (C of 13,921 and 27,841 before the phase rule) with
        the carrier offset 32 to 32.4 preamble carriers, up and down

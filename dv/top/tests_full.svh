@@ -139,12 +139,13 @@ endtask
 
 // Requirement 3(b) with the tracking loops on at the recommended gains, as firmware runs them: 12 symbols a
 // frame give 10 pairs a frame, and the MER is compared over the symbols after the loops' settling pairs
-task automatic t_full_mer_loops(int lg, int channel);
+task automatic t_full_mer_loops(int lg, int channel, int ppm_tenths = 0);
   dln_cfg c = full_cfg(lg, channel, (lg >= 15) ? FULL_GI_1_128 : FULL_GI_1_32, 12);
   dln_cfg list[$] = '{c};
   int from, symbols = 0;
   real v2 = 0.0, e_dut = 0.0, e_model = 0.0, worst = 99.0, mer_dut, mer_model;
   c.backoff = 32;
+  c.ppm_tenths = ppm_tenths;
   c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
   env.check_out_start = 1;
   env.setup(list, 1);
