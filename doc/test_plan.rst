@@ -318,18 +318,47 @@ besides the scoreboard's usual checks. The multipath tests draw the tap phases
 once per seed.
 
 A pass within 0.5 dB of the reference receiver means nothing if the reference
-receiver itself fails, so every MER test also compares the reference
-receiver's MER over the plan with the MER that the true channel gives (the
-noise variance of each cell divided by its channel gain). The two must be
-within 2 dB, and on the flat channel the reference receiver must not be more
-than 0.3 dB better. A cell's error with the true channel is capped at the
-largest that the saturated output allows, and the reference receiver's cells
-are saturated as the port saturates them, because a few cells in deep notches
-otherwise decide the MER of the profiles. Least-squares noise through linear
-interpolation costs at most 1.5 dB with boosts of 1.2 or more, and we leave
-0.5 dB for interpolation error on the profiles. The long-echo profile's
-notches bring the MER with the true channel down to about 20 dB at 30 dB SNR,
-so the 3(b) comparison there is made at that level.
+receiver itself fails, so every MER test also checks the reference receiver
+against the true channel (the noise variance of each cell divided by its
+channel gain). The check is made per class of data cell, because the two
+classes lose differently:
+
+- held cells lie on a grid carrier that carries no pilot in the symbol, and
+  take the grid value ``G_k`` as it stands;
+- interpolated cells take a linear or cubic mix of anchors.
+
+The bound of each class follows from the estimator's noise and bias. A
+least-squares estimate on a pilot of amplitude ``A`` carries the bin's noise
+variance ``s2`` divided by ``A^2``. Hold passes a grid value on unchanged,
+and the time filter gives ``(1 - 2^-s)^2`` times the stored variance plus
+``2^-2s`` times the new estimate's. An interpolated estimate
+``sum w_j E_j`` carries ``sum w_j^2 var(E_j)`` with the weights of the
+specification. The reference receiver runs the same estimator on the
+noiseless pilots of the true channel, and the difference from the true
+channel at the cell is the bias ``b``. With the noiseless estimate
+``h0 = H + b`` and ``rho = var / |h0|^2``, a cell ``v`` then has the error
+power
+
+``(s2 (1 + rho + 2 rho^2) + |v|^2 (var (1 + 2 rho) + |b|^2 (1 + rho + 2 rho^2))) / |h0|^2``,
+
+from the series of ``E 1/|1+x|^2`` and ``E |x|^2/|1+x|^2`` for the
+estimate's relative error ``x``. The series holds where ``rho`` is small, so
+cells with ``rho`` above 0.05, which lie in the notches, are left out of both
+sums. The predicted loss of a class is the sum of this over its cells against
+the sum of ``s2 / |H|^2``, and the
+measured loss may exceed it by ``10 log10(1 + 3 / sqrt(n / m))`` dB for
+``n`` cells. This is three standard deviations of a sum of exponentially
+distributed errors in which at most ``m = Dy (4 Dx - 1)`` cells share one
+pilot's noise (two cubic segments on each side of an anchor over ``Dy``
+symbols), times ``2^s`` with the time filter. On the flat channel the
+reference receiver must also not be more than 0.3 dB better than the true
+channel. A cell's error with the true channel is capped at the largest that
+the saturated output allows, and the reference receiver's cells are
+saturated as the port saturates them, because a few cells in deep notches
+otherwise decide the MER of the profiles. The long-echo profile's notches
+bring the MER with the true channel down to about 20 dB at 30 dB SNR, so the
+3(b) comparison there is made at that level. The 0.5 dB margin between the
+core and the reference receiver is unchanged.
 
 The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing

@@ -728,6 +728,9 @@ class dln_sym;
   real m_re[], m_im[];  // reference receiver, output order
   real sig2[];  // noise variance per output cell, unit-cell scale
   real h2[];  // reference receiver |H|^2 in input units
+  bit held[];  // the estimate is a held or filtered grid value, not an interpolation
+  real rho[];  // the estimate's noise variance over its noiseless value squared
+  real pred2[];  // expected reference receiver error from its estimator noise and bias, unit-cell scale
   int dpos[];  // carrier of data cell p
   int h[];  // interleaver sequence
 endclass
@@ -1101,6 +1104,8 @@ endclass
 // Exact timing less the window backoff, known parameters, LS on pilots, the estimator that CHEST selects
 class dln_rx;
   real grid_re[], grid_im[];  // G_k on the Dx grid
+  // The same estimator run on the noiseless pilots, and the noise variance that each estimate carries
+  real grid0_re[], grid0_im[], grid_var[];
   bit usable[];  // per pilot phase
   real ls_err_max;  // largest pilot LS error against the true channel, relative
 
@@ -1123,6 +1128,11 @@ class dln_rx;
     real er[], ei[];
     bit filter;
     int ph;
+    real mu;
+    real tr[], ti[];  // channel seen by the window
+    real var_ls[];
+    real er0[], ei0[], evar[];
+    real hr0[], hi0[], hvar[];
 
     wr = new[cfg.n];
     wi = new[cfg.n];
@@ -1140,6 +1150,15 @@ class dln_rx;
     lsr = new[cfg.c];
     lsi = new[cfg.c];
     is_pt = new[cfg.c];
+    tr = new[cfg.c];
+    ti = new[cfg.c];
+    var_ls = new[cfg.c];
+    for (k = 0; k < cfg.c; k++) begin
+      ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
+      slope = -2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * cfg.backoff / cfg.n;
+      tr[k] = gain * (chr * $cos(slope) - chi * $sin(slope));
+      ti[k] = gain * (chr * $sin(slope) + chi * $cos(slope));
+    end
     pnb = cfg.pn_bit(sym.l);
     prbs = cfg.tab.prbs_init;
     for (k = 0; k < cfg.c; k++) begin
@@ -1150,10 +1169,8 @@ class dln_rx;
         lsr[k] = yr[cfg.k0+k] / ref_v;
         lsi[k] = yi[cfg.k0+k] / ref_v;
         is_pt[k] = 1;
-        ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
-        slope = -2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * cfg.backoff / cfg.n;
-        den = $sqrt((lsr[k] - gain * (chr * $cos(slope) - chi * $sin(slope))) ** 2 +
-                    (lsi[k] - gain * (chr * $sin(slope) + chi * $cos(slope))) ** 2) / gain;
+        var_ls[k] = noise_bin / (ref_v * ref_v);
+        den = $sqrt((lsr[k] - tr[k]) ** 2 + (lsi[k] - ti[k]) ** 2) / gain;
         if (den > ls_err_max) ls_err_max = den;
       end
     end
@@ -1162,12 +1179,19 @@ class dln_rx;
     if (grid_re.size() != cfg.c || usable.size() != cfg.dy) begin
       grid_re = new[cfg.c];
       grid_im = new[cfg.c];
+      grid0_re = new[cfg.c];
+      grid0_im = new[cfg.c];
+      grid_var = new[cfg.c];
       usable = new[cfg.dy];
     end
     anc = new[cfg.c];
     er = new[cfg.c];
     ei = new[cfg.c];
+    er0 = new[cfg.c];
+    ei0 = new[cfg.c];
+    evar = new[cfg.c];
     filter = (cfg.chest_filter == 1);
+    mu = 1.0 / (2.0 ** cfg.chest_shift);
     for (k = 0; k < cfg.c; k++) begin
       t = cfg.ctype(sym.p2, sym.l, k);
       ph = (((k + cfg.ksp) / cfg.dx) % cfg.dy);
@@ -1175,19 +1199,31 @@ class dln_rx;
         anc[k] = 1;
         er[k] = lsr[k];
         ei[k] = lsi[k];
+        er0[k] = tr[k];
+        ei0[k] = ti[k];
+        evar[k] = var_ls[k];
       end else if (t == CT_SP) begin
         anc[k] = 1;
         if (filter && usable[ph]) begin
           er[k] = grid_re[k] + (lsr[k] - grid_re[k]) / (2.0 ** cfg.chest_shift);
           ei[k] = grid_im[k] + (lsi[k] - grid_im[k]) / (2.0 ** cfg.chest_shift);
+          er0[k] = grid0_re[k] + (tr[k] - grid0_re[k]) * mu;
+          ei0[k] = grid0_im[k] + (ti[k] - grid0_im[k]) * mu;
+          evar[k] = (1.0 - mu) ** 2 * grid_var[k] + mu * mu * var_ls[k];
         end else begin
           er[k] = lsr[k];
           ei[k] = lsi[k];
+          er0[k] = tr[k];
+          ei0[k] = ti[k];
+          evar[k] = var_ls[k];
         end
       end else if (!sym.p2 && cfg.on_grid(k) && !is_pt[k] && usable[ph]) begin
         anc[k] = 1;
         er[k] = grid_re[k];
         ei[k] = grid_im[k];
+        er0[k] = grid0_re[k];
+        ei0[k] = grid0_im[k];
+        evar[k] = grid_var[k];
       end
     end
     pts.delete();
@@ -1196,6 +1232,9 @@ class dln_rx;
     // frequency interpolation: Catmull-Rom on evenly spaced inner segments, linear elsewhere
     hr = new[cfg.c];
     hi = new[cfg.c];
+    hr0 = new[cfg.c];
+    hi0 = new[cfg.c];
+    hvar = new[cfg.c];
     for (int i = 0; i + 1 < pts.size(); i++) begin
       int d;
       bit cubic;
@@ -1212,19 +1251,31 @@ class dln_rx;
           real c3 = (fr * fr * fr - fr * fr) / 2.0;
           hr[k] = c0 * er[a-d] + c1 * er[a] + c2 * er[b] + c3 * er[b+d];
           hi[k] = c0 * ei[a-d] + c1 * ei[a] + c2 * ei[b] + c3 * ei[b+d];
+          hr0[k] = c0 * er0[a-d] + c1 * er0[a] + c2 * er0[b] + c3 * er0[b+d];
+          hi0[k] = c0 * ei0[a-d] + c1 * ei0[a] + c2 * ei0[b] + c3 * ei0[b+d];
+          hvar[k] = c0 * c0 * evar[a-d] + c1 * c1 * evar[a] + c2 * c2 * evar[b] + c3 * c3 * evar[b+d];
         end else begin
           hr[k] = er[a] * (1.0 - fr) + er[b] * fr;
           hi[k] = ei[a] * (1.0 - fr) + ei[b] * fr;
+          hr0[k] = er0[a] * (1.0 - fr) + er0[b] * fr;
+          hi0[k] = ei0[a] * (1.0 - fr) + ei0[b] * fr;
+          hvar[k] = (1.0 - fr) ** 2 * evar[a] + fr * fr * evar[b];
         end
       end
     end
     for (k = 0; k < pts[0]; k++) begin
       hr[k] = er[pts[0]];
       hi[k] = ei[pts[0]];
+      hr0[k] = er0[pts[0]];
+      hi0[k] = ei0[pts[0]];
+      hvar[k] = evar[pts[0]];
     end
     for (k = pts[pts.size()-1]; k < cfg.c; k++) begin
       hr[k] = er[pts[pts.size()-1]];
       hi[k] = ei[pts[pts.size()-1]];
+      hr0[k] = er0[pts[pts.size()-1]];
+      hi0[k] = ei0[pts[pts.size()-1]];
+      hvar[k] = evar[pts[pts.size()-1]];
     end
 
     // grid update: a P2 symbol sets every grid carrier, a data symbol its scattered pilots
@@ -1233,6 +1284,9 @@ class dln_rx;
         if (cfg.on_grid(k)) begin
           grid_re[k] = hr[k];
           grid_im[k] = hi[k];
+          grid0_re[k] = hr0[k];
+          grid0_im[k] = hi0[k];
+          grid_var[k] = hvar[k];
         end
       end
       foreach (usable[i]) usable[i] = 1;
@@ -1241,6 +1295,9 @@ class dln_rx;
         if (cfg.ctype(0, sym.l, k) == CT_SP) begin
           grid_re[k] = er[k];
           grid_im[k] = ei[k];
+          grid0_re[k] = er0[k];
+          grid0_im[k] = ei0[k];
+          grid_var[k] = evar[k];
         end
       end
     end
@@ -1250,6 +1307,9 @@ class dln_rx;
     sym.m_im = new[sym.cd];
     sym.sig2 = new[sym.cd];
     sym.h2 = new[sym.cd];
+    sym.held = new[sym.cd];
+    sym.rho = new[sym.cd];
+    sym.pred2 = new[sym.cd];
     for (int q = 0; q < sym.cd; q++) begin
       k = sym.dpos[sym.h[q]];
       den = hr[k] * hr[k] + hi[k] * hi[k];
@@ -1264,6 +1324,21 @@ class dln_rx;
       den = gain * gain * (chr * chr + chi * chi);
       if (den < 1e-30) den = 1e-30;
       sym.sig2[q] = noise_bin / den;
+      // Against the noiseless estimate h0 = H + b, a complex error x of variance rho gives
+      // E 1/|1+x|^2 = 1 + rho + 2 rho^2 + ... and E |x|^2/|1+x|^2 = rho + 2 rho^2 + ..., for the cell's
+      // own noise and for the cell times the estimate's noise and bias.
+      sym.held[q] = anc[k];
+      begin
+        real h0 = hr0[k] * hr0[k] + hi0[k] * hi0[k];
+        real r;
+        if (h0 < 1e-30) h0 = 1e-30;
+        r = hvar[k] / h0;
+        sym.rho[q] = r;
+        sym.pred2[q] = (noise_bin * (1.0 + r + 2.0 * r * r) +
+                        (sym.v_re[q] ** 2 + sym.v_im[q] ** 2) *
+                        (hvar[k] * (1.0 + 2.0 * r) +
+                         ((hr0[k] - tr[k]) ** 2 + (hi0[k] - ti[k]) ** 2) * (1.0 + r + 2.0 * r * r))) / h0;
+      end
     end
   endfunction
 endclass

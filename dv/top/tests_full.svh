@@ -10,10 +10,6 @@ localparam int FULL_A_CNT_SYM_OUT = 'h260;
 localparam int FULL_A_CNT_FRAMES = 'h264;
 localparam int FULL_A_CNT_PRE_MISS = 'h268;
 
-// The reference receiver's own loss against the true channel: LS noise through linear
-// interpolation costs at most 1.5 dB with boosts of 1.2 or more; the rest is interpolation bias.
-localparam real FULL_MODEL_LOSS_DB = 2.0;
-
 // PORT TIMES
 longint full_in_cycle[int];  // symbol seq -> cycle of its last useful input sample
 longint full_tlast_cycle[int];  // symbol seq -> cycle of its tlast
@@ -53,25 +49,61 @@ function automatic int full_frame_cells(dln_cfg c);
 endfunction
 
 // CHECKS
-// The reference receiver must work on the plan, or a pass within 0.5 dB of it means nothing.
-// A cell's error with the true channel is capped at the largest that the saturated port allows.
+// The reference receiver must work on the plan, or a pass within 0.5 dB of it means nothing. Its loss
+// against the true channel is checked per cell class, held grid carriers and interpolated carriers, against
+// the loss that its own estimator's noise and bias predict, with three standard deviations of the noise.
+// The prediction is a series in the estimate's relative noise, so cells in notches where that exceeds
+// FULL_MODEL_RHO are left out of it. A cell's error is capped at the largest that the saturated port allows.
+localparam real FULL_MODEL_RHO = 0.05;
+
 function automatic void full_check_model();
   real sv = 0.0, sn = 0.0, cap, genie, model;
+  real s_true[2], s_pred[2], s_model[2], cells[2];
+  int notch = 0;
+  string name[2] = '{"interpolated", "held"};
+  dln_cfg b = env.base;
+  // cells that share one pilot's noise, at most: two cubic segments on each side over Dy symbols, and the
+  // filter's memory
+  real shared = b.dy * (4.0 * b.dx - 1.0) * ((b.chest_filter == 1) ? 2.0 ** b.chest_shift : 1.0);
+  foreach (s_true[c]) begin
+    s_true[c] = 0.0;
+    s_pred[c] = 0.0;
+    s_model[c] = 0.0;
+    cells[c] = 0.0;
+  end
   foreach (env.tx.syms[i]) begin
     dln_sym s = env.tx.syms[i];
     for (int q = 0; q < s.cd; q++) begin
+      int c = s.held[q];
       sv += s.v_re[q] ** 2 + s.v_im[q] ** 2;
       cap = (rabs(s.v_re[q]) + 4.0) ** 2 + (rabs(s.v_im[q]) + 4.0) ** 2;
       sn += (s.sig2[q] < cap) ? s.sig2[q] : cap;
+      if (s.rho[q] > FULL_MODEL_RHO) begin
+        notch++;
+        continue;
+      end
+      s_true[c] += (s.sig2[q] < cap) ? s.sig2[q] : cap;
+      s_pred[c] += (s.pred2[q] < cap) ? s.pred2[q] : cap;
+      s_model[c] += (s.m_re[q] - s.v_re[q]) ** 2 + (s.m_im[q] - s.v_im[q]) ** 2;
+      cells[c] += 1.0;
     end
   end
   genie = 10.0 * $log10(sv / sn);
   model = env.model_mer();
-  $display("model: MER with the true channel %0.2f dB, reference receiver %0.2f dB (%0.2f dB apart)", genie, model,
-           genie - model);
-  tb_check(model >= genie - FULL_MODEL_LOSS_DB, $sformatf(
-             "test design: reference receiver MER %0.2f dB, %0.2f dB below the true-channel MER %0.2f dB", model,
-             genie - model, genie));
+  $display("model: MER with the true channel %0.2f dB, reference receiver %0.2f dB (%0.2f dB apart), %0d notch cells",
+           genie, model, genie - model, notch);
+  foreach (s_true[c]) begin
+    real loss, predicted, allowed;
+    if (cells[c] == 0.0) continue;
+    loss = 10.0 * $log10(s_model[c] / s_true[c]);
+    predicted = 10.0 * $log10(s_pred[c] / s_true[c]);
+    allowed = predicted + 10.0 * $log10(1.0 + 3.0 / $sqrt(cells[c] / shared));
+    $display("model: %s cells %0d, loss %0.2f dB against the true channel, predicted %0.2f dB, allowed %0.2f dB",
+             name[c], int'(cells[c]), loss, predicted, allowed);
+    tb_check(loss <= allowed, $sformatf(
+             "test design: reference receiver loses %0.2f dB on %s cells, more than the %0.2f dB its estimator allows",
+             loss, name[c], allowed));
+  end
   // Saturation bounds a notch's error below the cap, so only the flat channel has an upper bound.
   if (env.base.channel == CH_FLAT)
     tb_check(model <= genie + 0.3, $sformatf(
