@@ -1145,6 +1145,37 @@ received FFT bin (an unnormalized DFT of the 12-bit input samples, in
 integer units) to the transmitted cell value. The equalized cell is the
 received bin divided by ``H``. CSI_SHIFT is a field of register CHEST.
 
+CSI is formed from the estimate in its internal format, I and Q as 12-bit
+mantissas rounded to nearest at the symbol's exponent, as the square of its
+magnitude shifted right by CSI_SHIFT and rounded down. Against the
+real-arithmetic estimate ``H`` of the rules below, taken from the received
+signal without the core's arithmetic, the estimate differs by the errors of
+the front end, the transform and the mantissas that carry it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Error of the estimate, RMS, relative to the symbol's mean ``|H|``
+   * - Resampler and derotator, MER at least 40 dB
+     - 0.0100
+   * - Transform, SQNR at least 42 dB
+     - 0.0079
+   * - Least-squares and estimate mantissas, each rounded to a step of at
+       most 0.0194 of the mean bin, which the transform's SQNR needs
+     - 0.0112
+   * - Grid store, time filter and interpolation, each rounded to a quarter
+       step, with weights whose squares sum to at most 1
+     - below 0.003
+
+The sum is 0.017 RMS. A complex error goes beyond 4.5 times its RMS in about
+one cell in 10^9, so the estimate is within ``d = 0.076 * sqrt(M)`` of ``H``
+in units of ``2^(CSI_SHIFT/2)``, where ``M`` is the symbol's mean ``|H|^2``
+over ``2^CSI_SHIFT``. With ``C = |H|^2 / 2^CSI_SHIFT`` CSI is therefore
+within ``floor(C - 2*d*sqrt(C) - d^2)`` and ``floor(C + 2*d*sqrt(C) + d^2)``,
+each limited to 0 and 255. At ``M`` = 64 this is about plus or minus 10 at
+``C`` = 64 and plus or minus 3 at ``C`` = 4.
+
 Channel estimation
 ~~~~~~~~~~~~~~~~~~
 

@@ -258,9 +258,11 @@ The checks and the specification's rules behind them:
      - Where the estimate is 0 the first frames' cells may miss the MER
        figure, and the MER figure holds once settled
      - Stricter after the first frame before the loops settle (below)
-   * - CSI within 2 plus 25 % of the reference receiver's
+   * - CSI within the bound of Cell output, ``floor(C - 2*d*sqrt(C) - d^2)``
+       to ``floor(C + 2*d*sqrt(C) + d^2)`` with ``C`` from the reference
+       receiver's estimate and ``d = 0.076 * sqrt(M)``
      - Cell output
-     - Testbench tolerance
+     - As stated
    * - Core MER over the compared cells at most 1.5 dB below the reference
        receiver's
      - Within 0.5 dB at 30 dB SNR once settled, that is after 60 pairs

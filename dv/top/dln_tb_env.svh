@@ -347,6 +347,8 @@ class dln_sb;
   int first_seq;
   // tolerances
   real tol_sigma, tol_model, tol_fixed, tol_csi;
+  real csi_worst;  // largest CSI deviation as a part of its tolerance
+  string csi_worst_at;
   // results
   longint cells;
   int symbols;
@@ -393,7 +395,10 @@ class dln_sb;
     tol_sigma = 6.0;
     tol_model = 3.0;
     tol_fixed = 0.1;
-    tol_csi = 0.25;
+    // the estimate's error bound relative to the mean |H| (specification, Cell output)
+    tol_csi = 0.076;
+    csi_worst = 0.0;
+    csi_worst_at = "";
     max_lag_symbols = 8;
     max_lag_extra = 0;
     first_failure = "";
@@ -493,7 +498,8 @@ class dln_sb;
     bit first = user[12];
     bit p2f = user[13];
     real yi, yq, er, ei, e2, me2, tol, d2;
-    int csi, csi_exp;
+    int csi, csi_lo, csi_hi;
+    real csi_real, csi_d, csi_t, csi_part;
     int restart_at;
     string where;
 
@@ -664,14 +670,23 @@ class dln_sb;
     end
 
     // channel-state weight against the reference receiver's estimate
-    csi_exp = cur.h2[q] / (2.0 ** cur.cfg.csi_shift) >= 255.0 ? 255 :
-        int'($floor(cur.h2[q] / (2.0 ** cur.cfg.csi_shift)));
-    if (!(csi == 255 && csi_exp >= 200) && (csi - csi_exp > 2 + tol_csi * csi_exp || csi_exp - csi > 2 + tol_csi * csi_exp))
-    begin
+    // |H|^2 moves by at most 2 d sqrt(C) + d^2 in CSI units for an error of d in sqrt-CSI units
+    csi_real = cur.h2[q] / (2.0 ** cur.cfg.csi_shift);
+    csi_d = tol_csi * $sqrt(cur.cfg.csi_mean);
+    csi_t = 2.0 * csi_d * $sqrt(csi_real) + csi_d * csi_d;
+    csi_lo = (csi_real - csi_t >= 255.0) ? 255 : (csi_real - csi_t < 0.0) ? 0 : int'($floor(csi_real - csi_t));
+    csi_hi = (csi_real + csi_t >= 255.0) ? 255 : int'($floor(csi_real + csi_t));
+    csi_part = (csi_real >= 255.0 && csi == 255) ? 0.0 : rabs(csi - $floor(csi_real)) / (csi_t + 1.0);
+    if (csi_part > csi_worst) begin
+      csi_worst = csi_part;
+      csi_worst_at = $sformatf("%s: CSI %0d, %0.2f from the reference estimate, allowed %0d to %0d", where, csi,
+                               csi_real, csi_lo, csi_hi);
+    end
+    if (csi < csi_lo || csi > csi_hi) begin
       csi_errors++;
-      tb_error_limited($sformatf("%s: CSI %0d, expected %0d from the reference estimate", where, csi, csi_exp),
-                       csi_errors <= 5);
-      note_failure($sformatf("%s: CSI %0d, expected %0d", where, csi, csi_exp));
+      tb_error_limited($sformatf("%s: CSI %0d, %0.2f from the reference estimate, allowed %0d to %0d", where, csi,
+                                 csi_real, csi_lo, csi_hi), csi_errors <= 5);
+      note_failure($sformatf("%s: CSI %0d, expected %0d to %0d", where, csi, csi_lo, csi_hi));
     end
 
     q++;
@@ -1394,6 +1409,7 @@ class dln_env;
       c.csi_shift = int'($floor($ln(mean_h2) / $ln(2.0))) - 6;
       if (c.csi_shift < 0) c.csi_shift = 0;
       if (c.csi_shift > 63) c.csi_shift = 63;
+      c.csi_mean = mean_h2 / (2.0 ** c.csi_shift);
     end
     foreach (tx.syms[i]) begin
       dln_sym s = tx.syms[i];
@@ -1737,6 +1753,7 @@ class dln_env;
   endtask
 
   function void report(string test);
+    if (sb.csi_worst_at != "") $display("largest CSI deviation, %0.2f of the tolerance: %s", sb.csi_worst, sb.csi_worst_at);
     if (sb.first_failure != "") $display("first failure: %s", sb.first_failure);
     $display("%s seed %0d: %0d checks, %0d errors, %0d cycles", test, seed, n_checks, n_errors, vif.cycle);
   endfunction

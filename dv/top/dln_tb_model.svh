@@ -491,6 +491,7 @@ class dln_cfg;
   int pn_len;
   int s2_index;
   int csi_shift;
+  real csi_mean;  // mean |H|^2 in CSI units, for the CSI tolerance
   int sync_lock_count;
   int trk_range;
   bit trk_search;
