@@ -3,11 +3,9 @@
 
 Each case gives <name>.in.hex (one {Q, I} word of 2 x 12 bits per sample, time
 order) and <name>.out.hex (one {re, im} word of 2 x 32 bits per unshifted bin,
-the unnormalized DFT times 16, rounded). The files are committed with this
-script; run it from the repository root to regenerate them.
-
-With --large it writes the 16K and 32K cases instead, which are too large to
-commit. The unit test runs it at start-up into the build folder.
+the unnormalized DFT times 16, rounded). With --large it writes the 16K and
+32K cases instead. The unit test runs it both ways at start-up into the build
+folder.
 """
 import argparse
 import os
@@ -82,7 +80,7 @@ def write(path, text):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", default="dv/tests/cases/fft")
+    parser.add_argument("--out", default="build/cases/fft")
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--large", action="store_true")
     args = parser.parse_args()

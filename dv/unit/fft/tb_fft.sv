@@ -8,7 +8,8 @@ module tb_fft #(
   localparam int RD_LAT = 3;
   localparam int DL_LAT = 3;
   localparam int CAP_DEPTH = 256;
-  localparam string CASE_DIR = "dv/tests/cases/fft/";
+  localparam string CASE_DIR = "build/cases/fft/";
+  localparam string SMALL_GENERATOR = "python3 dv/py/fft_vectors.py --out ";
   localparam string GENERATOR = "python3 dv/py/fft_vectors.py --large --out ";
   // The chain may lose 0.5 dB of MER at 30 dB SNR, so all implementation noise
   // stays 39 dB under the signal. Half of that noise power goes to the FFT.
@@ -210,7 +211,12 @@ module tb_fft #(
     $readmemh({dir, name, ".out.hex"}, out_mem);
   endtask
 
-  // 16K and 32K vectors are written at start-up from the committed generator
+  // every vector is written at start-up from the committed generator, up to 8K first
+  task automatic make_small_cases();
+    int status = $system({SMALL_GENERATOR, CASE_DIR});
+    if (status != 0) $fatal(1, "vector generator failed with status %0d", status);
+  endtask
+
   task automatic make_large_cases();
     int status;
     void'($value$plusargs("LARGE_CASES=%s", large_dir));
@@ -880,6 +886,7 @@ module tb_fft #(
   initial begin
     longint cycles;
 
+    make_small_cases();
     reset_dut();
 
     $display("- delay line while acquiring");

@@ -385,12 +385,24 @@ module tb_pre;
   string silence[2];
   string bursts;
 
+  // CASES
+  // written at start-up from the committed generator
+  string case_dir = "build/cases/pre/";
+
+  task automatic make_cases();
+    int status;
+    void'($value$plusargs("PRE_CASES=%s", case_dir));
+    status = $system({"python3 dv/py/pre_vectors.py --cases ", case_dir});
+    if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+  endtask
+
   initial begin
+    make_cases();
     cfg_acq = '0;
     cfg_acq[32*5+:32] = 32'h01E2_021E;  // PRE_LEN reset value: Lc 542, Lb 482
     cfg_acq[32*6+:32] = 32'h0040_300A;  // PRE_THR reset value
-    if (!$value$plusargs("vectors=%s", vectors)) vectors = "dv/tests/cases/pre/pre_flat_10db";
-    if (!$value$plusargs("plateau=%s", plateau)) plateau = "dv/tests/cases/pre/pre_echo_plateau";
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = {case_dir, "pre_flat_10db"};
+    if (!$value$plusargs("plateau=%s", plateau)) plateau = {case_dir, "pre_echo_plateau"};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -422,7 +434,7 @@ module tb_pre;
 
     // An echo far enough for a second peak inside one preamble length: still one report.
     // A slow average keeps the threshold low, so that only the search's hold-off rejects it.
-    if (!$value$plusargs("far_echo=%s", far_echo)) far_echo = "dv/tests/cases/pre/pre_echo_far";
+    if (!$value$plusargs("far_echo=%s", far_echo)) far_echo = {case_dir, "pre_echo_far"};
     cfg_acq[32*6+:5] = 5'd14;
     run_file(far_echo, 1'b0, -1);
     cfg_acq[32*6+:5] = 5'd10;
@@ -436,9 +448,9 @@ module tb_pre;
     // Preambles after silence, without noise and at 10 dB: the threshold is then the floor,
     // and part A correlates against unrelated samples of its own preamble before the peak.
     if (!$value$plusargs("silence_quiet=%s", silence[0]))
-      silence[0] = "dv/tests/cases/pre/pre_silence_quiet";
+      silence[0] = {case_dir, "pre_silence_quiet"};
     if (!$value$plusargs("silence_noisy=%s", silence[1]))
-      silence[1] = "dv/tests/cases/pre/pre_silence_10db";
+      silence[1] = {case_dir, "pre_silence_10db"};
     foreach (silence[f]) begin
       captures = 0;
       run_file(silence[f], 1'b0, -1);
@@ -470,7 +482,7 @@ module tb_pre;
 
     // A burst in each gap lifts the metric over the threshold for fewer than Lc/8 samples
     // before it falls: no report, so every peak is a preamble's and none is refused.
-    if (!$value$plusargs("bursts=%s", bursts)) bursts = "dv/tests/cases/pre/pre_bursts";
+    if (!$value$plusargs("bursts=%s", bursts)) bursts = {case_dir, "pre_bursts"};
     captures = 0;
     misses = 0;
     run_file(bursts, 1'b0, -1);

@@ -211,10 +211,21 @@ module tb_sig;
     end
   endtask
 
+  // CASES
+  // written at start-up from the committed generator
+  string case_dir = "build/cases/sig/";
+
+  task automatic make_cases();
+    int status;
+    void'($value$plusargs("SIG_CASES=%s", case_dir));
+    status = $system({"python3 dv/py/sig_cases.py --out ", case_dir});
+    if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+  endtask
+
   task automatic load_tables(input string name);
     logic [31:0] unused;
-    $readmemh({"dv/tests/cases/sig/", name, "/sig.hex"}, sig_shadow);
-    $readmemh({"dv/tests/cases/sig/", name, "/pmap.hex"}, pmap_shadow);
+    $readmemh({case_dir, name, "/sig.hex"}, sig_shadow);
+    $readmemh({case_dir, name, "/pmap.hex"}, pmap_shadow);
     for (int k = 0; k < 256; k++) begin
       table_access(1'b1, SIG_BASE + 16'(4 * k), {8'd0, sig_shadow[k]}, unused);
     end
@@ -265,8 +276,8 @@ module tb_sig;
     logic [31:0] index_value;
     logic [31:0] frac_value;
 
-    $readmemh({"dv/tests/cases/sig/", name, "/bank.hex"}, bank_mem);
-    $readmemh({"dv/tests/cases/sig/", name, "/expect.hex"}, expect_words);
+    $readmemh({case_dir, name, "/bank.hex"}, bank_mem);
+    $readmemh({case_dir, name, "/expect.hex"}, expect_words);
     cfg_acq[32*7+:32]  = expect_words[0];
     if (narrow_field >= 0) cfg_acq[32*7+26+:5] = 5'(narrow_field);
     cfg_acq[32*8+:32]  = expect_words[1];
@@ -462,6 +473,7 @@ module tb_sig;
   // SEQUENCE
   initial begin
     logic [31:0] unused;
+    make_cases();
     repeat (3) @(posedge clk);
     rst_n  <= 1'b1;
     sw_rst <= 1'b1;
