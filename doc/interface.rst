@@ -1168,10 +1168,10 @@ the front end, the transform and the mantissas that carry it:
        step, with weights whose squares sum to at most 1
      - below 0.003
 
-The sum is 0.017 RMS. A complex error goes beyond 4.5 times its RMS in about
-one cell in 10^9, so the estimate is within ``d = 0.076 * sqrt(M)`` of ``H``
-in units of ``2^(CSI_SHIFT/2)``, where ``M`` is the symbol's mean ``|H|^2``
-over ``2^CSI_SHIFT``. With ``C = |H|^2 / 2^CSI_SHIFT`` CSI is therefore
+Added in power they give 0.017 RMS. A complex error goes beyond 4.5 times
+its RMS in about one cell in 10^9, so the estimate is within
+``d = 0.076 * sqrt(M)`` of ``H`` in units of ``2^(CSI_SHIFT/2)``, where ``M``
+is the symbol's mean ``|H|^2`` over ``2^CSI_SHIFT``. With ``C = |H|^2 / 2^CSI_SHIFT`` CSI is therefore
 within ``floor(C - 2*d*sqrt(C) - d^2)`` and ``floor(C + 2*d*sqrt(C) + d^2)``,
 each limited to 0 and 255. At ``M`` = 64 this is about plus or minus 10 at
 ``C`` = 64 and plus or minus 3 at ``C`` = 4.
