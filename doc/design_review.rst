@@ -147,9 +147,9 @@ Findings of the second review
        number of measured pairs.
      - ``unit_trk`` (the loss count, passes); ``top_loop_dr13`` (a jump of
        0.86 carrier in a fade ends tracking, no wrong cell, and no symbol
-       windowed after the loss is output, but one P2 symbol after
-       re-acquisition misses the MER bound, because the front end clips one
-       derotated sample of it; see the known issues)
+       windowed after the loss is output; every symbol after re-acquisition
+       within 0.5 dB of the reference receiver since the front end's headroom
+       of DR-35, passes)
    * - DR-14
      - Long backpressure stalls the readout, so chest and trk see no pilots
        while the carrier drifts, and the first cells after the stall are
@@ -207,8 +207,11 @@ Findings of the review of the preamble-decode hold
      - ``unit_sync`` (``held_1k``: a busy preamble, a missing preamble with
        its CNT_PRE_MISS event, and a missing decode each end the hold at the
        specified sample); ``top_hold_miss`` (a frame sent without its
-       preamble is output and counted, passes). A busy preamble inside its
-       window cannot be made at the ports with legal frames
+       preamble is output and counted, passes);
+       ``top_case_dr17_busy_16k`` (a weak burst before the preamble holds
+       the capture banks at 16K, the preamble is counted busy and its frame
+       is output with its own values, passes). With legal frames a busy
+       preamble cannot be made at the ports
    * - DR-18
      - Firmware writes new banked registers for frame k with the cell count
        unchanged, and preamble k decodes weak. Nothing is adopted, so frame
@@ -284,18 +287,28 @@ known issues.
        of frame k+2 opens before the last warm symbol of frame k is read out,
        so a detection there adopts into the bank that symbol still reads.
      - minor
-     - None yet. Warm symbols keep no bank in use, which is safe only while
-       TRACK.TOLERANCE is below about half a frame.
-     - None
+     - Warm symbols count in their bank's use like any symbol that is read
+       out, so the adoption waits whatever TRACK.TOLERANCE (DR-29 for the
+       ends of the count).
+     - ``unit_sync`` (every window read out, warm or not, is tagged;
+       ``warm_bank_busy_1k``: a warm frame's adoption waits for its bank and
+       its warm windows completed before it are unread); ``unit_fdi`` (a warm
+       symbol ends its bank's use at its last carrier). With one symbol a
+       frame at 1K the only window of a warm frame always completes before
+       the frame's verdict and is unread, so the case cannot be made at the
+       ports in that configuration
    * - DR-23
      - 1K, GI 1/128. A false detection 40 samples early takes the capture, the
        real preamble finds the banks busy, and the false one, decoded weak
        inside the window, is the first arrival block of one and moves every
        window 40 samples early until the next block.
      - major
-     - None yet. Measuring only preambles that decode strong with the current
-       size would close it.
-     - None
+     - A preamble is measured at its detection and joins an arrival block only
+       when its capture decodes strong with the current size, less the moves
+       made in between.
+     - ``unit_sync`` (``false_early_1k``: 1K, GI 1/128, a false detection 40
+       samples early on every frame decoded weak with the real preamble busy,
+       and no window moves)
    * - DR-24
      - 32K, GI 1/128, three symbols a frame, twelve taps, 45 ppm, with the
        clock estimate 0 and MER_CTRL's loss threshold at 15 dB. Every warm
@@ -312,8 +325,14 @@ known issues.
        samples off, where the whole-band metric failed in about half the
        draws.
      - major
-     - None yet. Both should take the backoff at one stated point.
-     - None
+     - sync keeps the offset in use apart from the register and takes a
+       written one only where it places the next window, which moves by the
+       change so that the timing stays. The offset travels in that window's
+       descriptor, and the readout turn and the search take it from there.
+     - ``unit_sync`` (``backoff_write``, 8K, 0 to 48, and
+       ``backoff_write_down``, 96 to 8, each written in mid-window in TRACK:
+       every window lands on the timing less its own offset and carries that
+       offset, passes)
    * - DR-26
      - 8K, 20 continual pilots about 340 carriers apart and a residual of one
        carrier. No two pilots are within N/32 carriers, every metric is 0, the
@@ -336,3 +355,118 @@ known issues.
      - minor
      - Renamed, and the row says measured preambles.
      - Specification (Register map)
+
+Review of the changes after the full-size runs
+----------------------------------------------
+
+One reviewer read the requirements, the plan with its changes after the
+full-size runs, and the specification, and worked cases through the readout
+turn by the window offset, the front-end headroom and the fixes of the open
+acquisition and tracking cases. Its findings continue the ids of the table
+above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - 1K, GI 1/128, two warm frames. A warm frame's first P2 window completes
+       before its verdict and is discarded unread. If warm symbols counted in
+       their bank until their readout ended, this one would never end, and
+       every later adoption into the bank would wait. The same for a warm
+       symbol taken back behind a stalled output.
+     - critical
+     - A window is counted from its tag only when it will be read out, and
+       every path out ends it once: the last carrier into fdi (warm or not),
+       a drop or take-back at pmap (warm ones uncounted), a take-back that
+       fft makes unread, a refused configuration. Unread windows are never
+       tagged.
+     - ``unit_csr`` (an unread take-back ends the count); ``unit_fdi`` (warm
+       ends, none for the one taken back); ``unit_sync`` (tag rule)
+   * - DR-30
+     - 1K, GI 1/128, tracking, a strong preamble 3,000 samples early. Its peak
+       is reported up to 2,688 samples after its start, so windows completed
+       before then carried no hold and were output, made of preamble samples
+       on the old timing.
+     - major
+     - Windows behind a preamble off its expected start that complete after
+       its report are held until its decode and discarded if tracking ends.
+       Those completed before are taken back at the report (made unread in
+       the FFT, readout aborted, or dropped from fdi's cell buffer) unless
+       fdi has begun to output them. The specification lists which windows
+       can still escape at 1K, 2K and 4K.
+     - ``unit_sync`` (``early_1k``, ``far_false_1k`` and the late and false
+       peaks: the windows taken back at the report, the hold to the decode,
+       the discard at the end of tracking)
+   * - DR-31
+     - 8K, first carrier K0 = 688, SYNC.BACKOFF written from 0 to 16 after
+       lock. A turn counted from 0 at the first carrier leaves every cell with
+       a common phase of 2 pi (K0 - N/2) W / N, which moves by 0.34 turn when
+       W changes. Three of the four held grid phases keep the old phase,
+       interpolation mixes anchors 0.34 turn apart, and the loops read a pair
+       with a 0.34-turn step.
+     - major
+     - pmap turns every cell by its own bin, ``2 pi (K0 + k - N/2) W / N``.
+       The first carrier's phase comes from one serial shift-add product per
+       symbol, the step is ``W * 2^16 / N`` per carrier read in order, and a
+       CORDIC turns one cell per cycle. The phase is exact at every size.
+     - ``unit_pmap`` (every streamed cell against a rotation in real
+       arithmetic, within 2 LSB, W random or at 0, 32, 48, 16 and 8,192 from
+       symbol to symbol at 1K, 8K with K0 = 688 and 32K, passes);
+       ``top_random_small_s9`` (8K, Dx 24, W = 32, core MER 33.65 dB
+       against the reference receiver's 34.39 dB, passes)
+   * - DR-32
+     - 1K, twelve taps, 57 continual pilots, W = 36. The search reads pilots
+       in list order, so a turn stepped per carrier read in order would give
+       pilot i no turn or i W / N instead of k_i W / N, neighbours would differ
+       by up to 1.1 turns, and a turn on the live SYNC.BACKOFF is off by any
+       write since the searched window was placed.
+     - major
+     - The search reads the cells before the readout turn and keeps its own
+       turn on each pilot's index, with W from the searched symbol's
+       descriptor.
+     - ``unit_trk`` (twelve-tap searches at 1K, 8K and 32K with W of 36 to
+       288 given only in the descriptor, passes); ``top_intoff_1k_backoff_s1``,
+       ``top_intoff_8k_backoff_s1``
+   * - DR-35
+     - 2K, the DR-13 run after re-acquisition. An input sample of magnitude
+       about 2,285 is derotated to a real part of 2,262, which the 12-bit
+       output clips to 2,047, and the P2 symbol of frame 18 is 0.9 dB under
+       the reference receiver where 0.5 dB is allowed. Any rotation of a
+       12-bit input can reach 2,896 in one part, and the interpolator's taps
+       add up to 2.15 half way between two samples, so the worst case from
+       the coefficients is 6,217.
+     - major
+     - A fixed gain of 5/16 (one shift and add, no multiplier) before the
+       derotator brings the worst case to 1,942.8, and the coefficient
+       script refuses a gain that does not fit. We chose the gain over a
+       wider sample because pre's delay line and capture banks, gi's delay
+       line in the FFT banks and the FFT's mantissas all hold fe's output,
+       and one more bit in them does not fit the small build's SRAM margin
+       of about 4 Kbit (the interpolator's overshoot would need a second
+       bit). pre divides its products by 128 instead of 1,024 and gi's level
+       floor moves from 32 to 3, so both keep their range of input levels.
+       The specification states the output scale, the products behind
+       PRE_THR and ``H`` at the new scale.
+     - ``unit_fe`` (full-scale corners at every rotation and a sweep of the
+       delay against the coefficients in real arithmetic: largest expected
+       part 1,942, no output clipped, passes); ``top_loop_dr13`` (the 84
+       symbols after re-acquisition within 0.27 dB of the reference receiver,
+       passes)
+   * - DR-36
+     - ``make mutants-equiv`` on M34, whose mutant changes a reset value, as
+       a plain miter with no condition on the bank select. The miter assumed
+       every register equal in both copies in the reset cycle, where each copy
+       already shows its own reset value, so the assumption was false and the
+       proof passed for no input at all. M08, M21, M23 and M28 also change a
+       reset value, so their earlier proofs showed nothing.
+     - major
+     - The register that the mutated line writes is left out of the equal
+       start. M34 also runs as a plain miter that must differ. M08, M21, M23
+       and M28 are open again, their proofs undecided within 25 minutes.
+     - ``make mutants-equiv`` (the plain M34 row is expected to differ)

@@ -3,7 +3,6 @@
 +define+DLN_FFT_MAX_LOG2=15
 rtl/common/dln_cordic.v
 rtl/common/dln_fifo.v
-rtl/common/dln_fifo_peek.v
 rtl/common/dln_ram_flops.v
 rtl/common/dln_ram_sp.v
 rtl/common/dln_rst_sync.v
@@ -22,6 +21,7 @@ rtl/sync/dln_sync_rate.v
 rtl/sync/dln_sync_nearest.v
 rtl/sync/dln_sync_arrival.v
 rtl/sync/dln_sync_frame.v
+rtl/sync/dln_sync_miss.v
 rtl/fft/dln_fft.v
 rtl/fft/dln_fft_butterfly.v
 rtl/fft/dln_fft_engine.v
@@ -30,6 +30,7 @@ rtl/pmap/dln_pmap_lfsr.v
 rtl/pmap/dln_pmap_list.v
 rtl/pmap/dln_pmap_read.v
 rtl/pmap/dln_pmap_setup.v
+rtl/pmap/dln_pmap_turn.v
 rtl/pmap/dln_pmap_type.v
 rtl/pmap/dln_pmap_sym.v
 rtl/chest/dln_chest.v

@@ -6,7 +6,7 @@ module dln_sync_sva (
     input logic        sync_fill_valid,
     input logic [14:0] sync_fill_addr,
     input logic        sync_fill_done,
-    input logic [31:0] sync_fill_desc,
+    input logic [47:0] sync_fill_desc,
     input logic        sync_tracking,
     input logic        sync_fe_update,
     input logic        sync_rate_valid,
@@ -144,8 +144,8 @@ module dln_sync_sva (
 
   sync_tag_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_tag |-> sync_fill_done && !sync_fill_desc[27] && !sync_fill_desc[25])
-  else $error("sync: tag without a descriptor to output");
+      sync_tag |-> sync_fill_done && !sync_fill_desc[27] && (!sync_fill_desc[25] || sync_fill_desc[29]))
+  else $error("sync: tag without a descriptor to read out");
 
   sync_adopt_free :
   assert property (@(posedge clk) disable iff (!rst_n) sync_adopt |-> !csr_bank_busy[sync_adopt_bank])

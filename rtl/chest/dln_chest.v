@@ -72,7 +72,7 @@ module dln_chest #(
 
   // FRONT SYMBOL STATE
   reg [2:0] fr_state_q;
-  reg [DLN_DESC_W-1:0] fr_desc_q;
+  reg [DLN_DESC_STREAM_W-1:0] fr_desc_q;
   reg [5:0] fr_dx_q;
   reg [4:0] fr_dy_q;
   reg [63:0] fr_boost_q;
@@ -274,23 +274,25 @@ module dln_chest #(
   endfunction
 
   // SYMBOL DESCRIPTORS FOR THE EQUALIZER
-  wire                  sym_pop;
-  wire [DLN_DESC_W-1:0] sym_head;
+  wire                         sym_pop;
+  wire [DLN_DESC_STREAM_W-1:0] sym_head;
 
   dln_fifo #(
-      .WIDTH(DLN_DESC_W),
+      .WIDTH(DLN_DESC_STREAM_W),
       .DEPTH(4)
   ) u_symbols (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (sw_rst),
-      .in_valid (fr_start && !pm_cfg_bad),
-      .in_ready (sym_in_ready),
-      .in_data  (pm_desc),
-      .out_valid(sym_valid),
-      .out_ready(sym_pop),
-      .out_data (sym_head),
-      .count    (sym_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .in_valid  (fr_start && !pm_cfg_bad),
+      .in_ready  (sym_in_ready),
+      .in_data   (pm_desc),
+      .out_valid (sym_valid),
+      .out_ready (sym_pop),
+      .out_data  (sym_head),
+      .next_valid(),
+      .next_data (),
+      .count     (sym_count)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */

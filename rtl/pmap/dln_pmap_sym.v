@@ -11,9 +11,10 @@ module dln_pmap_sym #(
 
     // WORK BUFFER
     input  wire        fft_work_valid,
-    input  wire [31:0] fft_work_desc,
+    input  wire [47:0] fft_work_desc,
     input  wire        fft_work_abort,
     input  wire        fft_drop,
+    input  wire        fft_take,
     output wire        rd_en,
     output wire [14:0] rd_addr,
     input  wire [23:0] fft_rd_data,
@@ -54,6 +55,7 @@ module dln_pmap_sym #(
 
     // EVENTS
     output reg        drop_sym,
+    output reg        drop_end,
     output reg [15:0] drop_cells,
     output reg        drop_bank,
     output reg        drop_held,
@@ -78,9 +80,11 @@ module dln_pmap_sym #(
   localparam [3:0] ST_ABORT = 4'd10;
   localparam [3:0] ST_RELEASE = 4'd11;
 
-  localparam integer OUT_DEPTH = 8;
-  localparam integer OUT_COUNT_W = 4;
+  localparam integer OUT_DEPTH = 16;
+  localparam integer OUT_COUNT_W = 5;
   localparam integer PIPE_LEN = DLN_RD_LAT + 1;
+  localparam integer TURN_ITER = 12;
+  localparam integer TURN_LAT = (TURN_ITER + 1) / 2 + 2;  // CORDIC stages, input and output
   localparam integer META_W = 23;
 
   // field positions
@@ -244,11 +248,15 @@ module dln_pmap_sym #(
   wire check_any = check_cells || check_pilot || check_grid || check_table;
 
   // ISSUE DECISION
-  wire out_credit = ({1'b0, out_count} + PIPE_LEN[OUT_COUNT_W:0]) < OUT_DEPTH[OUT_COUNT_W:0];
+  // FIFO room for every carrier in flight, so the stream keeps one carrier
+  // per cycle through the turn's latency
+  wire turn_ready;
+  wire [OUT_COUNT_W-1:0] pipe_count;
+  wire out_credit = ({1'b0, out_count} + {1'b0, pipe_count}) < OUT_DEPTH[OUT_COUNT_W:0];
   wire cp_ready = cp_head_valid || cp_head_final;
   wire tr_ready = tr_head_valid || tr_head_final;
   wire        car_issue = (sym_state_q == ST_RUN) && !hold && !fft_work_abort && out_credit &&
-                          cp_ready && tr_ready;
+                          cp_ready && tr_ready && turn_ready;
   wire car_cp_hit = cp_head_valid && (cp_head_carrier == car_k_q);
   wire car_tr_hit = tr_head_valid && (tr_head_carrier == car_k_q);
   wire car_first = (car_k_q == 15'd0);
@@ -295,6 +303,13 @@ module dln_pmap_sym #(
                     (!drop_closed && !drop_excess && !sym_desc_q[DLN_DESC_DISCARD]) :
                     !drop_desc_q[DLN_DESC_DISCARD]);
 
+  // A warm symbol or one taken back is not counted, but its bank's use ends
+  // here unless its last carrier is already on the stream to fdi.
+  wire drop_desc_warm = drop_desc_q[DLN_DESC_DISCARD] && drop_desc_q[DLN_DESC_WARM];
+  wire drop_quiet = (fft_drop || fft_take) &&
+                    (drop_own ? (!drop_closed && (sym_warm || fft_take)) : (drop_desc_warm || fft_take));
+  wire drop_any = drop_count || drop_quiet;
+
   wire p2_unread_drop = drop_count && !drop_own && drop_desc_q[DLN_DESC_P2];
   wire stream_load = (sym_state_q == ST_ALIGN) && pipe_empty && !out_valid;
 
@@ -315,7 +330,7 @@ module dln_pmap_sym #(
     if (!rst_n) begin
       drop_bank <= 1'b0;
       drop_held <= 1'b0;
-    end else if (drop_count) begin
+    end else if (drop_any) begin
       drop_bank <= drop_own ? sym_desc_q[DLN_DESC_BANK] : drop_desc_q[DLN_DESC_BANK];
       drop_held <= !drop_own && drop_desc_q[DLN_DESC_HOLD];
     end
@@ -356,7 +371,7 @@ module dln_pmap_sym #(
       car_prbs_q       <= 16'd0;
       car_data_count_q <= 15'd0;
       car_pushed_q     <= 1'b0;
-      pm_desc          <= {DLN_DESC_W{1'b0}};
+      pm_desc          <= {DLN_DESC_STREAM_W{1'b0}};
       list_clr         <= 1'b1;
       cp_length        <= 12'd0;
       tr_length        <= 10'd0;
@@ -371,6 +386,7 @@ module dln_pmap_sym #(
       push_data_q      <= 16'd0;
       drop_desc_q      <= {DLN_DESC_W{1'b0}};
       drop_sym         <= 1'b0;
+      drop_end         <= 1'b0;
       drop_cells       <= 16'd0;
     end else if (sw_rst) begin
       sym_state_q     <= ST_IDLE;
@@ -383,6 +399,7 @@ module dln_pmap_sym #(
       abort_push      <= 1'b0;
       abort_pending_q <= 1'b0;
       drop_sym        <= 1'b0;
+      drop_end        <= 1'b0;
     end else begin
       work_done  <= 1'b0;
       count_err  <= 1'b0;
@@ -397,6 +414,7 @@ module dln_pmap_sym #(
       // drops
       drop_desc_q <= fft_work_desc;
       drop_sym    <= drop_count;
+      drop_end    <= drop_any;
       if (drop_count) begin
         drop_cells <= {1'b0, drop_own ? sym_cells_q : drop_cells_other};
       end
@@ -498,7 +516,7 @@ module dln_pmap_sym #(
           car_pushed_q     <= 1'b0;
           push_data_q      <= 16'd0;
           if (stream_load) begin
-            pm_desc <= sym_desc_q;
+            pm_desc <= sym_desc_q[DLN_DESC_STREAM_W-1:0];
             pm_desc[DLN_DESC_REINIT] <= grid_stale_q;
             if (abort_pending_q) begin
               abort_pending_q <= 1'b0;
@@ -590,6 +608,8 @@ module dln_pmap_sym #(
 
   dln_pmap_read #(
       .PIPE_LEN(PIPE_LEN),
+      .TURN_ITER(TURN_ITER),
+      .TURN_LAT(TURN_LAT),
       .META_W(META_W),
       .OUT_DEPTH(OUT_DEPTH),
       .OUT_COUNT_W(OUT_COUNT_W)
@@ -604,7 +624,13 @@ module dln_pmap_sym #(
       .rd_en          (rd_en),
       .rd_addr        (rd_addr),
       .fft_rd_data    (fft_rd_data),
+      .turn_start     (sym_state_q == ST_LOAD),
+      .turn_shift     (sym_desc_q[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]),
+      .turn_log2      (sym_desc_q[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]),
+      .turn_first     (sym_k0_q),
+      .turn_ready     (turn_ready),
       .pipe_empty     (pipe_empty),
+      .pipe_count     (pipe_count),
       .pipe_push      (pipe_push),
       .pipe_push_data (pipe_push_data),
       .abort_push     (abort_push),

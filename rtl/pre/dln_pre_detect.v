@@ -122,16 +122,18 @@ module dln_pre_detect #(
       .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (restart),
-      .in_valid (det_queue_push),
-      .in_ready (det_queue_in_ready),
-      .in_data  ({det_angle_new, det_low_new, det_metric_new}),
-      .out_valid(det_queue_valid),
-      .out_ready(det_queue_pop),
-      .out_data (det_queue_data),
-      .count    (det_queue_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (restart),
+      .in_valid  (det_queue_push),
+      .in_ready  (det_queue_in_ready),
+      .in_data   ({det_angle_new, det_low_new, det_metric_new}),
+      .out_valid (det_queue_valid),
+      .out_ready (det_queue_pop),
+      .out_data  (det_queue_data),
+      .next_valid(),
+      .next_data (),
+      .count     (det_queue_count)
   );
 
   wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
@@ -184,9 +186,24 @@ module dln_pre_detect #(
     end
   end
 
-  wire [4:0] det_shift = (det_count_done || (cfg_shift < det_level)) ? cfg_shift : det_level;
-  wire det_armed = det_filled && (det_count_done || (det_level >= cfg_shift)
-                                  || (det_level >= ARM_LEVEL));
+  wire [4:0] det_shift_next = (det_count_done || (cfg_shift < det_level)) ? cfg_shift : det_level;
+  wire det_armed_next = det_filled && (det_count_done || (det_level >= cfg_shift)
+                                       || (det_level >= ARM_LEVEL));
+
+  // Shift and arming follow the count one cycle late, to keep the level search out of the
+  // average's path. Steps are at least six cycles apart, so a step always sees them settled.
+  reg [4:0] det_shift;
+  reg det_armed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_shift <= 5'd0;
+      det_armed <= 1'b0;
+    end else begin
+      det_shift <= det_shift_next;
+      det_armed <= det_armed_next;
+    end
+  end
 
   wire signed [AVG_W:0] det_avg_diff = $signed(
       {1'b0, det_m, {AVG_FRAC{1'b0}}}
