@@ -7,6 +7,19 @@ the real-arithmetic model in ``dv/top`` or NumPy, never from the RTL. A test
 prints ``TEST PASSED`` only when every check ran and passed, and each has a
 cycle watchdog.
 
+Every run starts the design from random register and memory values drawn
+from the run's seed. Verilator builds with unique X initialization and runs
+with a random reset of every variable that has no initial value. The
+simulator runs the design module of the bench (the unit, or ``dln_top``) in
+two states from random values, and the bench itself in four. The benches
+drive their own variables from set values and assert the reset with an edge
+after time 0, so an asynchronous reset acts at once, as it does in silicon.
+A register that the reset leaves unset then shows as a wrong or unknown
+output. Inside the core the reset passes a synchronizer, whose output can
+start low with no edge, so there the reset acts on the first clock edge, and
+the checkers of the outputs in reset leave that edge out, as the APB checker
+does.
+
 Unit tests
 ----------
 
@@ -33,7 +46,8 @@ Unit tests
        bursts over the threshold between preambles that report nothing
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
-       weak decodes and ties, the 16,000-cycle bound, table access under load
+       weak decodes and ties, the decode bound of the specification from the
+       capture with the measured preamble transform, table access under load
    * - ``unit_gi``
      - Guard detection for several list entries, symbol count with rounding,
        adoption order and the reset rules, 32K frames of two symbols whose
@@ -180,8 +194,8 @@ Top-level tests
      - Requirement 3(b): MER within 0.5 dB of the reference receiver at
        30 dB SNR on the flat, long-echo and twelve-tap channels, two seeds
        each, and the reference receiver's own MER checked (below)
-   * - ``top_mer_loops_8k_*``
-     - Requirement 3(b) at 8K with the tracking loops on at the
+   * - ``top_mer_loops_8k_*``, ``top_mer_loops_32k_*``
+     - Requirement 3(b) at 8K and 32K with the tracking loops on at the
        recommended TRK value, as firmware runs them (below)
    * - ``top_guard_8k_twelve``, ``top_guard_8k_long``
      - Guard detection and lock on the two profiles at 8K with guards of 64
@@ -283,9 +297,11 @@ The checks and the specification's rules behind them:
      - Where the estimate is 0 the first frames' cells may miss the MER
        figure, and the MER figure holds once settled
      - Stricter after the first frame before the loops settle (below)
-   * - CSI within 2 plus 25 % of the reference receiver's
+   * - CSI within the bound of Cell output, ``floor(C - 2*d*sqrt(C) - d^2)``
+       to ``floor(C + 2*d*sqrt(C) + d^2)`` with ``C`` from the reference
+       receiver's estimate and ``d = 0.076 * sqrt(M)``
      - Cell output
-     - Testbench tolerance
+     - As stated
    * - Core MER over the compared cells at most 1.5 dB below the reference
        receiver's
      - Within 0.5 dB at 30 dB SNR once settled, that is after 60 pairs
@@ -343,18 +359,47 @@ besides the scoreboard's usual checks. The multipath tests draw the tap phases
 once per seed.
 
 A pass within 0.5 dB of the reference receiver means nothing if the reference
-receiver itself fails, so every MER test also compares the reference
-receiver's MER over the plan with the MER that the true channel gives (the
-noise variance of each cell divided by its channel gain). The two must be
-within 2 dB, and on the flat channel the reference receiver must not be more
-than 0.3 dB better. A cell's error with the true channel is capped at the
-largest that the saturated output allows, and the reference receiver's cells
-are saturated as the port saturates them, because a few cells in deep notches
-otherwise decide the MER of the profiles. Least-squares noise through linear
-interpolation costs at most 1.5 dB with boosts of 1.2 or more, and we leave
-0.5 dB for interpolation error on the profiles. The long-echo profile's
-notches bring the MER with the true channel down to about 20 dB at 30 dB SNR,
-so the 3(b) comparison there is made at that level.
+receiver itself fails, so every MER test also checks the reference receiver
+against the true channel (the noise variance of each cell divided by its
+channel gain). The check is made per class of data cell, because the two
+classes lose differently:
+
+- held cells lie on a grid carrier that carries no pilot in the symbol, and
+  take the grid value ``G_k`` as it stands;
+- interpolated cells take a linear or cubic mix of anchors.
+
+The bound of each class follows from the estimator's noise and bias. A
+least-squares estimate on a pilot of amplitude ``A`` carries the bin's noise
+variance ``s2`` divided by ``A^2``. Hold passes a grid value on unchanged,
+and the time filter gives ``(1 - 2^-s)^2`` times the stored variance plus
+``2^-2s`` times the new estimate's. An interpolated estimate
+``sum w_j E_j`` carries ``sum w_j^2 var(E_j)`` with the weights of the
+specification. The reference receiver runs the same estimator on the
+noiseless pilots of the true channel, and the difference from the true
+channel at the cell is the bias ``b``. With the noiseless estimate
+``h0 = H + b`` and ``rho = var / |h0|^2``, a cell ``v`` then has the error
+power
+
+``(s2 (1 + rho + 2 rho^2) + |v|^2 (var (1 + 2 rho) + |b|^2 (1 + rho + 2 rho^2))) / |h0|^2``,
+
+from the series of ``E 1/|1+x|^2`` and ``E |x|^2/|1+x|^2`` for the
+estimate's relative error ``x``. The series holds where ``rho`` is small, so
+cells with ``rho`` above 0.05, which lie in the notches, are left out of both
+sums. The predicted loss of a class is the sum of this over its cells against
+the sum of ``s2 / |H|^2``, and the
+measured loss may exceed it by ``10 log10(1 + 3 / sqrt(n / m))`` dB for
+``n`` cells. This is three standard deviations of a sum of exponentially
+distributed errors in which at most ``m = Dy (4 Dx - 1)`` cells share one
+pilot's noise (two cubic segments on each side of an anchor over ``Dy``
+symbols), times ``2^s`` with the time filter. On the flat channel the
+reference receiver must also not be more than 0.3 dB better than the true
+channel. A cell's error with the true channel is capped at the largest that
+the saturated output allows, and the reference receiver's cells are
+saturated as the port saturates them, because a few cells in deep notches
+otherwise decide the MER of the profiles. The long-echo profile's notches
+bring the MER with the true channel down to about 20 dB at 30 dB SNR, so the
+3(b) comparison there is made at that level. The 0.5 dB margin between the
+core and the reference receiver is unchanged.
 
 The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing
@@ -384,7 +429,12 @@ after TRACK starts, plus two symbols for the last update to take effect) must
 be within 0.5 dB of the reference receiver's on the same cells, with at least
 two frames of symbols there. The scoreboard checks every cell as in the other
 runs, and the whole-run MER, which holds the pull-in, is printed only. The
-loops-off runs stay as they are.
+loops-off runs stay as they are. ``make test-long`` runs the same at 32K
+(``top_mer_loops_32k_flat``, ``_long`` and ``_twelve``, seeds 1 and 2, GI
+1/128, Dx = 6), and ``top_round_loops_32k`` runs the rounding plan of
+``top_round_32k`` (shortest guard, long echo, +20 ppm, so the frame is not a
+whole number of symbols) with the loops on, frames of 12 symbols and the
+same MER comparison after the settling point.
 
 Model self-test
 ~~~~~~~~~~~~~~~
@@ -534,6 +584,9 @@ except the eight 8K moving-channel estimator runs, which are in
      - The shortest guard at 32K on the long-echo channel with a clock
        offset of 20 ppm, so that a frame is not a whole number of symbols in
        input samples and the count must be rounded
+   * - ``top_round_loops_32k``
+     - The same with the loops on and frames of 12 symbols: MER within
+       0.5 dB of the reference receiver after the settling point
    * - ``top_ext_16k``, ``top_ext_32k``, ``top_ext_32k_low``
      - Extended carriers (C of 13,921 and 27,841 before the phase rule) with
        the carrier offset 32 to 32.4 preamble carriers, up and down
@@ -906,11 +959,18 @@ The set holds every unit test with the register tests, which reach the
 lines and branches of each unit directly, and a few 1K top-level runs: the
 plain chain, backpressure with drops, a software reset under traffic and
 ``top_hold_overlap``. The bound checkers of ``dv/sva/`` are compiled into the
-unit, register and top-level test benches, except that the top level leaves
-out the sig checker: its decode bound is counted from the capture, which holds
-only where the engine is idle, as in the unit bench, and not at 16K and 32K
-where the specification counts from the end of the running symbol transform
-(``cover_two_open`` is hit by the ``held_overlap`` scenario of ``unit_sync``). The set leaves out the small build's top level, which would
+unit, register and top-level test benches (``cover_two_open`` is hit by the
+``held_overlap`` scenario of ``unit_sync``). The sig checker states the decode
+bound as the specification counts it: 7,700 cycles with the full search range
+and 5,500 with the narrow one, from the capture up to 8K and from the end of
+the symbol transform running at the capture at 16K and 32K. Bound into
+``dln_sig`` it sees no symbol transform and checks up to 8K. The top-level
+benches bind it a second time into ``dln_top``, where it sees the fills and
+the transformed symbols and checks every size. The end of a held symbol's
+transform shows at no port, so there the start of the preamble transform
+stands for it. The range in use is narrow after a strong, mapped decode and
+full again after a software reset, the end of tracking or a weak decode in
+acquisition. The set leaves out the small build's top level, which would
 add a second build of the whole core (the small build's register and CSR
 tests are in the set), and the reference model, which has no RTL. The
 figures of ``make coverage`` are those of this set only. A test joins the set

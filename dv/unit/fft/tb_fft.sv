@@ -8,7 +8,8 @@ module tb_fft #(
   localparam int RD_LAT = 3;
   localparam int DL_LAT = 3;
   localparam int CAP_DEPTH = 256;
-  localparam string CASE_DIR = "dv/tests/cases/fft/";
+  localparam string CASE_DIR = "build/cases/fft/";
+  localparam string SMALL_GENERATOR = "python3 dv/py/fft_vectors.py --out ";
   localparam string GENERATOR = "python3 dv/py/fft_vectors.py --large --out ";
   // The chain may lose 0.5 dB of MER at 30 dB SNR, so all implementation noise
   // stays 39 dB under the signal. Half of that noise power goes to the FFT.
@@ -29,7 +30,9 @@ module tb_fft #(
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // The design starts from random values, so the reset is asserted with an edge after time 0.
+  initial #1 rst_n = 1'b0;
   logic sw_rst = 1'b0;
   always #5 clk = ~clk;
 
@@ -231,7 +234,12 @@ module tb_fft #(
     $readmemh({dir, name, ".out.hex"}, out_mem);
   endtask
 
-  // 16K and 32K vectors are written at start-up from the committed generator
+  // every vector is written at start-up from the committed generator, up to 8K first
+  task automatic make_small_cases();
+    int status = $system({SMALL_GENERATOR, CASE_DIR});
+    if (status != 0) $fatal(1, "vector generator failed with status %0d", status);
+  endtask
+
   task automatic make_large_cases();
     int status;
     void'($value$plusargs("LARGE_CASES=%s", large_dir));
@@ -1003,6 +1011,7 @@ module tb_fft #(
   initial begin
     longint cycles;
 
+    make_small_cases();
     reset_dut();
 
     $display("- delay line while acquiring");

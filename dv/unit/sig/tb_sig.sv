@@ -2,7 +2,6 @@
 module tb_sig;
 
   localparam integer FFT_MAX_LOG2 = 15;
-  localparam integer FFT_CYCLES = 6000;  // transform time assumed for the bound check
   localparam integer PRE_FFT_CYCLES = 2927;  // preamble transform of dln_fft, measured in unit_fft
   localparam integer BOUND_FULL = 7700;  // decode bound of the specification, full range
   localparam integer BOUND_NARROW = 5500;  // and narrow range
@@ -30,7 +29,9 @@ module tb_sig;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // The design starts from random values, so the reset is asserted with an edge after time 0.
+  initial #1 rst_n = 1'b0;
   logic sw_rst = 1'b0;
   always #5 clk = ~clk;
 
@@ -123,13 +124,13 @@ module tb_sig;
   end
 
   // TRANSFORM MODEL
-  // Answers a request after FFT_CYCLES; the banks already hold the bins.
+  // Answers a request after the measured preamble transform; the banks already hold the bins.
   integer fft_count = 0;
   always @(posedge clk) begin
     fft_pre_done <= 1'b0;
     if (sig_fft_req && !fft_pre_done && !cap_owned_by_sig) begin
       fft_count <= fft_count + 1;
-      if (fft_count == FFT_CYCLES - 1) begin
+      if (fft_count == PRE_FFT_CYCLES - 1) begin
         fft_pre_done <= 1'b1;
         cap_owned_by_sig <= 1'b1;
         fft_count <= 0;
@@ -210,10 +211,21 @@ module tb_sig;
     end
   endtask
 
+  // CASES
+  // written at start-up from the committed generator
+  string case_dir = "build/cases/sig/";
+
+  task automatic make_cases();
+    int status;
+    void'($value$plusargs("SIG_CASES=%s", case_dir));
+    status = $system({"python3 dv/py/sig_cases.py --out ", case_dir});
+    if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+  endtask
+
   task automatic load_tables(input string name);
     logic [31:0] unused;
-    $readmemh({"dv/tests/cases/sig/", name, "/sig.hex"}, sig_shadow);
-    $readmemh({"dv/tests/cases/sig/", name, "/pmap.hex"}, pmap_shadow);
+    $readmemh({case_dir, name, "/sig.hex"}, sig_shadow);
+    $readmemh({case_dir, name, "/pmap.hex"}, pmap_shadow);
     for (int k = 0; k < 256; k++) begin
       table_access(1'b1, SIG_BASE + 16'(4 * k), {8'd0, sig_shadow[k]}, unused);
     end
@@ -264,8 +276,8 @@ module tb_sig;
     logic [31:0] index_value;
     logic [31:0] frac_value;
 
-    $readmemh({"dv/tests/cases/sig/", name, "/bank.hex"}, bank_mem);
-    $readmemh({"dv/tests/cases/sig/", name, "/expect.hex"}, expect_words);
+    $readmemh({case_dir, name, "/bank.hex"}, bank_mem);
+    $readmemh({case_dir, name, "/expect.hex"}, expect_words);
     cfg_acq[32*7+:32]  = expect_words[0];
     if (narrow_field >= 0) cfg_acq[32*7+26+:5] = 5'(narrow_field);
     cfg_acq[32*8+:32]  = expect_words[1];
@@ -461,6 +473,7 @@ module tb_sig;
   // SEQUENCE
   initial begin
     logic [31:0] unused;
+    make_cases();
     repeat (3) @(posedge clk);
     rst_n  <= 1'b1;
     sw_rst <= 1'b1;
