@@ -433,6 +433,8 @@ module tb;
   int window_symbols = 0;
   bit window_armed = 0;
 
+  // A netlist keeps no inner nets, so gate-level runs leave the window unmeasured.
+`ifndef DLN_GATE_LEVEL
   always @(posedge clk) begin
     if (dut.ch_valid && dut.ch_ready && dut.ch_last) window_armed <= 1;
     if (dut.sync_fill_done && window_armed) begin
@@ -452,6 +454,7 @@ module tb;
       end
     end
   end
+`endif
 
   // flat channel at 4K to 32K, optionally extended and at an integer offset near the preamble search's edge
   task automatic t_e2e_size(int lg, int extra = 0, int offset = 0);
