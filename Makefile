@@ -6,7 +6,7 @@ BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
 export SIM_CMD SIM_ELAB_CMD
 
-.PHONY: all lint test test-long crosscheck elab synth formal mutants mutants-equiv coverage clean
+.PHONY: all lint test test-long crosscheck elab synth pnr pnr-units gates formal mutants mutants-equiv coverage clean
 
 all: lint test elab
 
@@ -41,6 +41,18 @@ elab:
 
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD) all
+
+# layout and sign-off, outside CI: the small build whole, the large build unit by unit
+PNR_UNITS = dln_fe dln_pre dln_sig dln_gi dln_sync dln_fft dln_pmap dln_chest dln_trk dln_fdi dln_csr
+
+pnr:
+	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD) RUN=small pnr
+
+pnr-units:
+	status=0; for unit in $(PNR_UNITS); do $(MAKE) -f tools/pnr.mk BUILD=$(BUILD) RUN=$$unit pnr || status=1; done; exit $$status
+
+gates:
+	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD) gates
 
 mutants:
 	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants
