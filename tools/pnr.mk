@@ -47,7 +47,9 @@ SRAM_MODELS = $(IHP)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 GATE_MODELS = $(IHP)/sg13g2_stdcell/verilog/sg13g2_udp.v $(IHP)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(SRAM_MODELS)
 
 .PHONY: gates gates-e2e gates-reset
-gates: gates-reset gates-e2e
+gates:
+	status=0; $(MAKE) -f tools/pnr.mk gates-reset || status=1; \
+	  $(MAKE) -f tools/pnr.mk gates-e2e || status=1; exit $$status
 
 gates-e2e:
 	$(MAKE) -f tools/pnr.mk RUN=small syn
