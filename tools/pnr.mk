@@ -69,6 +69,7 @@ gates-reset:
 
 # EQUIVALENCE of the routed netlist with its RTL, macros compared at their pins
 EQ_DIR = $(RUN_DIR)/eq
+# EQ_RESET names the reset to hold low at the start; EQ_BUDGET overrides the wall budget in seconds
 ROUTED = $(RUN_DIR)/results/ihp-sg13g2/$(RUN)/base/6_final.v
 EQ_LIBS = $(STD_SLOW_LIB) $(foreach s,$(SRAM_SHAPES),$(IHP)/sg13g2_sram/lib/RM_IHPSG13_1P_$(s)_bm_bist_slow_1p08V_125C.lib)
 
@@ -84,5 +85,7 @@ eq:
 	cp $(EQ_LIBS) $(EQ_DIR)/in/
 	sed -e 's/@TOP@/$(TOP)/g' -e "s|@LIBS@|$(foreach l,$(notdir $(EQ_LIBS)),'in/$(l)',)|" -e "s|,]|]|" \
 	  tools/eq_job.yaml > $(EQ_DIR)/job.yaml
+	$(if $(EQ_RESET),printf 'reset: {$(EQ_RESET): 0}\nreset_cycles: 4\n' >> $(EQ_DIR)/job.yaml)
+	$(if $(EQ_BUDGET),sed -i 's/^budget_wall_s: .*/budget_wall_s: $(EQ_BUDGET)/' $(EQ_DIR)/job.yaml)
 	cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1 || { tail -5 run.log; exit 1; }
 	tail -2 $(EQ_DIR)/run.log
