@@ -97,7 +97,7 @@ large build was not laid out whole.
      - 0.552 / 6.372
      - 0.635 / 0.095
      - 0, 0
-     - pending
+     - no answer (exit 2), twice
    * - dln_fe
      - 22,465
      - 0
@@ -105,7 +105,7 @@ large build was not laid out whole.
      - 3.249 / 7.693
      - 0.342 / 0.182
      - 0, 0
-     - pending
+     - still running at the deadline
    * - dln_pre
      - 33,560
      - 14
@@ -161,7 +161,7 @@ large build was not laid out whole.
      - 2.562 / 4.446
      - 0.451 / 0.121
      - 0, 0
-     - pending
+     - still running at the deadline
    * - dln_trk
      - 48,252
      - 4
@@ -194,6 +194,14 @@ right after the clock tree, where repair stopped at its buffer limit; the
 remaining hold violations were cleared after global routing. The power
 grid analysis found every shape of VDD and VSS connected, with a worst IR
 drop of 31 mV, although pdngen warned of 26 narrow channels between macros.
+
+The small build's equivalence was not decided. A first run, naming no
+reset, ended with no answer after its hour; the checker was stopped twice on
+the way by the machine running out of memory and restarted itself. A second
+run, holding rst_n low for 4 cycles with a budget of 40 minutes, also ended
+with no answer (the checker found no relation between the registers). A
+failed or undecided proof fails ``make pnr``, so the small build's sign-off
+stays open until it is proved, for example unit by unit.
 
 On the small build's synthesis netlist, ``top_e2e_1k`` passed with 25,573
 checks, no error and 686,813 cycles, the same figures as the RTL. The reset
