@@ -161,7 +161,7 @@ large build was not laid out whole.
      - 2.562 / 4.446
      - 0.451 / 0.121
      - 0, 0
-     - still running at the deadline
+     - no answer (exit 2), 8,478 points open
    * - dln_trk
      - 48,252
      - 4
