@@ -488,7 +488,7 @@ module tb_trk;
     build_symbol(log2n, k0, c, entries, 1, 0.0);
     cp_entry.delete();
     for (int i = 0; i < entries; i++) cp_entry.push_back({1'($urandom_range(1, 0)), 15'(first + i * spacing)});
-    sync_advance = 15'd0;
+    feed_shift = 0;
     cfg_acq[32*DLN_A_TRK+:32] = 32'd32 | (32'd1 << 8);
     feed_log2 = log2n;
     hold_limit = 5 * n;
