@@ -542,6 +542,7 @@ except the eight 8K moving-channel estimator runs, which are in
        a frame after the output has started. The output starts as in
        ``top_warm_frames``, every later symbol is output and matched with no
        drop, and the cells from that frame on are those of the second set
+   * - ``top_chest_8k_*``
      - 8K, GI 1/32, each of the four estimator combinations (linear or
        cubic, hold or first-order filter) on the long-echo and the
        twelve-tap profiles, fixed or slowly moving (every tap turning by at
