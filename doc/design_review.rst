@@ -522,3 +522,26 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        plateaus starts a new run and gives no vote.
      - ``top_case_dr24_32k_p45`` (``make test-long``) adopts the
        guard of 256, locks and tracks with no wrong cell; no unit case yet
+   * - DR-38
+     - 2K with the loops on at +50 ppm and on the carrier ramp, seed 1
+       (``top_loop_ppm_p50_2k``, ``top_loop_ramp_2k``). The P2 symbol of
+       frame 12 is 28.80 and 28.72 dB against the reference receiver's 29.33
+       and 29.34 dB, where 0.5 dB is allowed. With a short PRBS the P2 pilots
+       add up to a peak of 2,179 in one part of one input sample in its
+       window (2,195 in the ramp run), which the 12-bit input clips to 2,047.
+       The clipped part is about -41.6 dB of the symbol's power and spreads
+       over every bin as white noise. The reference receiver took the
+       samples before the clip. The update strobes are not the cause: at
+       +50 ppm each of the 151 updates reaches the front end at least 8
+       samples after a window ends and 247 before the next one starts, and
+       frame 12 starts with no window move.
+     - minor
+     - The testbench fault is in the reference receiver's input, since the
+       specification's reference is the received 12-bit signal (Sample input,
+       Cell output). In the random runs, the runs with the loops on and the
+       runs at an integer carrier offset, the reference receiver takes the
+       core's own 12-bit input with the offsets removed, so a clipped sample
+       reaches both. The frame's P2 symbol is then 28.80 and 28.72 dB
+       against 28.99 and 29.02 dB.
+     - ``top_loop_ppm_p50_2k`` (worst symbol after the settling point
+       0.38 dB under, passes), ``top_loop_ramp_2k`` (0.36 dB, passes)

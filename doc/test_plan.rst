@@ -401,6 +401,14 @@ bring the MER with the true channel down to about 20 dB at 30 dB SNR, so the
 3(b) comparison there is made at that level. The 0.5 dB margin between the
 core and the reference receiver is unchanged.
 
+The reference receiver takes one of two inputs. The loops-off runs give it
+the channel's output before the offsets, with the same noise draw as the
+core's input. The random runs and the runs with the loops on give it the
+core's own 12-bit input with the carrier and clock offsets removed in real
+arithmetic, so it also sees every sample that the input clips: at 2K with a
+short PRBS the P2 pilots can add up to a peak above full scale, and the core
+cannot take that error back.
+
 The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing
 that the large build's grid store allows there.

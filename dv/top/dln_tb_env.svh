@@ -1222,8 +1222,7 @@ class dln_env;
   dln_tables tab;
   dln_cfg base;
   real ref_re[], ref_im[];
-  bit ref_from_input;  // reference input from the noisy input, offsets removed
-  real noise_re[], noise_im[];
+  bit ref_from_input;  // reference input from the core's 12-bit input, offsets removed
   real lvl;
   int clipped;
   longint max_cycles;
@@ -1363,17 +1362,9 @@ class dln_env;
     drv.si = new[d_re.size()];
     drv.sq = new[d_re.size()];
     clipped = 0;
-    if (ref_from_input) begin
-      noise_re = new[d_re.size()];
-      noise_im = new[d_re.size()];
-    end
     for (int n = 0; n < len; n++) begin
       real wr = sigma * rng.gauss();
       real wi = sigma * rng.gauss();
-      if (ref_from_input && n < d_re.size()) begin
-        noise_re[n] = wr;
-        noise_im[n] = wi;
-      end
       if (n < mp_re.size()) begin
         ref_re[n] = mp_re[n] + wr;
         ref_im[n] = mp_im[n] + wi;
@@ -1384,15 +1375,16 @@ class dln_env;
       end
     end
 
-    // the reference input taken from the noisy input with the offsets removed, so that both see the same noise
+    // The reference input is the core's own 12-bit input with the offsets removed, so that both see the same
+    // noise, and a peak that the input clips is clipped for both.
     if (ref_from_input) begin
       real x_re[], x_im[], clean_re[], clean_im[];
       int valid;
       x_re = new[d_re.size()];
       x_im = new[d_re.size()];
       for (int n = 0; n < d_re.size(); n++) begin
-        x_re[n] = d_re[n] + noise_re[n];
-        x_im[n] = d_im[n] + noise_im[n];
+        x_re[n] = drv.si[n];
+        x_im[n] = drv.sq[n];
       end
       ch.rotate(f, x_re, x_im, -1.0);
       clean_re = ref_re;
