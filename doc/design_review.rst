@@ -545,3 +545,18 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        against 28.99 and 29.02 dB.
      - ``top_loop_ppm_p50_2k`` (worst symbol after the settling point
        0.38 dB under, passes), ``top_loop_ramp_2k`` (0.36 dB, passes)
+   * - DR-39
+     - 8K extended carriers at an integer offset of 255 carriers, seed 1
+       (``top_e2e_8k_ext``; ``top_ext_8k`` at 258 carriers). Carrier 2,148 of
+       frame 5 is a scattered pilot in symbol 2 and a held grid carrier in
+       symbols 3 and 4, in the core and in the reference receiver alike. The
+       reference receiver's noise draw was added before the carrier offset,
+       so the core's bin carried the noise of a bin 255 carriers away. The
+       reference's pilot estimate was 0.948 of the channel and the core's
+       about 1.04 by its CSI, so CSI missed the bound of Cell output, which
+       assumes one received signal, by up to 1.17 times.
+     - minor
+     - These runs also give the reference receiver the core's own 12-bit
+       input with the offsets removed, as in DR-38.
+     - ``top_e2e_8k_ext``, ``top_ext_8k`` (largest CSI deviation 0.19 of the
+       bound, both pass)

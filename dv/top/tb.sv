@@ -470,6 +470,9 @@ module tb;
     if (extra > 0) c.ksp = (c.dx * c.dy - extra % (c.dx * c.dy)) % (c.dx * c.dy);
     c.cfo_int = offset;
     c.cfo_frac_milli = (offset > 0) ? 300 : (offset < 0) ? -300 : 0;
+    // An integer offset moves the input noise into other bins than the reference's own noise draw, so the
+    // reference receiver takes the core's 12-bit input with the offset removed, as the CSI bound assumes.
+    if (offset != 0) env.ref_from_input = 1;
     env.setup(list, 1);
     long_prbs();
     if (extra > 0) extend_carriers(c, extra);

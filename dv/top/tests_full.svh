@@ -328,6 +328,8 @@ task automatic t_full_extended(int lg, int sign);
   full_set_carriers(c, full_ext_carriers(lg, c.dx * c.dy));
   c.cfo_int = sign * (32 * per_pre + env.rng.range(0, (3 * per_pre) / 8));
   c.cfo_frac_milli = env.rng.range(-400, 400);
+  // the reference receiver takes the core's own input, as in t_e2e_size at an integer offset
+  env.ref_from_input = 1;
   $display("extended: C %0d, carrier offset %0.3f preamble carriers", c.c,
            (c.cfo_int + c.cfo_frac_milli / 1000.0) / per_pre);
   env.mer_margin = 0.5;
