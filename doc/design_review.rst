@@ -538,10 +538,9 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - minor
      - The testbench fault is in the reference receiver's input, since the
        specification's reference is the received 12-bit signal (Sample input,
-       Cell output). In the random runs, the runs with the loops on and the
-       runs at an integer carrier offset, the reference receiver takes the
-       core's own 12-bit input with the offsets removed, so a clipped sample
-       reaches both. The frame's P2 symbol is then 28.80 and 28.72 dB
+       Cell output). In the random runs and the runs built on the loop
+       tests' frame, the reference receiver takes the core's own 12-bit
+       input with the offsets removed, so a clipped sample reaches both. The frame's P2 symbol is then 28.80 and 28.72 dB
        against 28.99 and 29.02 dB.
      - ``top_loop_ppm_p50_2k`` (worst symbol after the settling point
        0.38 dB under, passes), ``top_loop_ramp_2k`` (0.36 dB, passes)

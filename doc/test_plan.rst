@@ -401,18 +401,20 @@ bring the MER with the true channel down to about 20 dB at 30 dB SNR, so the
 3(b) comparison there is made at that level. The 0.5 dB margin between the
 core and the reference receiver is unchanged.
 
-The reference receiver takes one of two inputs. The loops-off runs without an
-integer carrier offset give it the channel's output before the offsets, with
-the same noise draw as the core's input. The random runs, the runs with the
-loops on and the runs at an integer carrier offset (the extended-carrier runs)
-give it the core's own 12-bit input with the carrier and clock offsets removed
-in real arithmetic. An integer offset moves every noise sample to other bins
-than the reference's own draw would put it in, so on a held grid carrier the
-two estimates then differ by the noise of one pilot, which the CSI bound of
-Cell output does not hold. Taking the 12-bit input also gives the reference
-receiver every sample that the input clips: at 2K with a short PRBS the P2
-pilots can add up to a peak above full scale, and the core cannot take that
-error back.
+The reference receiver takes one of two inputs. The 3(b) runs, with the
+loops off or on, and the other runs without an integer carrier offset give it
+the channel's output before the offsets, with the same noise draw as the
+core's input. The random runs, the runs built on the loop tests' frame
+(``top_loop_*``, ``top_warm_frames*``, ``top_chest_*``, ``top_stall_dr14*``
+and several ``top_case_*``), the guard-fraction cases and the runs at an
+integer carrier offset (the extended-carrier runs) give it the core's own
+12-bit input with the carrier and clock offsets removed in real arithmetic.
+An integer offset moves every noise sample to other bins than the reference's
+own draw would put it in, so on a held grid carrier the two estimates then
+differ by the noise of one pilot, which the CSI bound of Cell output does not
+hold. Taking the 12-bit input also gives the reference receiver every sample
+that the input clips: at 2K with a short PRBS the P2 pilots can add up to a
+peak above full scale, and the core cannot take that error back.
 
 The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing
