@@ -11,6 +11,7 @@ dv/sva/dln_fft_sva.sv
 dv/sva/dln_gi_sva.sv
 dv/sva/dln_pmap_sva.sv
 dv/sva/dln_pre_sva.sv
+dv/sva/dln_serial_product_sva.sv
 dv/sva/dln_sig_sva.sv
 dv/sva/dln_sig_engine_sva.sv
 dv/sva/dln_sync_sva.sv

@@ -23,66 +23,65 @@ module dln_pmap_turn #(
 
   localparam integer ANGLE_W = DLN_PHASE_W;  // turns x 2^16
   localparam integer SHIFT_W = 15;
-  localparam integer COUNT_W = 4;
-  localparam integer COUNT_LAST_I = SHIFT_W - 1;
-  localparam [COUNT_W-1:0] COUNT_LAST = COUNT_LAST_I[COUNT_W-1:0];
   localparam [4:0] ANGLE_LOG2 = ANGLE_W[4:0];
 
-  // SERIAL PRODUCT
+  // FIRST CARRIER PHASE
   // The first carrier's bin is K0 - N/2, which is K0 with its top bit flipped
   // modulo N. Scaled to 2^16 per turn the product and the step are whole
   // numbers at every size, so the phase holds no rounding error.
-  reg [ANGLE_W-1:0] prod_bin_q;
-  reg [SHIFT_W-1:0] prod_shift_q;
-  reg [ANGLE_W-1:0] prod_acc_q;
-  reg [COUNT_W-1:0] prod_count_q;
-  reg prod_run_q;
-  reg turn_ready_q;
-  reg [ANGLE_W-1:0] turn_step_q;
-  reg [ANGLE_W-1:0] turn_angle_q;
-
   wire [4:0] scale_log2 = ANGLE_LOG2 - {1'b0, log2};
   wire [ ANGLE_W-1:0] first_bin = ({1'b0, first} ^ ({{(ANGLE_W - 1) {1'b0}}, 1'b1} << (log2 - 4'd1))) &
                                   (({{(ANGLE_W - 1) {1'b0}}, 1'b1} << log2) - 1'b1);
-  wire [ANGLE_W-1:0] prod_next = prod_acc_q + (prod_shift_q[0] ? prod_bin_q : {ANGLE_W{1'b0}});
+  wire [ANGLE_W-1:0] prod_bin = first_bin << scale_log2;
+  wire prod_busy;
+  wire prod_done;
+  wire [ANGLE_W-1:0] prod_angle;
+
+  dln_serial_product #(
+      .MULTIPLIER_W(SHIFT_W),
+      .PRODUCT_W   (ANGLE_W),
+      .SIGNED      (0)
+  ) u_product (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clr         (sw_rst),
+      .start       (start),
+      .multiplicand(prod_bin),
+      .multiplier  (shift),
+      .busy        (prod_busy),
+      .done        (prod_done),
+      .product     (prod_angle)
+  );
+
+  // TURN STEPPED PER CARRIER
+  // The product is taken in the cycle that it is done, so that a cell in that
+  // cycle already turns by it.
+  reg  [ANGLE_W-1:0] turn_step_q;
+  reg  [ANGLE_W-1:0] turn_angle_q;
+  reg                turn_ready_q;
+
+  wire [ANGLE_W-1:0] turn_angle = prod_done ? prod_angle : turn_angle_q;
+  wire               turn_advance = cell_valid && !sw_rst && !start && !prod_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prod_bin_q   <= {ANGLE_W{1'b0}};
-      prod_shift_q <= {SHIFT_W{1'b0}};
-      prod_acc_q   <= {ANGLE_W{1'b0}};
-      prod_count_q <= {COUNT_W{1'b0}};
-      prod_run_q   <= 1'b0;
       turn_ready_q <= 1'b0;
       turn_step_q  <= {ANGLE_W{1'b0}};
       turn_angle_q <= {ANGLE_W{1'b0}};
-    end else if (sw_rst) begin
-      prod_run_q   <= 1'b0;
-      turn_ready_q <= 1'b0;
-    end else if (start) begin
-      prod_bin_q   <= first_bin << scale_log2;
-      prod_shift_q <= shift;
-      prod_acc_q   <= {ANGLE_W{1'b0}};
-      prod_count_q <= {COUNT_W{1'b0}};
-      prod_run_q   <= 1'b1;
-      turn_ready_q <= 1'b0;
-      turn_step_q  <= {1'b0, shift} << scale_log2;
-    end else if (prod_run_q) begin
-      prod_bin_q   <= prod_bin_q << 1;
-      prod_shift_q <= prod_shift_q >> 1;
-      prod_acc_q   <= prod_next;
-      prod_count_q <= prod_count_q + 1'b1;
-      if (prod_count_q == COUNT_LAST) begin
-        prod_run_q   <= 1'b0;
+    end else begin
+      turn_angle_q <= turn_advance ? turn_angle + turn_step_q : turn_angle;
+      if (sw_rst) begin
+        turn_ready_q <= 1'b0;
+      end else if (start) begin
+        turn_ready_q <= 1'b0;
+        turn_step_q  <= {1'b0, shift} << scale_log2;
+      end else if (prod_done) begin
         turn_ready_q <= 1'b1;
-        turn_angle_q <= prod_next;
       end
-    end else if (cell_valid) begin
-      turn_angle_q <= turn_angle_q + turn_step_q;
     end
   end
 
-  assign ready = turn_ready_q;
+  assign ready = turn_ready_q || prod_done;
 
   // CORDIC
   wire                           rot_valid;
@@ -103,7 +102,7 @@ module dln_pmap_turn #(
       .in_valid (cell_valid),
       .in_x     (cell_data[11:0]),
       .in_y     (cell_data[23:12]),
-      .in_angle (turn_angle_q),
+      .in_angle (turn_angle),
       .out_valid(rot_valid),
       .out_x    (rot_i),
       .out_y    (rot_q),

@@ -355,63 +355,64 @@ module dln_trk #(
   // -e * centroid / 2^16 in word units at every size, and the term takes it
   // out once both are known, before the first window.
   localparam integer PRODUCT_W = 40;
-  localparam [4:0] PRODUCT_STEPS = 5'd16;
+  localparam integer CENTROID_W = 16;
 
   reg clock_cen_have_q;
   reg clock_est_have_q;
-  reg clock_busy_q;
-  reg clock_apply_q;
-  reg [4:0] clock_step_q;
-  reg [15:0] clock_multiplier_q;
-  reg signed [PRODUCT_W-1:0] clock_multiplicand_q;
-  reg signed [PRODUCT_W-1:0] clock_product_q;
+  reg [CENTROID_W-1:0] clock_centroid_q;
+  reg signed [23:0] clock_est_q;
 
-  wire clock_ready = clock_cen_have_q && clock_est_have_q && !clock_busy_q && !clock_apply_q;
-  wire clock_last = clock_busy_q && (clock_step_q == PRODUCT_STEPS - 5'd1);
+  wire clock_busy;
+  wire clock_done;
+  wire [PRODUCT_W-1:0] clock_product;
+  wire clock_ready = clock_cen_have_q && clock_est_have_q && !clock_busy && !clock_done;
+  wire clock_clr = sw_rst || !sync_tracking;
+  wire [PRODUCT_W-1:0] clock_multiplicand = {{(PRODUCT_W - 24) {clock_est_q[23]}}, clock_est_q};
+
   // the top bit of the centroid weighs -2^15
-  wire signed [PRODUCT_W-1:0] clock_addend = !clock_multiplier_q[0] ? {PRODUCT_W{1'b0}} :
-      clock_last ? -clock_multiplicand_q : clock_multiplicand_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PRODUCT_W-1:0] clock_product_shift = clock_product_q >>> 16;  // within 2^19 words
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] clock_term = clock_apply_q ? clock_product_shift[31:0] : 32'd0;
+  dln_serial_product #(
+      .MULTIPLIER_W(CENTROID_W),
+      .PRODUCT_W   (PRODUCT_W),
+      .SIGNED      (1)
+  ) u_clock_product (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clr         (clock_clr),
+      .start       (clock_ready),
+      .multiplicand(clock_multiplicand),
+      .multiplier  (clock_centroid_q),
+      .busy        (clock_busy),
+      .done        (clock_done),
+      .product     (clock_product)
+  );
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [PRODUCT_W-1:0] clock_product_shift = $signed(clock_product) >>> 16;  // within 2^19 words
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] clock_term = clock_done ? clock_product_shift[31:0] : 32'd0;
+
+  // An estimate that arrives while the product runs is dropped with it. One
+  // that arrives in the cycle the product is done counts for the next.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clock_cen_have_q <= 1'b0;
       clock_est_have_q <= 1'b0;
-      clock_busy_q     <= 1'b0;
-      clock_apply_q    <= 1'b0;
-      clock_step_q     <= 5'd0;
-    end else if (sw_rst || !sync_tracking) begin
+    end else if (clock_clr) begin
       clock_cen_have_q <= 1'b0;
       clock_est_have_q <= 1'b0;
-      clock_busy_q     <= 1'b0;
-      clock_apply_q    <= 1'b0;
-      clock_step_q     <= 5'd0;
     end else begin
-      clock_apply_q <= clock_last;
+      if (clock_done) begin
+        clock_cen_have_q <= 1'b0;
+        clock_est_have_q <= 1'b0;
+      end
       if (gi_frac_valid) begin
         clock_cen_have_q <= 1'b1;
       end
       if (sync_rate_valid) begin
         clock_est_have_q <= 1'b1;
       end
-      if (clock_ready) begin
-        clock_busy_q <= 1'b1;
-        clock_step_q <= 5'd0;
-      end else if (clock_last) begin
-        clock_busy_q     <= 1'b0;
-        clock_cen_have_q <= 1'b0;
-        clock_est_have_q <= 1'b0;
-      end else if (clock_busy_q) begin
-        clock_step_q <= clock_step_q + 5'd1;
-      end
     end
   end
-
-  reg        [15:0] clock_centroid_q;
-  reg signed [23:0] clock_est_q;
 
   always @(posedge clk) begin
     if (gi_frac_valid) begin
@@ -419,15 +420,6 @@ module dln_trk #(
     end
     if (sync_rate_valid) begin
       clock_est_q <= sync_rate_est;
-    end
-    if (clock_ready) begin
-      clock_multiplier_q   <= clock_centroid_q;
-      clock_multiplicand_q <= {{(PRODUCT_W - 24) {clock_est_q[23]}}, clock_est_q};
-      clock_product_q      <= {PRODUCT_W{1'b0}};
-    end else if (clock_busy_q) begin
-      clock_multiplier_q   <= clock_multiplier_q >> 1;
-      clock_multiplicand_q <= clock_multiplicand_q <<< 1;
-      clock_product_q      <= clock_product_q + clock_addend;
     end
   end
 
