@@ -585,6 +585,7 @@ module dln_gi #(
   reg cen_start_q;
   reg signed [CENTROID_W-1:0] cen_work_re_q;
   reg signed [CENTROID_W-1:0] cen_work_im_q;
+  reg [5:0] cen_shift_q;
   reg [15:0] centroid_q;
 
   wire signed [FRAC_ACC_W-1:0] peak_re_wide = {{(FRAC_ACC_W - PEAK_W) {corr_peak_re[PEAK_W-1]}}, corr_peak_re};
@@ -606,11 +607,19 @@ module dln_gi #(
   wire [FRAC_ACC_W-2:0] frac_re_abs = frac_re_q[FRAC_ACC_W-2:0] ^ {(FRAC_ACC_W - 1) {frac_re_q[FRAC_ACC_W-1]}};
   wire [FRAC_ACC_W-2:0] frac_im_abs = frac_im_q[FRAC_ACC_W-2:0] ^ {(FRAC_ACC_W - 1) {frac_im_q[FRAC_ACC_W-1]}};
   wire [FRAC_ACC_W-2:0] frac_bits = frac_re_abs | frac_im_abs;
-  localparam integer LEADING_IN_W = FRAC_ACC_W - 1;
+  localparam integer LEADING_IN_W = CENTROID_W - 1;
   localparam integer LEADING_PLACE_W = 6;
   `include "dln_leading_one.vh"
-  wire [5:0] frac_top = leading_one(frac_bits);
+  wire [5:0] frac_top = leading_one({{(CENTROID_W - FRAC_ACC_W) {1'b0}}, frac_bits});
   wire [5:0] frac_shift = (frac_top > VECTOR_TOP[5:0]) ? frac_top - VECTOR_TOP[5:0] : 6'd0;
+
+  // The centroid goes to the CORDIC one bit narrower than the fraction. Its
+  // shift is taken at the send and applied in one step, which rounds as the
+  // same number of one-bit shifts would.
+  wire [CENTROID_W-2:0] cen_re_abs = centroid_re[CENTROID_W-2:0] ^ {(CENTROID_W - 1) {centroid_re[CENTROID_W-1]}};
+  wire [CENTROID_W-2:0] cen_im_abs = centroid_im[CENTROID_W-2:0] ^ {(CENTROID_W - 1) {centroid_im[CENTROID_W-1]}};
+  wire [5:0] cen_top = leading_one(cen_re_abs | cen_im_abs);
+  wire [5:0] cen_shift = (cen_top >= VECTOR_TOP[5:0]) ? cen_top - VECTOR_TOP[5:0] + 6'd1 : 6'd0;
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [FRAC_ACC_W-1:0] frac_re_scaled = frac_re_q >>> frac_shift_q;  // below 2^15
   wire signed [FRAC_ACC_W-1:0] frac_im_scaled = frac_im_q >>> frac_shift_q;
@@ -701,9 +710,10 @@ module dln_gi #(
     if (frac_send) begin
       cen_work_re_q <= centroid_re;
       cen_work_im_q <= centroid_im;
+      cen_shift_q   <= cen_shift;
     end else if ((cen_step_q == CEN_SHIFT) && !cen_fits) begin
-      cen_work_re_q <= cen_work_re_q >>> 1;
-      cen_work_im_q <= cen_work_im_q >>> 1;
+      cen_work_re_q <= cen_work_re_q >>> cen_shift_q;
+      cen_work_im_q <= cen_work_im_q >>> cen_shift_q;
     end
   end
 
