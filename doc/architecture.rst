@@ -28,9 +28,12 @@ Sample stream
 least 6 cycles apart. ``fe_index`` increments by one per pulse and wraps at
 2^32. ``fe_ovf`` pulses once per dropped input sample.
 
-fe applies ``trk_freq_word``, ``trk_phase_word`` and ``trk_rate_word`` at once
-while ``sync_tracking`` is low, and only at a ``sync_fe_update`` pulse while it
-is high. sync issues that pulse inside a guard interval.
+``fe_i`` and ``fe_q`` keep the 12-bit format after the fixed gain of the
+specification (Offsets and the words sent to the front end), which leaves room
+for every rotation of every input, so no sample is clipped. fe applies
+``trk_freq_word``, ``trk_phase_word`` and ``trk_rate_word`` at once while
+``sync_tracking`` is low, and only at a ``sync_fe_update`` pulse while it is
+high. sync issues that pulse inside a guard interval.
 
 Preamble and capture banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -55,8 +58,11 @@ sig raises ``sig_fft_req`` when ``pre_cap_ready`` rises and holds it until
 when its engine is idle, holds ``fft_pre_active`` high for the whole
 transform, and pulses ``fft_pre_done`` with ``fft_pre_exp``. sig then reads
 the bins, decodes, pulses ``sig_done`` with the result, and pulses
-``sig_cap_release``. ``sig_done`` comes within 16,000 cycles of
-``pre_cap_ready``. ``sig_index`` is ``pre_cap_index`` and ``sig_frac_word``
+``sig_cap_release``. ``sig_done`` meets the decode bound per size of the
+specification (Decode time), counted from the later of ``pre_cap_ready`` and
+the end of the symbol transform that is running at the capture, since the
+preamble transform waits for an idle engine. ``sig_index`` is
+``pre_cap_index`` and ``sig_frac_word``
 is ``pre_cap_frac`` of the decoded preamble. ``sig_int_offset`` is the
 integer offset in preamble carriers, positive when the spectrum sits above
 its nominal place.
@@ -70,7 +76,10 @@ one bit each for size (0), guard (1) and count (2), and ``gi_param_change``
 pulses when any of them changes. ``gi_peak`` pulses with ``gi_peak_index``,
 the index of the first useful sample of the symbol that the correlator found.
 ``gi_frac_valid`` pulses with ``gi_frac_word``, the residual fractional
-offset from the correlator phase, once per adopted guard.
+offset from the correlator phase, once per adopted guard, and with
+``gi_centroid``, the spectrum's mean frequency (turns per sample x 2^16).
+trk multiplies the centroid by the clock estimate to take the clock offset's
+share out of the fraction.
 
 While ``sync_tracking`` is low, gi uses both symbol buffers as one delay line
 of 2 x ``N_max`` samples through ``gi_dl_*``: at most four accesses per
@@ -90,28 +99,47 @@ when the buffers leave gi, at lock, and falls when tracking ends.
 that the controller accepts in acquisition and at every frame start it
 confirms in tracking. csr then copies the live symbol registers into that
 bank. sync asks for an adoption only into a bank whose ``csr_bank_busy`` bit is
-low. csr counts per bank the symbols tagged (``sync_tag`` at a fill, or
-``fft_tag`` when a held symbol is released) and not yet ended. ``fdi_end``
-pulses with ``fdi_end_bank`` when fdi has written a symbol whole, drops it for
-its cell count or refuses its settings. ``pmap_drop_sym`` ends a symbol of
-``pmap_drop_bank`` unless ``pmap_drop_held`` shows it was never released, and
-``pmap_cfg_err`` ends the symbol in the work buffer.
+low. csr counts per bank the symbols tagged and not yet ended, warm symbols
+included. ``sync_tag`` tags a fill that will be read (neither held nor
+discarded, or warm), and ``fft_tag`` a held symbol that its verdict releases.
+A symbol ends on every path out:
+
+- ``fdi_end`` with ``fdi_end_bank`` when fdi has written it whole, dropped it
+  for its cell count, refused its settings or abandoned it, or has taken the
+  last carrier of a warm symbol;
+- ``pmap_drop_end`` with ``pmap_drop_bank`` when the next fill or a take-back
+  removes it before its last carrier reached fdi, unless ``pmap_drop_held``
+  shows it was never released;
+- ``fft_untag`` when a tagged symbol is taken back before its readout;
+- ``pmap_cfg_err`` for the symbol in the work buffer.
+
+A window that will never be read is not tagged, so it ends nowhere.
 
 In tracking sync keeps one record per bank for the frame that uses it: the
 expected preamble start, whether the start is confirmed, whether the verdict
 is known and whether the adoption is done. ``sync_open`` has one bit per bank
 that is high while that frame's symbols must be held, and ``sync_discard``
 one bit per bank whose frame ended tracking. A descriptor filled while its
-bank's bit of ``sync_open`` is high has DLN_DESC_HOLD set. A warm window
+bank's bit of ``sync_open`` is high, or while ``sync_miss_hold`` is high, has
+DLN_DESC_HOLD set. A warm window
 (Symbols before the output in the specification) has both DLN_DESC_DISCARD
-and DLN_DESC_WARM set, and no hold, since a window done while its frame's
-bit of ``sync_open`` is high is not marked warm. sync counts the frame
+and DLN_DESC_WARM set, and no hold. A warm window done while its frame's
+bit of ``sync_open`` or ``sync_miss_hold`` is high is not marked warm, and is
+discarded unread. sync counts the frame
 starts before the output in a 4-bit count that clears with tracking, and the
 output starts at the first frame start that finds the count at or above
 TRACK[23:20], so the windows of the whole warm frames before it are marked
 like the rest. ``sync_rate_valid`` pulses
 with ``sync_rate_est``, the residual rate to add to the rate word, before the
 first fill.
+
+A preamble off its expected start (Preambles off the expected start in the
+specification) raises ``sync_miss_hold`` from its report until its decode or
+its deadline, and ``sync_miss_discard`` stays high when tracking ends during
+that hold, until tracking starts again. The windows behind it that completed
+before the report are taken back: ``sync_take_valid`` and ``sync_take_id``
+name up to three of them by bank and symbol index, each until a window with
+the same bank and index begins.
 
 Work buffer
 ~~~~~~~~~~~
@@ -126,11 +154,19 @@ while the work buffer is still valid, fft pulses ``fft_work_abort``, drops
 ``fft_work_valid``, and pulses ``fft_drop``.
 
 A descriptor with DLN_DESC_HOLD set keeps ``fft_work_valid`` low after the
-transform. When its bank's bit of ``sync_open`` falls, fft clears the bit and
-pulses ``fft_tag``, or, when the bank's ``sync_discard`` bit is high, sets
-DLN_DESC_DISCARD instead, so pmap releases the buffer without a cell. A held
-symbol met by the next swap is dropped like any other, without
-``fft_work_abort``.
+transform. When its bank's bit of ``sync_open`` is low and ``sync_miss_hold``
+is low, fft clears the bit and pulses ``fft_tag``, or, when the bank's
+``sync_discard`` bit or ``sync_miss_discard`` is high, sets DLN_DESC_DISCARD
+instead, so pmap releases the buffer without a cell. A held symbol met by the
+next swap is dropped like any other, without ``fft_work_abort``.
+
+A symbol in the work buffer that ``sync_take_id`` names is taken back. While
+it is transformed or held, fft sets DLN_DESC_DISCARD, clears DLN_DESC_WARM,
+and pulses ``fft_untag`` if the symbol was tagged. Once it is offered for
+readout, fft aborts it with ``fft_work_abort`` and ``fft_take``, and pmap ends
+its count with ``pmap_drop_end`` unless its last carrier is already on the
+stream. fdi drops a named symbol that is stored whole in its cell buffer
+before its read pass.
 
 When ``trk_search_active`` is high, pmap reads nothing and passes
 ``trk_rd_en`` and ``trk_rd_addr`` to the readout port, and ``trk_cp_en`` with
@@ -164,7 +200,9 @@ phase in 16-bit turns with a serial shift-add product over the 15 bits of
 it by ``W * 2^16 / N`` per carrier, and rotates each cell in a pipelined
 CORDIC (12 iterations, two per stage, 8 cycles). The phase is exact at every
 size, the rotated cell is rounded and saturated to 12 bits, and the readout
-keeps one carrier per cycle through a 16-entry output FIFO. ``pm_desc``
+keeps one carrier per cycle through a 16-entry output FIFO. The product is
+``dln_serial_product``, which trk also uses for the clock term of the guard
+fraction. ``pm_desc``
 carries the descriptor's low 32 bits (DLN_DESC_STREAM_W), which is all that
 chest, fdi and trk's loops use.
 
@@ -213,7 +251,8 @@ abandons after ``pmap_late``. From that pulse to the last beat of the symbol
 it names, fdi takes every beat in the cycle it is offered and writes none.
 A symbol it had not finished writing is counted at its last beat. Between
 symbols fdi takes the beats of a warm symbol in the cycle they are offered,
-writes none, counts nothing and pulses no ``fdi_end``, since sync tagged no
-bank for it; an abandon that meets a warm symbol counts it neither. A report from pmap in
+writes none and counts nothing. At its last carrier fdi pulses ``fdi_end``
+with the symbol's bank, which ends the warm symbol's use of that bank. An
+abandon that meets a warm symbol does not count it either. A report from pmap in
 the cycle of a mismatch drop is passed on one cycle later. Each ``*_cfg_err`` pulses when a unit
 refuses a configuration.
