@@ -26,7 +26,8 @@ Sample stream
 
 ``fe_valid`` pulses with ``fe_i``, ``fe_q`` and ``fe_index``. Pulses are at
 least 6 cycles apart. ``fe_index`` increments by one per pulse and wraps at
-2^32. ``fe_ovf`` pulses once per dropped input sample.
+2^32. ``fe_ovf`` pulses once per dropped input sample, 9 cycles after the
+cycle in which ``in_valid`` took that sample.
 
 fe applies ``trk_freq_word``, ``trk_phase_word`` and ``trk_rate_word`` at once
 while ``sync_tracking`` is low, and only at a ``sync_fe_update`` pulse while it

@@ -522,3 +522,20 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        plateaus starts a new run and gives no vote.
      - ``top_case_dr24_32k_p45`` (``make test-long``) adopts the
        guard of 256, locks and tracks with no wrong cell; no unit case yet
+   * - DR-38
+     - 8K random draw, seed 6, carrier offset of +129 carriers. fe resampled
+       before it derotated, so the offset moved the upper band edge to 0.432
+       cycles per sample, past the resampler's passband of 0.425, and 91 CSI
+       values at carriers 6,700 to 6,816 fell below the CSI bound by up to
+       1.43 times it (seed 8 the same with 4 values). No cell was wrong.
+     - minor
+     - fe scales each input sample by 5/16 in shifts and adds and derotates
+       it before it enters the FIFO and the resampler's delay line, so the
+       resampler always sees the centred spectrum. The samples keep 5
+       fraction bits up to the interpolator and are rounded to 12 bits once,
+       at the output. The frequency word now counts per input sample, and
+       the specification states what that means for the estimates and how
+       far the update point moves.
+     - ``unit_fe`` (tones around an offset of 129 carriers at 8K with
+       +50 ppm, and every output against the coefficients' interpolation of
+       the derotated input); ``top_random_small_s6``, ``top_random_small_s8``

@@ -81,7 +81,10 @@ Sample input
 A sample is taken in every cycle in which ``in_valid`` is high. The long-run
 rate must not exceed one sample per 7 cycles, measured over any 64 cycles, and
 a burst of up to 4 samples in consecutive cycles is absorbed by a 4-entry FIFO.
-A sample that finds the FIFO full is dropped. The drop sets IRQ_STATUS bit
+The FIFO sits after the derotator, which takes one sample per cycle, and a
+sample whose derotated value finds the FIFO full is dropped 8 cycles after it
+was taken. A dropped sample still advances the derotator's phase, so the
+samples after it keep the phase of their own input time. The drop sets IRQ_STATUS bit
 IN_OVF and increments CNT_IN_OVF. Samples are ignored, and neither counted nor
 flagged, while ``rst_n`` is low, while the core is disabled (CTRL.ENABLE = 0)
 and in the cycle of a software reset.
@@ -219,22 +222,59 @@ modes.
 Offsets and the words sent to the front end
 -------------------------------------------
 
-The front end resamples and derotates the input. Output sample ``n`` of the
-front end is the input interpolated at time ``n * (1 + rate * 2^-32)``, where
-``rate`` is the signed 24-bit rate word. It is then multiplied by
-``5/16 * exp(-j*2*pi*phi_n)``, where ``phi`` advances by ``freq * 2^-32`` each
-output sample and the phase word (``* 2^-16`` turns) is added. A positive
-frequency word removes a positive carrier offset. One carrier of a 1K symbol
-is ``2^22`` in the frequency word. A positive rate word is a receiver clock
-faster than the transmitter's.
+The front end derotates and scales every input sample, then resamples. Input
+sample ``k``, counted from a reset or a software reset with dropped samples
+included, is multiplied by ``5/16 * exp(-j*2*pi*(phi_k + p))``, where
+``phi_0 = 0``, ``phi`` advances by ``freq * 2^-32`` with every input sample
+and ``p`` is the phase word (``* 2^-16`` turns). Output sample ``n`` is the
+derotated input interpolated at time ``n * (1 + rate * 2^-32)``, where
+``rate`` is the signed 24-bit rate word. A positive frequency word removes a
+positive carrier offset. A positive rate word is a receiver clock faster than
+the transmitter's. The first sample after a reset is turned with the words'
+reset values (0), because the words are loaded in the same cycle.
+
+The frequency word counts cycles per input sample, at the down-converter's
+rate. The word that removes a carrier offset therefore does not depend on the
+clock offset, and a rate update leaves the carrier where it is. One carrier of
+a 1K symbol is ``2^22`` in the frequency word. The loops and the acquisition
+measure what is left at the output, where one cycle per input sample is
+``1 + rate * 2^-32`` cycles per output sample, so every estimate is added to
+the word with a relative error equal to the clock offset, at most 50 ppm:
+
+- In the loops this is a change of loop gain by at most 5 x 10^-5, and the
+  frequency path integrates its error to zero, so it costs nothing.
+- An acquisition estimate ``e`` made while RATE_WORD is ``r`` is off by
+  ``e * r * 2^-32``. RATE_WORD is 0 in the first acquisition after a reset.
+  It keeps its value when tracking ends, and the largest estimate, an integer
+  offset of 32 preamble carriers, is then off by at most 0.0016 carrier at 1K
+  and 0.051 carrier at 32K. The guard correlator's fraction, measured after
+  the preamble's estimates, takes it out, and the fine loop's pull-in range
+  covers it.
 
 The fixed gain of 5/16 leaves room for every rotation of every 12-bit input,
 whose magnitude reaches 2,048 times sqrt(2), and for the interpolator's
 overshoot, whose largest sum of tap magnitudes is 2.15 (half way between two
 input samples). No output sample is clipped, and neither part exceeds 1,944
-in magnitude. The output keeps the 12-bit format, so the preamble correlator
-and capture, the guard correlator, the FFT and everything after it work at
-5/16 of the input's scale.
+in magnitude. The gain is exact, and the derotated samples keep 5 fraction
+bits through the delay line and 4 through the interpolator, so the only
+rounding to 12 bits is at the output. The output keeps the 12-bit format, so
+the preamble correlator and capture, the guard correlator, the FFT and
+everything after it work at 5/16 of the input's scale.
+
+While tracking, the words change only at ``sync_fe_update``, which sync gives
+at the first sample of a guard interval. The new frequency and phase words
+turn the input samples taken after the cycle of the pulse, and the new rate
+word times the outputs started after it. The interpolator reaches 8 input
+samples ahead of an output, and the samples waiting in the derotator and the
+FIFO add about 4 more at the nominal input rate. Counted from the output
+sample ``s`` at which sync gives the pulse, outputs ``s + 4`` to ``s + 18``
+therefore hold samples turned with both words, and every output from about
+``s + 19`` on holds only new ones. With the derotator after the resampler the
+change took effect at ``s + 2``, so the update point moves about 17 samples
+later and is spread over 15 samples. A window that starts less than 19
+samples after the guard start, ``G - A - B < 19`` (FFT window), sees the first
+samples of the change. That is the case at 1K with ``G`` of 8 or 16 and at 2K
+with ``G`` of 16 without a backoff, and wherever SYNC.BACKOFF leaves less.
 
 Every acquisition estimate is added to the current word (the preamble's coarse
 fractional offset and its integer offset, the guard correlator's fractional

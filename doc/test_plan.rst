@@ -31,14 +31,20 @@ Unit tests
    * - ``unit_cordic``
      - Rotation and vectoring against real arithmetic over random vectors
    * - ``unit_fe``
-     - Resampling at plus and minus 50 ppm against an ideal resampler (MER),
-       derotation, word updates on the strobe in tracking, FIFO overflow.
-       Headroom: full-scale corners in patterns that meet the interpolator's
-       largest tap sum, at eight rates and frequency words that sweep the
-       delay and turn through every phase, against the branch coefficients'
-       interpolation in real arithmetic with the gain of 5/16; every output
-       within 1.25 of it, none on a rail, and the largest expected part above
-       1,800
+     - Derotation of every input sample and resampling at plus and minus
+       50 ppm against the tones' own interpolation (MER), with the tones
+       around the carrier offset that the word removes, among them 129
+       carriers at 8K, whose band edge lies past the passband before the
+       derotation. Every output of every segment against the branch
+       coefficients' interpolation, in real arithmetic, of the input samples
+       derotated with the words of their own input time and the gain of
+       5/16: within 1.25 of it and none on a rail. Word updates on the strobe
+       in tracking, taken from the next input sample; a reset in mid-stream
+       with a sample in the first cycle after it; FIFO overflow, each drop
+       flagged 9 cycles after its sample. Headroom: full-scale corners in
+       patterns that meet the interpolator's largest tap sum, at eight rates
+       and frequency words that sweep the delay and turn through every phase;
+       the largest expected part above 1,800
    * - ``unit_pre``
      - Detection index and coarse offset on noisy preambles, capture
        contents, busy captures, a plateau echo with one detection, resets in

@@ -7,10 +7,13 @@ h_p[m] for the sample pair (x[k0-m], x[k0+1+m]); even branches use the pair sum,
 odd branches the difference x[k0+1+m] - x[k0-m]. The output is
 sum_p nu^p * sum_m h_p[m] * pair_p[m].
 
-The front end scales the interpolated sample by GAIN_NUM / 2^GAIN_SHIFT before the
-derotator. The script bounds the interpolator's gain by the largest sum of tap
-magnitudes over the delay and refuses a gain that lets any rotation of any 12-bit input
-(magnitude up to 2048 * sqrt(2)) reach 2047.5 at the output.
+The front end scales every input sample by GAIN_NUM / 2^GAIN_SHIFT (shifts and adds in
+the RTL) and derotates it before it enters the delay line, so the branches see samples
+of any rotation of a 12-bit input scaled by the gain (magnitude up to 2048 * sqrt(2) *
+gain). The script bounds the interpolator's gain by the largest sum of tap magnitudes
+over the delay and refuses a gain that lets such samples reach 2047.5 at the output. It
+also checks that the delay line, the branch outputs and the first Horner term fit their
+widths in dln_fe.
 """
 import argparse
 import numpy as np
@@ -20,8 +23,12 @@ BRANCHES = 4
 PASSBAND = 0.425  # cycles per sample
 COEF_FRAC = 15
 EDGE_WEIGHT = 10.0  # extra weight near nu = +-1/2 evens out the error across the delay
-GAIN_NUM = 5  # front-end gain 5/16, from shifts and adds
+GAIN_NUM = 5  # front-end gain 5/16, 8x + 2x at 5 fractional bits in dln_fe
 GAIN_SHIFT = 4
+SAMPLE_W = 16  # derotated samples in the delay line
+SAMPLE_FRAC = 5
+BRANCH_W = 18  # branch outputs and Horner terms
+BRANCH_FRAC = 4
 INPUT_PEAK = 2048.0 * np.sqrt(2.0)
 OUTPUT_LIMIT = 2047.5  # largest value that rounds into 12 bits
 ROUNDING_MARGIN = 1.0  # branch, Horner, rotator and output rounding, in output units
@@ -84,11 +91,19 @@ def main():
     args = parser.parse_args()
     coef = design()
     quant = np.round(coef * 2**COEF_FRAC).astype(int)
-    # dln_fe_farrow keeps branch outputs in 18 bits with 3 fractional bits and does not
-    # saturate them, so the largest possible pair (4095) must fit in every branch
-    worst_branch = np.abs(quant).sum(axis=1).max() / 2**COEF_FRAC * 4095 * 2**3
-    if worst_branch >= 2**17:
-        raise SystemExit(f"branch output can reach {worst_branch:.0f}, over 18 bits")
+    # delay-line samples: the gained input in any rotation, plus the rotator's rounding
+    sample_peak = GAIN_NUM / 2**GAIN_SHIFT * INPUT_PEAK + 1.0 / 2**SAMPLE_FRAC
+    if sample_peak * 2**SAMPLE_FRAC >= 2 ** (SAMPLE_W - 1) - 1:
+        raise SystemExit(f"delay-line samples can reach {sample_peak:.1f}, over {SAMPLE_W} bits")
+    # dln_fe_farrow does not saturate its branch outputs, so the largest possible pair
+    # must fit in every branch, and the first Horner term c3 * nu + c2 in the multiplier
+    branch_sum = np.abs(quant).sum(axis=1) / 2**COEF_FRAC * 2 * sample_peak
+    worst_branch = branch_sum.max() * 2**BRANCH_FRAC
+    if worst_branch >= 2 ** (BRANCH_W - 1):
+        raise SystemExit(f"branch output can reach {worst_branch:.0f}, over {BRANCH_W} bits")
+    first_term = (0.5 * branch_sum[3] + branch_sum[2]) * 2**BRANCH_FRAC
+    if first_term >= 2 ** (BRANCH_W - 1):
+        raise SystemExit(f"first Horner term can reach {first_term:.0f}, over {BRANCH_W} bits")
     worst, mean = response_error(quant / 2**COEF_FRAC)
     tap_sum, tap_nu = peak_tap_sum(quant / 2**COEF_FRAC)
     gain = GAIN_NUM / 2**GAIN_SHIFT
@@ -102,8 +117,6 @@ def main():
         f"// gain {GAIN_NUM}/2^{GAIN_SHIFT}, so no 12-bit input in any rotation passes {peak_out:.1f}",
         "",
         f"localparam integer FE_COEF_FRAC = {COEF_FRAC};",
-        f"localparam integer FE_GAIN_NUM = {GAIN_NUM};",
-        f"localparam integer FE_GAIN_SHIFT = {GAIN_SHIFT};",
     ]
     for p in range(BRANCHES):
         for k in range(PAIRS):

@@ -3,7 +3,7 @@ module dln_fe_sva (
     input logic        clk,
     input logic        rst_n,
     input logic        sw_rst,
-    input logic        in_valid,
+    input logic        fifo_push,
     input logic        fifo_in_ready,
     input logic        fifo_out_valid,
     input logic        fifo_pop,
@@ -12,35 +12,32 @@ module dln_fe_sva (
     input logic        fe_valid,
     input logic [31:0] fe_index,
     input logic        fe_ovf,
-    input logic        rot_start,
-    input logic [17:0] interp_i,
-    input logic [17:0] interp_q,
-    input logic        out_take,
     input logic [15:0] rot_x,
-    input logic [15:0] rot_y
+    input logic [15:0] rot_y,
+    input logic        out_take,
+    input logic [17:0] interp_i,
+    input logic [17:0] interp_q
 );
 
   // HEADROOM
-  // The gain stage takes interp * 5 / 8 (3 to 4 fractional bits) into 16 bits, and the output
-  // rounds away 4 bits into 12. Neither may saturate for any input.
-  function automatic logic gain_fits(input logic [17:0] value);
-    longint scaled;
-    scaled = (longint'($signed(value)) * 5 + 4) >>> 3;
-    return (scaled <= 32767) && (scaled >= -32768);
+  // The derotated samples (5 fractional bits) stay clear of the rotator's saturation, and
+  // the interpolated sample (4 fractional bits) rounds into 12 bits without saturating.
+  function automatic logic rotator_fits(input logic [15:0] value);
+    return ($signed(value) < 16'sd32767) && ($signed(value) > -16'sd32768);
   endfunction
 
-  function automatic logic output_fits(input logic [15:0] value);
-    return ($signed(value) <= 16'sd32759) && ($signed(value) >= -16'sd32760);
+  function automatic logic output_fits(input logic [17:0] value);
+    return ($signed(value) <= 18'sd32759) && ($signed(value) >= -18'sd32776);
   endfunction
 
-  wire gain_ok = gain_fits(interp_i) && gain_fits(interp_q);
-  wire output_ok = output_fits(rot_x) && output_fits(rot_y);
+  wire rotator_ok = rotator_fits(rot_x) && rotator_fits(rot_y);
+  wire output_ok = output_fits(interp_i) && output_fits(interp_q);
 
-  property p_gain_unsaturated;
-    @(posedge clk) disable iff (!rst_n) rot_start |-> gain_ok;
+  property p_rotator_unsaturated;
+    @(posedge clk) disable iff (!rst_n) fifo_push |-> rotator_ok;
   endproperty
-  a_gain_unsaturated :
-  assert property (p_gain_unsaturated);
+  a_rotator_unsaturated :
+  assert property (p_rotator_unsaturated);
 
   property p_output_unclipped;
     @(posedge clk) disable iff (!rst_n) out_take |-> output_ok;
@@ -49,16 +46,17 @@ module dln_fe_sva (
   assert property (p_output_unclipped);
 
   // INPUT FIFO
-  // A sample that finds the FIFO full is flagged in the next cycle, and only such a sample.
+  // A derotated sample that finds the FIFO full is flagged in the next cycle, and only such
+  // a sample.
   property p_drop_flagged;
-    @(posedge clk) disable iff (!rst_n) (in_valid && !sw_rst && !fifo_in_ready) |=> fe_ovf;
+    @(posedge clk) disable iff (!rst_n) (fifo_push && !fifo_in_ready) |=> fe_ovf;
   endproperty
   a_drop_flagged :
   assert property (p_drop_flagged);
 
   property p_flag_means_drop;
     @(posedge clk) disable iff (!rst_n) fe_ovf |-> $past(
-        in_valid && !sw_rst && !fifo_in_ready
+        fifo_push && !fifo_in_ready
     );
   endproperty
   a_flag_means_drop :
@@ -115,7 +113,7 @@ bind dln_fe dln_fe_sva u_fe_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .sw_rst        (sw_rst),
-    .in_valid      (in_valid),
+    .fifo_push     (fe_fifo_push),
     .fifo_in_ready (fe_fifo_in_ready),
     .fifo_out_valid(fe_fifo_out_valid),
     .fifo_pop      (fe_fifo_pop),
@@ -124,10 +122,9 @@ bind dln_fe dln_fe_sva u_fe_sva (
     .fe_valid      (fe_valid),
     .fe_index      (fe_index),
     .fe_ovf        (fe_ovf),
-    .rot_start     (fe_phase_sr_q[8]),
-    .interp_i      (fe_t_i_q),
-    .interp_q      (fe_t_q_q),
-    .out_take      (fe_out_take),
     .rot_x         (fe_rot_x),
-    .rot_y         (fe_rot_y)
+    .rot_y         (fe_rot_y),
+    .out_take      (fe_out_take),
+    .interp_i      (fe_t_i_q),
+    .interp_q      (fe_t_q_q)
 );

@@ -1,4 +1,4 @@
-// Front end: input FIFO, Farrow resampler and CORDIC derotator.
+// Front end: gain and CORDIC derotator per input sample, input FIFO and Farrow resampler.
 module dln_fe (
     input  wire        clk,
     input  wire        rst_n,
@@ -18,64 +18,24 @@ module dln_fe (
     output reg         fe_ovf
 );
 
-  // shared include files define more than this unit uses
+  // shared include file defines more than this unit uses
   /* verilator lint_off UNUSEDPARAM */
   `include "dln_defs.vh"
-  `include "dln_fe_farrow_coef.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer FIFO_DEPTH = 4;
+  localparam integer ROT_W = 16;  // derotated samples, FIFO and delay line
+  localparam integer ROT_FRAC = 5;
   localparam integer C_W = 18;  // branch outputs and Horner terms
-  localparam integer C_FRAC = 3;
+  localparam integer C_FRAC = 4;
   localparam integer NU_W = 18;  // nu = mu - 1/2, 18 fractional bits
   localparam integer PROD_W = C_W + NU_W;
-  localparam integer ROT_W = 16;
-  localparam integer ROT_FRAC = 4;  // rotator and output, 4 fractional bits
-  localparam integer GAIN_W = C_W + 3;
-  localparam integer GAIN_DROP = FE_GAIN_SHIFT + C_FRAC - ROT_FRAC;
-  localparam signed [GAIN_W-1:0] GAIN_NUM = FE_GAIN_NUM[GAIN_W-1:0];
   localparam integer ROT_ITER = 14;
   localparam integer ROT_PER_STAGE = 3;
   localparam integer ROT_LAT = (ROT_ITER + ROT_PER_STAGE - 1) / ROT_PER_STAGE + 2;
   localparam [3:0] FILL_TAPS = 4'd9;  // window fill before output 0, which sits on input 0
   localparam [2:0] SLOT_GAP = 3'd5;  // launches at least 6 cycles apart
   localparam integer PHASES = 8;
-
-  // INPUT FIFO
-  wire                        fe_fifo_push = in_valid && !sw_rst;
-  wire                        fe_fifo_in_ready;
-  wire                        fe_fifo_out_valid;
-  wire                        fe_fifo_pop;
-  wire [      DLN_CPLX_W-1:0] fe_fifo_out_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(FIFO_DEPTH):0] fe_fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  dln_fifo #(
-      .WIDTH(DLN_CPLX_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clr       (sw_rst),
-      .in_valid  (fe_fifo_push),
-      .in_ready  (fe_fifo_in_ready),
-      .in_data   ({in_q, in_i}),
-      .out_valid (fe_fifo_out_valid),
-      .out_ready (fe_fifo_pop),
-      .out_data  (fe_fifo_out_data),
-      .next_valid(),
-      .next_data (),
-      .count     (fe_fifo_count)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_ovf <= 1'b0;
-    end else begin
-      fe_ovf <= fe_fifo_push && !fe_fifo_in_ready;
-    end
-  end
 
   // OFFSET WORDS
   // While tracking, the words move only at the update strobe, which sync places in a guard interval.
@@ -95,11 +55,135 @@ module dln_fe (
     end
   end
 
+  // INPUT SAMPLE AND ITS PHASE
+  // The accumulator steps once per sample taken, so the frequency word counts per input sample.
+  wire                          fe_take = in_valid && !sw_rst;
+  reg                           fe_in_valid_s0;
+  reg signed [DLN_SAMPLE_W-1:0] fe_in_i_s0;
+  reg signed [DLN_SAMPLE_W-1:0] fe_in_q_s0;
+  reg signed [ DLN_PHASE_W-1:0] fe_angle_s0;
+  reg        [  DLN_FREQ_W-1:0] fe_phi_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_in_valid_s0 <= 1'b0;
+      fe_phi_q       <= {DLN_FREQ_W{1'b0}};
+    end else if (sw_rst) begin
+      fe_in_valid_s0 <= 1'b0;
+      fe_phi_q       <= {DLN_FREQ_W{1'b0}};
+    end else begin
+      fe_in_valid_s0 <= in_valid;
+      if (in_valid) begin
+        fe_phi_q <= fe_phi_q + fe_freq_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fe_take) begin
+      fe_in_i_s0  <= in_i;
+      fe_in_q_s0  <= in_q;
+      fe_angle_s0 <= -$signed(fe_phi_q[DLN_FREQ_W-1-:DLN_PHASE_W] + fe_phase_q);
+    end
+  end
+
+  // FIXED GAIN
+  // 5/16 is 8x + 2x at ROT_FRAC = 5, exact in ROT_W bits. Any rotation can grow a component
+  // by sqrt(2) and the interpolator by its tap magnitude sum, and the gain keeps the worst
+  // case of both inside 12 bits at the output. The coefficient script checks the bound.
+  function signed [ROT_W-1:0] scale_gain;
+    input signed [DLN_SAMPLE_W-1:0] value;
+    reg signed [ROT_W-1:0] wide;
+    begin
+      wide       = {{(ROT_W - DLN_SAMPLE_W) {value[DLN_SAMPLE_W-1]}}, value};
+      scale_gain = (wide <<< 3) + (wide <<< 1);
+    end
+  endfunction
+
+  wire signed [      ROT_W-1:0] fe_gain_i = scale_gain(fe_in_i_s0);
+  wire signed [      ROT_W-1:0] fe_gain_q = scale_gain(fe_in_q_s0);
+
+  // DEROTATION
+  wire                          fe_rot_valid;
+  wire signed [      ROT_W-1:0] fe_rot_x;
+  wire signed [      ROT_W-1:0] fe_rot_y;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DLN_PHASE_W-1:0] fe_rot_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dln_cordic #(
+      .WIDTH    (ROT_W),
+      .ANGLE_W  (DLN_PHASE_W),
+      .ITER     (ROT_ITER),
+      .PER_STAGE(ROT_PER_STAGE),
+      .VECTORING(0),
+      .GAIN_COMP(1)
+  ) u_rot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fe_in_valid_s0),
+      .in_x     (fe_gain_i),
+      .in_y     (fe_gain_q),
+      .in_angle (fe_angle_s0),
+      .out_valid(fe_rot_valid),
+      .out_x    (fe_rot_x),
+      .out_y    (fe_rot_y),
+      .out_angle(fe_rot_angle)
+  );
+
+  // in-flight tags, so that a software reset also cancels the rotator's contents
+  reg [ROT_LAT-1:0] fe_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_tag_q <= {ROT_LAT{1'b0}};
+    end else if (sw_rst) begin
+      fe_tag_q <= {ROT_LAT{1'b0}};
+    end else begin
+      fe_tag_q <= {fe_tag_q[ROT_LAT-2:0], fe_in_valid_s0};
+    end
+  end
+
+  // INPUT FIFO
+  wire                        fe_fifo_push = fe_rot_valid && fe_tag_q[ROT_LAT-1] && !sw_rst;
+  wire                        fe_fifo_in_ready;
+  wire                        fe_fifo_out_valid;
+  wire                        fe_fifo_pop;
+  wire [         2*ROT_W-1:0] fe_fifo_out_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(FIFO_DEPTH):0] fe_fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dln_fifo #(
+      .WIDTH(2 * ROT_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clr       (sw_rst),
+      .in_valid  (fe_fifo_push),
+      .in_ready  (fe_fifo_in_ready),
+      .in_data   ({fe_rot_y, fe_rot_x}),
+      .out_valid (fe_fifo_out_valid),
+      .out_ready (fe_fifo_pop),
+      .out_data  (fe_fifo_out_data),
+      .next_valid(),
+      .next_data (),
+      .count     (fe_fifo_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_ovf <= 1'b0;
+    end else begin
+      fe_ovf <= fe_fifo_push && !fe_fifo_in_ready;
+    end
+  end
+
   // OUTPUT TIMING
   // pending counts input samples still to enter the window before the next output.
   reg  [     3:0] fe_pending_q;
   reg  [    31:0] fe_frac_q;
-  reg  [    31:0] fe_phi_q;
   reg  [     2:0] fe_gap_q;
   reg  [PHASES:1] fe_phase_sr_q;
 
@@ -113,13 +197,11 @@ module dln_fe (
     if (!rst_n) begin
       fe_pending_q  <= FILL_TAPS;
       fe_frac_q     <= 32'd0;
-      fe_phi_q      <= 32'd0;
       fe_gap_q      <= 3'd0;
       fe_phase_sr_q <= {PHASES{1'b0}};
     end else if (sw_rst) begin
       fe_pending_q  <= FILL_TAPS;
       fe_frac_q     <= 32'd0;
-      fe_phi_q      <= 32'd0;
       fe_gap_q      <= 3'd0;
       fe_phase_sr_q <= {PHASES{1'b0}};
     end else begin
@@ -127,7 +209,6 @@ module dln_fe (
       if (fe_launch) begin
         fe_pending_q <= fe_step;
         fe_frac_q    <= fe_time_next[31:0];
-        fe_phi_q     <= fe_phi_q + fe_freq_q;
         fe_gap_q     <= SLOT_GAP;
       end else begin
         if (fe_fifo_pop) begin
@@ -140,20 +221,16 @@ module dln_fe (
     end
   end
 
-  // launch values, moved to the Horner stage two cycles later
+  // delay at launch, moved to the Horner stage two cycles later
   reg signed [NU_W-1:0] fe_nu_s0;
-  reg signed [DLN_PHASE_W-1:0] fe_angle_s0;
   reg signed [NU_W-1:0] fe_nu_s2;
-  reg signed [DLN_PHASE_W-1:0] fe_angle_s2;
 
   always @(posedge clk) begin
     if (fe_launch) begin
-      fe_nu_s0    <= $signed({~fe_frac_q[31], fe_frac_q[30:14]});
-      fe_angle_s0 <= -$signed(fe_phi_q[31:16] + fe_phase_q);
+      fe_nu_s0 <= $signed({~fe_frac_q[31], fe_frac_q[30:14]});
     end
     if (fe_phase_sr_q[2]) begin
-      fe_nu_s2    <= fe_nu_s0;
-      fe_angle_s2 <= fe_angle_s0;
+      fe_nu_s2 <= fe_nu_s0;
     end
   end
 
@@ -168,15 +245,17 @@ module dln_fe (
   wire signed [C_W-1:0] fe_c3_q;
 
   dln_fe_farrow #(
-      .SAMPLE_W(DLN_SAMPLE_W),
-      .C_W     (C_W)
+      .SAMPLE_W   (ROT_W),
+      .SAMPLE_FRAC(ROT_FRAC),
+      .C_W        (C_W),
+      .C_FRAC     (C_FRAC)
   ) u_farrow (
       .clk        (clk),
       .rst_n      (rst_n),
       .clr        (sw_rst),
       .shift_valid(fe_fifo_pop),
-      .shift_i    (fe_fifo_out_data[DLN_SAMPLE_W-1:0]),
-      .shift_q    (fe_fifo_out_data[DLN_CPLX_W-1:DLN_SAMPLE_W]),
+      .shift_i    (fe_fifo_out_data[ROT_W-1:0]),
+      .shift_q    (fe_fifo_out_data[2*ROT_W-1:ROT_W]),
       .start      (fe_launch),
       .c0_i       (fe_c0_i),
       .c1_i       (fe_c1_i),
@@ -259,89 +338,27 @@ module dln_fe (
     end
   end
 
-  // FIXED GAIN
-  // Any rotation of a 12-bit input can grow a component by sqrt(2), and the interpolator by
-  // its tap magnitude sum. The gain keeps the worst case of both inside 12 bits, so nothing
-  // after it clips. The coefficient script checks the bound.
-  function signed [ROT_W-1:0] scale_gain;
-    input signed [C_W-1:0] value;
-    reg signed [GAIN_W-1:0] product;
-    reg signed [GAIN_W-1:0] rounded;
-    begin
-      product = $signed({{(GAIN_W - C_W) {value[C_W-1]}}, value}) * GAIN_NUM;
-      rounded = (product + $signed({{(GAIN_W - 1) {1'b0}}, 1'b1} << (GAIN_DROP - 1))) >>> GAIN_DROP;
-      if (rounded > $signed({{(GAIN_W - ROT_W + 1) {1'b0}}, {(ROT_W - 1) {1'b1}}})) begin
-        scale_gain = {1'b0, {(ROT_W - 1) {1'b1}}};
-      end else if (rounded < $signed({{(GAIN_W - ROT_W + 1) {1'b1}}, {(ROT_W - 1) {1'b0}}})) begin
-        scale_gain = {1'b1, {(ROT_W - 1) {1'b0}}};
-      end else begin
-        scale_gain = rounded[ROT_W-1:0];
-      end
-    end
-  endfunction
-
-  wire signed [      ROT_W-1:0] fe_gain_i = scale_gain(fe_t_i_q);
-  wire signed [      ROT_W-1:0] fe_gain_q = scale_gain(fe_t_q_q);
-
-  // DEROTATION
-  wire                          fe_rot_valid;
-  wire signed [      ROT_W-1:0] fe_rot_x;
-  wire signed [      ROT_W-1:0] fe_rot_y;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DLN_PHASE_W-1:0] fe_rot_angle;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  dln_cordic #(
-      .WIDTH    (ROT_W),
-      .ANGLE_W  (DLN_PHASE_W),
-      .ITER     (ROT_ITER),
-      .PER_STAGE(ROT_PER_STAGE),
-      .VECTORING(0),
-      .GAIN_COMP(1)
-  ) u_rot (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fe_phase_sr_q[8]),
-      .in_x     (fe_gain_i),
-      .in_y     (fe_gain_q),
-      .in_angle (fe_angle_s2),
-      .out_valid(fe_rot_valid),
-      .out_x    (fe_rot_x),
-      .out_y    (fe_rot_y),
-      .out_angle(fe_rot_angle)
-  );
-
-  // in-flight tags, so that a software reset also cancels the rotator's contents
-  reg [ROT_LAT-1:0] fe_tag_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_tag_q <= {ROT_LAT{1'b0}};
-    end else if (sw_rst) begin
-      fe_tag_q <= {ROT_LAT{1'b0}};
-    end else begin
-      fe_tag_q <= {fe_tag_q[ROT_LAT-2:0], fe_phase_sr_q[8]};
-    end
-  end
-
   // OUTPUT
+  // The gain leaves the interpolated sample within 1,943, so the rounding never saturates.
   function [DLN_SAMPLE_W-1:0] round_out;
-    input signed [ROT_W-1:0] value;
-    reg signed [ROT_W:0] rounded;
+    input signed [C_W-1:0] value;
+    reg signed [C_W:0] rounded;
     begin
-      rounded = ($signed({value[ROT_W-1], value}) + $signed(17'sd1 <<< (ROT_FRAC - 1))) >>>
-          ROT_FRAC;
-      if (rounded > $signed(17'sd2047)) begin
-        round_out = 12'h7FF;
-      end else if (rounded < -$signed(17'sd2048)) begin
-        round_out = 12'h800;
+      rounded = ($signed({value[C_W-1], value}) + $signed({{C_W{1'b0}}, 1'b1} <<< (C_FRAC - 1))) >>>
+          C_FRAC;
+      if (rounded > $signed({{(C_W - DLN_SAMPLE_W + 2) {1'b0}}, {(DLN_SAMPLE_W - 1) {1'b1}}})) begin
+        round_out = {1'b0, {(DLN_SAMPLE_W - 1) {1'b1}}};
+      end else if (rounded < $signed(
+              {{(C_W - DLN_SAMPLE_W + 2) {1'b1}}, {(DLN_SAMPLE_W - 1) {1'b0}}}
+          )) begin
+        round_out = {1'b1, {(DLN_SAMPLE_W - 1) {1'b0}}};
       end else begin
         round_out = rounded[DLN_SAMPLE_W-1:0];
       end
     end
   endfunction
 
-  wire fe_out_take = fe_rot_valid && fe_tag_q[ROT_LAT-1] && !sw_rst;
+  wire fe_out_take = fe_phase_sr_q[PHASES] && !sw_rst;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,8 +375,8 @@ module dln_fe (
         fe_index <= fe_index + 32'd1;
       end
       if (fe_out_take) begin
-        fe_i <= round_out(fe_rot_x);
-        fe_q <= round_out(fe_rot_y);
+        fe_i <= round_out(fe_t_i_q);
+        fe_q <= round_out(fe_t_q_q);
       end
     end
   end

@@ -1,7 +1,9 @@
 // Farrow branch filters of the front end, one component per cycle.
 module dln_fe_farrow #(
-    parameter integer SAMPLE_W = 12,
-    parameter integer C_W      = 18
+    parameter integer SAMPLE_W    = 16,
+    parameter integer SAMPLE_FRAC = 5,
+    parameter integer C_W         = 18,
+    parameter integer C_FRAC      = 4
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -20,18 +22,14 @@ module dln_fe_farrow #(
     output reg signed  [     C_W-1:0] c3_q
 );
 
-  // the front-end gain in the same file is applied by dln_fe
-  /* verilator lint_off UNUSEDPARAM */
   `include "dln_fe_farrow_coef.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TAPS = 16;
   localparam integer PAIRS = TAPS / 2;
   localparam integer PAIR_W = SAMPLE_W + 1;
   localparam integer PROD_W = PAIR_W + 18;
   localparam integer SUM_W = PROD_W + 3;
-  localparam integer C_FRAC = 3;  // branch outputs carry 3 fractional bits
-  localparam integer C_SHIFT = FE_COEF_FRAC - C_FRAC;
+  localparam integer C_SHIFT = FE_COEF_FRAC + SAMPLE_FRAC - C_FRAC;
 
   // SAMPLE WINDOW
   // Entry 0 is the newest sample x[k0+8], entry 15 the oldest x[k0-7].

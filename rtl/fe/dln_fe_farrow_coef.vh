@@ -4,8 +4,6 @@
 // gain 5/2^4, so no 12-bit input in any rotation passes 1942.8
 
 localparam integer FE_COEF_FRAC = 15;
-localparam integer FE_GAIN_NUM = 5;
-localparam integer FE_GAIN_SHIFT = 4;
 localparam signed [17:0] FE_H0_0 = 20671;
 localparam signed [17:0] FE_H0_1 = -6440;
 localparam signed [17:0] FE_H0_2 = 3426;

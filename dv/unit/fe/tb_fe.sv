@@ -1,10 +1,8 @@
-// Front end against a real-arithmetic model: resampling, derotation, headroom and input drops
+// Front end against a real-arithmetic model: derotation, resampling, headroom and input drops
 module tb_fe;
 
-  // branch coefficients of the interpolator, for the headroom model
-  /* verilator lint_off UNUSEDPARAM */
+  // branch coefficients of the interpolator, for the sample-exact model
   `include "dln_fe_farrow_coef.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam real TWO_PI = 6.283185307179586;
   localparam real TWO_32 = 4294967296.0;
@@ -13,12 +11,13 @@ module tb_fe;
   localparam real FE_GAIN = 5.0 / 16.0;  // output scale against the input
   localparam real MER_MIN_DB = 40.0;  // pass threshold of every resampling segment
   localparam integer SKIP = 16;  // outputs that still see the zero window after a reset
-  localparam integer WATCHDOG = 3_000_000;
+  localparam integer WATCHDOG = 4_000_000;
+  localparam integer DROP_LATENCY = 9;  // cycles from a dropped sample to its fe_ovf pulse
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
 
-  reg         rst_n = 1'b1;
+  reg rst_n = 1'b1;
   // The design starts from random values, so the reset is asserted with an edge after time 0.
   initial #1 rst_n = 1'b0;
   reg         sw_rst = 1'b0;
@@ -56,9 +55,11 @@ module tb_fe;
   );
 
   // SIGNAL MODEL
-  // A sum of tones across the passband is its own ideal band-limited interpolation.
+  // A sum of tones across the passband is its own ideal band-limited interpolation. The
+  // tones sit around the segment's carrier offset, which the frequency word removes.
   real tone_freq[TONES];
   real tone_phase[TONES];
+  real tone_offset;
   integer errors = 0;
   integer cycle = 0;
 
@@ -66,17 +67,19 @@ module tb_fe;
     re = 0.0;
     im = 0.0;
     for (int k = 0; k < TONES; k++) begin
-      re += TONE_AMP * $cos(TWO_PI * tone_freq[k] * t + tone_phase[k]);
-      im += TONE_AMP * $sin(TWO_PI * tone_freq[k] * t + tone_phase[k]);
+      re += TONE_AMP * $cos(TWO_PI * (tone_freq[k] + tone_offset) * t + tone_phase[k]);
+      im += TONE_AMP * $sin(TWO_PI * (tone_freq[k] + tone_offset) * t + tone_phase[k]);
     end
   endfunction
 
   // OUTPUT MODEL
-  // Output n sits at n * (1 + rate * 2^-32) and is rotated by -(phi_n + phase); phi
-  // advances by the frequency word in effect for that output.
+  // Input sample k is scaled by the gain and rotated by -(phi_k + phase), where phi steps by
+  // the frequency word in effect at each input sample taken. Output n is the derotated input
+  // interpolated at n * (1 + rate * 2^-32). The ideal model takes the tones' own
+  // interpolation, the exact one the interpolator's coefficients in real arithmetic.
   longint unsigned        out_count;
   longint                 model_rate;
-  longint unsigned        model_phi;
+  longint unsigned        model_acc;
   reg              [31:0] model_freq;
   reg              [15:0] model_phase;
   real                    sig_power;
@@ -91,46 +94,171 @@ module tb_fe;
     end
   end
 
+  // output n against the tones' own interpolation, derotated with the segment's words
+  real model_lag;  // input samples that the phase accumulator is behind the sample count
+
+  function automatic void ideal_check(input longint unsigned n);
+    real t, re, im, angle, ref_re, ref_im, got_re, got_im, turns;
+    t = real'(n) + real'(n) * real'(model_rate) / TWO_32;
+    tone_value(t, re, im);
+    turns  = real'($signed(model_freq)) * (t - model_lag) / TWO_32 + real'(model_phase) / 65536.0;
+    angle  = -TWO_PI * turns;
+    ref_re = FE_GAIN * (re * $cos(angle) - im * $sin(angle));
+    ref_im = FE_GAIN * (re * $sin(angle) + im * $cos(angle));
+    got_re = real'($signed(fe_i));
+    got_im = real'($signed(fe_q));
+    if (skip_left > 0) begin
+      skip_left--;
+    end else begin
+      sig_power += ref_re * ref_re + ref_im * ref_im;
+      err_power += (got_re - ref_re) ** 2 + (got_im - ref_im) ** 2;
+    end
+  endfunction
+
+  // EXACT MODEL
+  // Every input taken is derotated and scaled in real arithmetic with the words the model
+  // holds at that sample. Each output is the coefficients' interpolation of those samples
+  // around floor(t) at the delay nu, as the branches see it. An output may differ from it
+  // by the rounding of the rotator, the branches, Horner and the output.
+  localparam real EXACT_TOL = 1.25;  // output units
+  localparam real HEAD_REACH = 1800.0;
+
+  real coef[4][8];
+
+  function automatic integer branch_coef(input int p, input int m);
+    integer table_row[4][8];
+    table_row = '{
+        '{FE_H0_0, FE_H0_1, FE_H0_2, FE_H0_3, FE_H0_4, FE_H0_5, FE_H0_6, FE_H0_7},
+        '{FE_H1_0, FE_H1_1, FE_H1_2, FE_H1_3, FE_H1_4, FE_H1_5, FE_H1_6, FE_H1_7},
+        '{FE_H2_0, FE_H2_1, FE_H2_2, FE_H2_3, FE_H2_4, FE_H2_5, FE_H2_6, FE_H2_7},
+        '{FE_H3_0, FE_H3_1, FE_H3_2, FE_H3_3, FE_H3_4, FE_H3_5, FE_H3_6, FE_H3_7}
+    };
+    return table_row[p][m];
+  endfunction
+
+  real    derot_re        [$];
+  real    derot_im        [$];
+  bit     exact_on = 1'b0;
+  integer exact_errors;
+  integer exact_outputs;
+  real    exact_worst;
+  real    exact_peak;
+  integer exact_clips;
+
+  function automatic real abs_real(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  // an input sample taken with the model's words
+  function automatic void model_input(input real re, input real im);
+    real turns, angle;
+    turns = real'(model_acc) / TWO_32 + real'(model_phase) / 65536.0;
+    angle = -TWO_PI * turns;
+    derot_re.push_back(FE_GAIN * (re * $cos(angle) - im * $sin(angle)));
+    derot_im.push_back(FE_GAIN * (re * $sin(angle) + im * $cos(angle)));
+    model_acc = (model_acc + model_freq) & 64'hFFFF_FFFF;
+  endfunction
+
+  function automatic real derot_sample(input int k, input bit imag);
+    if (k < 0 || k >= derot_re.size()) return 0.0;
+    return imag ? derot_im[k] : derot_re[k];
+  endfunction
+
+  function automatic void exact_interp(input longint unsigned n, input longint rate, output real re,
+                                       output real im);
+    longint t_fixed;
+    longint k0;
+    longint unsigned frac;
+    real nu, even, odd;
+    t_fixed = longint'(n) * 64'sd4294967296 + longint'(n) * rate;
+    k0 = t_fixed >>> 32;
+    frac = t_fixed & 64'hFFFF_FFFF;
+    nu = (real'(frac >> 14) - 131072.0) / 262144.0;
+    re = 0.0;
+    im = 0.0;
+    for (int m = 0; m < 8; m++) begin
+      even = coef[0][m] + nu * nu * coef[2][m];
+      odd  = nu * coef[1][m] + nu * nu * nu * coef[3][m];
+      re += (even + odd) * derot_sample(
+          int'(k0) + 1 + m, 1'b0
+      ) + (even - odd) * derot_sample(
+          int'(k0) - m, 1'b0
+      );
+      im += (even + odd) * derot_sample(
+          int'(k0) + 1 + m, 1'b1
+      ) + (even - odd) * derot_sample(
+          int'(k0) - m, 1'b1
+      );
+    end
+  endfunction
+
+  function automatic void exact_check(input longint unsigned n);
+    real exp_re, exp_im, err;
+    exact_interp(n, model_rate, exp_re, exp_im);
+    if (abs_real(exp_re) > exact_peak) exact_peak = abs_real(exp_re);
+    if (abs_real(exp_im) > exact_peak) exact_peak = abs_real(exp_im);
+    err = abs_real(real'($signed(fe_i)) - exp_re);
+    if (abs_real(real'($signed(fe_q)) - exp_im) > err)
+      err = abs_real(real'($signed(fe_q)) - exp_im);
+    if (err > exact_worst) exact_worst = err;
+    if (err > EXACT_TOL) begin
+      if (exact_errors < 5) begin
+        $display("exact model: output %0d is (%0d, %0d), expected (%0.2f, %0.2f)", n,
+                 $signed(fe_i), $signed(fe_q), exp_re, exp_im);
+      end
+      exact_errors++;
+    end
+    if (fe_i == 12'h7FF || fe_i == 12'h800 || fe_q == 12'h7FF || fe_q == 12'h800) exact_clips++;
+    exact_outputs++;
+  endfunction
+
+  // OUTPUT CHECKS
   always @(posedge clk) begin
-    if (fe_valid && compare_on) begin
-      real t, re, im, angle, ref_re, ref_im, got_re, got_im, turns;
+    if (fe_valid && (compare_on || exact_on)) begin
       if (fe_index != out_count[31:0]) begin
         $error("fe_index %0d, expected %0d", fe_index, out_count);
         errors++;
       end
-      t = real'(out_count) + real'(out_count) * real'(model_rate) / TWO_32;
-      tone_value(t, re, im);
-      turns  = real'(model_phi) / TWO_32 + real'(model_phase) / 65536.0;
-      angle  = -TWO_PI * turns;
-      ref_re = FE_GAIN * (re * $cos(angle) - im * $sin(angle));
-      ref_im = FE_GAIN * (re * $sin(angle) + im * $cos(angle));
-      got_re = real'($signed(fe_i));
-      got_im = real'($signed(fe_q));
-      if (skip_left > 0) begin
-        skip_left--;
-      end else begin
-        sig_power += ref_re * ref_re + ref_im * ref_im;
-        err_power += (got_re - ref_re) ** 2 + (got_im - ref_im) ** 2;
-      end
+      if (compare_on) ideal_check(out_count);
+      if (exact_on) exact_check(out_count);
       out_count++;
-      model_phi = (model_phi + model_freq) & 64'hFFFF_FFFF;
     end
   end
 
   // STIMULUS
   longint unsigned in_count;
 
+  function automatic logic [11:0] to_sample(input real value);
+    return 12'($rtoi(value + ((value >= 0.0) ? 0.5 : -0.5)));
+  endfunction
+
+  task automatic send_sample(input logic [11:0] re, input logic [11:0] im);
+    in_i     <= re;
+    in_q     <= im;
+    in_valid <= 1'b1;
+    model_input(real'($signed(re)), real'($signed(im)));
+    @(posedge clk);
+    in_count++;
+  endtask
+
   task automatic send_burst(input integer length);
     real re, im;
     for (int s = 0; s < length; s++) begin
       tone_value(real'(in_count), re, im);
-      in_i     <= 12'($rtoi(re + ((re >= 0.0) ? 0.5 : -0.5)));
-      in_q     <= 12'($rtoi(im + ((im >= 0.0) ? 0.5 : -0.5)));
-      in_valid <= 1'b1;
-      @(posedge clk);
-      in_count++;
+      send_sample(to_sample(re), to_sample(im));
     end
     in_valid <= 1'b0;
+  endtask
+
+  task automatic stream(input integer samples);
+    for (int s = 0; s < samples; s++) begin
+      send_burst(1);
+      repeat ($urandom_range(7, 5)) @(posedge clk);
+    end
+  endtask
+
+  task automatic drain();
+    repeat (200) @(posedge clk);
   endtask
 
   // full-scale blocks of 64 samples, alternating sign, overshoot past full scale
@@ -140,12 +268,9 @@ module tb_fe;
 
   task automatic send_step(input integer length);
     for (int s = 0; s < length; s++) begin
-      in_i     <= ((in_count / 64) % 2 == 0) ? 12'h7FF : 12'h800;
-      in_q     <= ((in_count / 64) % 2 == 0) ? 12'h800 : 12'h7FF;
-      in_valid <= 1'b1;
-      @(posedge clk);
+      if ((in_count / 64) % 2 == 0) send_sample(12'h7FF, 12'h800);
+      else send_sample(12'h800, 12'h7FF);
       in_valid <= 1'b0;
-      in_count++;
       repeat ($urandom_range(7, 5)) @(posedge clk);
     end
   endtask
@@ -186,17 +311,8 @@ module tb_fe;
     end
   end
 
-  task automatic stream(input integer samples);
-    for (int s = 0; s < samples; s++) begin
-      send_burst(1);
-      repeat ($urandom_range(7, 5)) @(posedge clk);
-    end
-  endtask
-
-  task automatic drain();
-    repeat (200) @(posedge clk);
-  endtask
-
+  // The signal's carrier offset follows the frequency word of the segment, so the word
+  // centres its spectrum.
   task automatic start_segment(input longint rate, input logic [31:0] freq,
                                input logic [15:0] phase);
     rate_word  <= 24'(rate);
@@ -209,13 +325,18 @@ module tb_fe;
     in_count    = 0;
     out_count   = 0;
     model_rate  = rate;
-    model_phi   = 0;
+    model_acc   = 0;
     model_freq  = freq;
     model_phase = phase;
+    tone_offset = real'($signed(freq)) / TWO_32;
+    model_lag   = 0.0;
     sig_power   = 0.0;
     err_power   = 0.0;
     skip_left   = SKIP;
-    compare_on  = 1'b1;
+    derot_re.delete();
+    derot_im.delete();
+    compare_on = 1'b1;
+    exact_on   = 1'b1;
     @(posedge clk);
   endtask
 
@@ -232,106 +353,14 @@ module tb_fe;
 
   // HEADROOM
   // Full-scale corners in patterns that meet the interpolator's largest tap sum, at rates
-  // that sweep the delay and frequency words that turn through every phase. Each output is
-  // compared with the coefficients' interpolation in real arithmetic, rotated and scaled by
-  // the gain. No output may clip, and the largest expected component must come near full
-  // scale, or the patterns missed the worst case.
-  localparam real HEAD_TOL = 1.25;  // rounding and rotator error, output units
-  localparam real HEAD_REACH = 1800.0;
+  // that sweep the delay and frequency words that turn through every phase, against the
+  // exact model. No output may clip, and the largest expected component must come near
+  // full scale, or the patterns missed the worst case.
   localparam integer PAT_FLIP = 0;  // alternating signs, reversed every 16 samples
   localparam integer PAT_RANDOM = 1;  // a random corner in every sample
 
-  real coef[4][8];
-
-  function automatic integer branch_coef(input int p, input int m);
-    integer table_row[4][8];
-    table_row = '{
-        '{FE_H0_0, FE_H0_1, FE_H0_2, FE_H0_3, FE_H0_4, FE_H0_5, FE_H0_6, FE_H0_7},
-        '{FE_H1_0, FE_H1_1, FE_H1_2, FE_H1_3, FE_H1_4, FE_H1_5, FE_H1_6, FE_H1_7},
-        '{FE_H2_0, FE_H2_1, FE_H2_2, FE_H2_3, FE_H2_4, FE_H2_5, FE_H2_6, FE_H2_7},
-        '{FE_H3_0, FE_H3_1, FE_H3_2, FE_H3_3, FE_H3_4, FE_H3_5, FE_H3_6, FE_H3_7}
-    };
-    return table_row[p][m];
-  endfunction
-  real    head_in_re     [$];
-  real    head_in_im     [$];
-  bit     head_on = 1'b0;
-  integer head_errors;
-  integer head_clips;
-  integer head_outputs;
-  real    head_worst_err;
-  real    head_peak;
-
-  function automatic real head_sample(input int k, input bit imag);
-    if (k < 0 || k >= head_in_re.size()) return 0.0;
-    return imag ? head_in_im[k] : head_in_re[k];
-  endfunction
-
-  // output n of the segment: the window around floor(t) at delay nu, as the branches see it
-  function automatic void head_interp(input longint unsigned n, input longint rate, output real re,
-                                      output real im);
-    longint t_fixed;
-    longint k0;
-    longint unsigned frac;
-    real nu, even, odd;
-    t_fixed = longint'(n) * 64'sd4294967296 + longint'(n) * rate;
-    k0 = t_fixed >>> 32;
-    frac = t_fixed & 64'hFFFF_FFFF;
-    nu = (real'(frac >> 14) - 131072.0) / 262144.0;
-    re = 0.0;
-    im = 0.0;
-    for (int m = 0; m < 8; m++) begin
-      even = coef[0][m] + nu * nu * coef[2][m];
-      odd  = nu * coef[1][m] + nu * nu * nu * coef[3][m];
-      re += (even + odd) * head_sample(
-          int'(k0) + 1 + m, 1'b0
-      ) + (even - odd) * head_sample(
-          int'(k0) - m, 1'b0
-      );
-      im += (even + odd) * head_sample(
-          int'(k0) + 1 + m, 1'b1
-      ) + (even - odd) * head_sample(
-          int'(k0) - m, 1'b1
-      );
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (fe_valid && head_on) begin
-      real re, im, angle, turns, exp_re, exp_im, err;
-      head_interp(out_count, model_rate, re, im);
-      turns  = real'(model_phi) / TWO_32 + real'(model_phase) / 65536.0;
-      angle  = -TWO_PI * turns;
-      exp_re = FE_GAIN * (re * $cos(angle) - im * $sin(angle));
-      exp_im = FE_GAIN * (re * $sin(angle) + im * $cos(angle));
-      if (exp_re > head_peak) head_peak = exp_re;
-      if (-exp_re > head_peak) head_peak = -exp_re;
-      if (exp_im > head_peak) head_peak = exp_im;
-      if (-exp_im > head_peak) head_peak = -exp_im;
-      err = abs_real(real'($signed(fe_i)) - exp_re);
-      if (abs_real(real'($signed(fe_q)) - exp_im) > err)
-        err = abs_real(real'($signed(fe_q)) - exp_im);
-      if (err > head_worst_err) head_worst_err = err;
-      if (err > HEAD_TOL) begin
-        if (head_errors < 5) begin
-          $display("headroom: output %0d is (%0d, %0d), expected (%0.2f, %0.2f)", out_count,
-                   $signed(fe_i), $signed(fe_q), exp_re, exp_im);
-        end
-        head_errors++;
-      end
-      if (fe_i == 12'h7FF || fe_i == 12'h800 || fe_q == 12'h7FF || fe_q == 12'h800) head_clips++;
-      head_outputs++;
-      out_count++;
-      model_phi = (model_phi + model_freq) & 64'hFFFF_FFFF;
-    end
-  end
-
-  function automatic real abs_real(input real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
-
-  function automatic real corner(input int sign);
-    return (sign > 0) ? 2047.0 : -2048.0;
+  function automatic logic [11:0] corner(input int sign);
+    return (sign > 0) ? 12'h7FF : 12'h800;
   endfunction
 
   task automatic send_headroom(input int pattern, input integer length);
@@ -343,7 +372,6 @@ module tb_fe;
     corner_i   = 1;
     corner_q   = 1;
     for (int s = 0; s < length; s++) begin
-      real re, im;
       if (pattern == PAT_FLIP) begin
         if (s % 16 == 0) begin
           block_sign = -block_sign;
@@ -353,20 +381,12 @@ module tb_fe;
           end
         end
         sign = ((s % 2) == 0) ? block_sign : -block_sign;
-        re   = corner(sign * corner_i);
-        im   = corner(sign * corner_q);
+        send_sample(corner(sign * corner_i), corner(sign * corner_q));
       end else begin
-        re = corner(($urandom_range(0, 1) == 1) ? 1 : -1);
-        im = corner(($urandom_range(0, 1) == 1) ? 1 : -1);
+        send_sample(corner(($urandom_range(0, 1) == 1) ? 1 : -1), corner(
+                    ($urandom_range(0, 1) == 1) ? 1 : -1));
       end
-      head_in_re.push_back(re);
-      head_in_im.push_back(im);
-      in_i     <= 12'($rtoi(re));
-      in_q     <= 12'($rtoi(im));
-      in_valid <= 1'b1;
-      @(posedge clk);
       in_valid <= 1'b0;
-      in_count++;
       repeat ($urandom_range(7, 5)) @(posedge clk);
     end
   endtask
@@ -375,33 +395,31 @@ module tb_fe;
                                   input logic [15:0] phase, input int pattern);
     start_segment(rate, freq, phase);
     compare_on = 1'b0;
-    head_in_re.delete();
-    head_in_im.delete();
-    head_on = 1'b1;
     send_headroom(pattern, 1536);
     drain();
-    head_on = 1'b0;
   endtask
 
   // FIFO OVERFLOW
   // The samples that were not flagged must come out in order. With no offset the filter
   // is close to identity, so each output is compared with the accepted sample it stands on,
-  // times the gain.
+  // times the gain. A drop is flagged DROP_LATENCY cycles after its sample.
   localparam integer TOL_IDENTITY = 13;
-  integer        ovf_count;
-  integer        accepted;
-  integer        burst_out;
-  integer        order_errors;
-  bit            order_check = 1'b0;
-  reg            in_valid_d = 1'b0;
-  reg     [23:0] in_word_d;
-  reg     [23:0] kept               [$];
+  integer                    ovf_count;
+  integer                    accepted;
+  integer                    burst_out;
+  integer                    order_errors;
+  bit                        order_check = 1'b0;
+  reg     [DROP_LATENCY-1:0] in_valid_d = '0;
+  reg     [            23:0] in_word_d          [DROP_LATENCY];
+  reg     [            23:0] kept               [           $];
 
   always @(posedge clk) begin
     if (fe_ovf) ovf_count++;
-    if (order_check && in_valid_d && !fe_ovf) kept.push_back(in_word_d);
-    in_valid_d <= in_valid && !sw_rst;
-    in_word_d  <= {in_q, in_i};
+    if (order_check && in_valid_d[DROP_LATENCY-1] && !fe_ovf)
+      kept.push_back(in_word_d[DROP_LATENCY-1]);
+    in_valid_d   <= {in_valid_d[DROP_LATENCY-2:0], in_valid && !sw_rst};
+    in_word_d[0] <= {in_q, in_i};
+    for (int d = 1; d < DROP_LATENCY; d++) in_word_d[d] <= in_word_d[d-1];
     if (fe_valid) begin
       if (order_check) begin
         int di, dq;
@@ -427,7 +445,14 @@ module tb_fe;
           0.003 * real'($urandom_range(100)) / 100.0;
       tone_phase[k] = TWO_PI * real'($urandom_range(1000)) / 1000.0;
     end
-    compare_on = 1'b0;
+    tone_offset   = 0.0;
+    model_lag     = 0.0;
+    compare_on    = 1'b0;
+    exact_errors  = 0;
+    exact_outputs = 0;
+    exact_worst   = 0.0;
+    exact_peak    = 0.0;
+    exact_clips   = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -442,6 +467,13 @@ module tb_fe;
     stream(4000);
     drain();
     check_mer("rate -50 ppm");
+
+    // a carrier offset of 129 carriers at 8K takes the band edge to 0.44 cycles per sample,
+    // past the interpolator's passband, and the derotation brings it back inside
+    start_segment(214748, 32'h0408_0000, 16'h0800);
+    stream(4000);
+    drain();
+    check_mer("offset of 129 carriers at 8K, +50 ppm");
 
     // a fast transmitter clock far beyond 50 ppm gives an extra output every 1000 samples
     start_segment(-4294967, 32'h0000_0000, 16'h0000);
@@ -459,23 +491,26 @@ module tb_fe;
     drain();
     check_mer("derotation 0.1 cycles per sample");
 
-    // while tracking, a word moves only at the update strobe
+    // While tracking, a word moves only at the update strobe, and from the next input
+    // sample on. The exact model takes the new words from that sample.
     start_segment(0, 32'h0100_0000, 16'h0000);
+    compare_on = 1'b0;
     tracking <= 1'b1;
     stream(1000);
     freq_word  <= 32'h0500_0000;
     phase_word <= 16'h2000;
     stream(1000);
     drain();
-    model_freq  = 32'h0500_0000;
-    model_phase = 16'h2000;
     fe_update <= 1'b1;
     @(posedge clk);
     fe_update <= 1'b0;
+    model_freq  = 32'h0500_0000;
+    model_phase = 16'h2000;
     stream(1000);
     drain();
     tracking <= 1'b0;
-    check_mer("words held until the update strobe");
+    $display("words held until the update strobe: %0d outputs, worst error %0.3f, %0d off",
+             out_count, exact_worst, exact_errors);
 
     // full-scale steps
     start_segment(214748, 32'h0, 16'h0);
@@ -493,11 +528,7 @@ module tb_fe;
     end
 
     // every rotation of full-scale corners, at rates that sweep the delay
-    head_errors    = 0;
-    head_clips     = 0;
-    head_outputs   = 0;
-    head_worst_err = 0.0;
-    head_peak      = 0.0;
+    exact_peak = 0.0;
     headroom_segment(8388607, 32'h0123_4567, 16'h0000, PAT_FLIP);
     headroom_segment(-8388608, 32'hFEDC_BA99, 16'h2000, PAT_FLIP);
     headroom_segment(4194304, 32'h0A00_0000, 16'h6000, PAT_FLIP);
@@ -506,37 +537,51 @@ module tb_fe;
     headroom_segment(214748, 32'h0050_0000, 16'h1000, PAT_FLIP);
     headroom_segment(-214748, 32'h7000_0001, 16'h5000, PAT_RANDOM);
     headroom_segment(8000000, 32'hC000_0000, 16'h9000, PAT_RANDOM);
-    $display(
-        "headroom: %0d outputs, largest expected component %0.1f, worst error %0.3f, %0d clipped, %0d off",
-        head_outputs, head_peak, head_worst_err, head_clips, head_errors);
-    if (head_errors != 0 || head_clips != 0) begin
-      $error("headroom: %0d outputs off the model, %0d clipped", head_errors, head_clips);
-      errors++;
-    end
-    if (head_peak < HEAD_REACH || head_outputs < 10000) begin
-      $error("headroom: the patterns reached only %0.1f in %0d outputs", head_peak, head_outputs);
+    $display("headroom: largest expected component %0.1f", exact_peak);
+    if (exact_peak < HEAD_REACH) begin
+      $error("headroom: the patterns reached only %0.1f", exact_peak);
       errors++;
     end
 
-    // power-on reset in mid-stream, with a sample in the first cycle after it
+    // Power-on reset in mid-stream, with a sample in the first cycle after it. That sample
+    // still sees the words' reset values, which are loaded in the same cycle.
     start_segment(214748, 32'h0200_0000, 16'h0100);
     stream(500);
+    exact_on = 1'b0;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    in_count  = 0;
-    out_count = 0;
-    model_phi = 0;
-    sig_power = 0.0;
-    err_power = 0.0;
-    skip_left = SKIP;
-    stream(1500);
+    in_count    = 0;
+    out_count   = 0;
+    model_acc   = 0;
+    model_freq  = 32'h0;
+    model_phase = 16'h0;
+    model_lag   = 1.0;
+    sig_power   = 0.0;
+    err_power   = 0.0;
+    skip_left   = SKIP;
+    derot_re.delete();
+    derot_im.delete();
+    exact_on = 1'b1;
+    stream(1);
+    model_freq  = 32'h0200_0000;
+    model_phase = 16'h0100;
+    stream(1499);
     drain();
     check_mer("after a reset in mid-stream");
+
+    $display("exact model: %0d outputs, worst error %0.3f (tolerance %0.2f), %0d off, %0d clipped",
+             exact_outputs, exact_worst, EXACT_TOL, exact_errors, exact_clips);
+    if (exact_errors != 0 || exact_clips != 0 || exact_outputs < 30000) begin
+      $error("exact model: %0d of %0d outputs off, %0d clipped", exact_errors, exact_outputs,
+             exact_clips);
+      errors++;
+    end
 
     // input bursts overflow the FIFO; every drop is flagged and the rest go through in order
     start_segment(0, 32'h0, 16'h0);
     compare_on   = 1'b0;
+    exact_on     = 1'b0;
     ovf_count    = 0;
     burst_out    = 0;
     order_errors = 0;
