@@ -230,7 +230,7 @@ and ``p`` is the phase word (``* 2^-16`` turns). Output sample ``n`` is the
 derotated input interpolated at time ``n * (1 + rate * 2^-32)``, where
 ``rate`` is the signed 24-bit rate word. A positive frequency word removes a
 positive carrier offset. A positive rate word is a receiver clock faster than
-the transmitter's. The first sample after a reset is turned with the words'
+the transmitter's. The first sample after ``rst_n`` is turned with the words'
 reset values (0), because the words are loaded in the same cycle.
 
 The frequency word counts cycles per input sample, at the down-converter's
@@ -262,19 +262,20 @@ the preamble correlator and capture, the guard correlator, the FFT and
 everything after it work at 5/16 of the input's scale.
 
 While tracking, the words change only at ``sync_fe_update``, which sync gives
-at the first sample of a guard interval. The new frequency and phase words
-turn the input samples taken after the cycle of the pulse, and the new rate
-word times the outputs started after it. The interpolator reaches 8 input
-samples ahead of an output, and the samples waiting in the derotator and the
-FIFO add about 4 more at the nominal input rate. Counted from the output
-sample ``s`` at which sync gives the pulse, outputs ``s + 4`` to ``s + 18``
-therefore hold samples turned with both words, and every output from about
-``s + 19`` on holds only new ones. With the derotator after the resampler the
-change took effect at ``s + 2``, so the update point moves about 17 samples
-later and is spread over 15 samples. A window that starts less than 19
-samples after the guard start, ``G - A - B < 19`` (FFT window), sees the first
-samples of the change. That is the case at 1K with ``G`` of 8 or 16 and at 2K
-with ``G`` of 16 without a backoff, and wherever SYNC.BACKOFF leaves less.
+two cycles after the first sample of a guard interval reaches it. The new
+frequency and phase words turn the input samples taken after the cycle of the
+pulse, and the new rate word times the outputs started after it. Counted from
+the output sample ``s`` at which sync gives the pulse, the first input sample
+turned with the new words is the one that output ``s + 12`` is centred on, at
+one input sample per 6 or 7 cycles. The interpolator spans 8 input samples on
+either side, so outputs ``s + 4`` to ``s + 19`` hold samples turned with both
+words, with the weight of the new ones rising through ``s + 12``. With the
+derotator after the resampler the words took effect at output ``s + 3`` or
+``s + 4``, so the update point moves 8 or 9 samples later. A window that
+starts less than 20 samples after the guard start, ``G - A - B < 20`` (FFT
+window), takes its first samples through the change. That is the case at 1K
+with ``G`` of 8 or 16 and at 2K with ``G`` of 16 without a backoff, and
+wherever SYNC.BACKOFF leaves less.
 
 Every acquisition estimate is added to the current word (the preamble's coarse
 fractional offset and its integer offset, the guard correlator's fractional
