@@ -559,3 +559,20 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        input with the offsets removed, as in DR-38.
      - ``top_e2e_8k_ext``, ``top_ext_8k`` (largest CSI deviation 0.19 of the
        bound, both pass)
+   * - DR-40
+     - 8K random draw, seed 6, carrier offset of +129 carriers. fe resampled
+       before it derotated, so the offset moved the upper band edge to 0.432
+       cycles per sample, past the resampler's passband of 0.425, and 91 CSI
+       values at carriers 6,700 to 6,816 fell below the CSI bound by up to
+       1.43 times it (seed 8 the same with 4 values). No cell was wrong.
+     - minor
+     - fe scales each input sample by 5/16 in shifts and adds and derotates
+       it before it enters the FIFO and the resampler's delay line, so the
+       resampler always sees the centred spectrum. The samples keep 5
+       fraction bits up to the interpolator and are rounded to 12 bits once,
+       at the output. The frequency word now counts per input sample, and
+       the specification states what that means for the estimates and how
+       far the update point moves.
+     - ``unit_fe`` (tones around an offset of 129 carriers at 8K with
+       +50 ppm, and every output against the coefficients' interpolation of
+       the derotated input); ``top_random_small_s6``, ``top_random_small_s8``
