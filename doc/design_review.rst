@@ -338,7 +338,11 @@ known issues.
      - ``unit_sync`` (``backoff_write``, 8K, 0 to 48, and
        ``backoff_write_down``, 96 to 8, each written in mid-window in TRACK:
        every window lands on the timing less its own offset and carries that
-       offset, passes)
+       offset, passes); ``top_backoff_write_8k`` and ``_2k`` (twelve taps,
+       loops on, written in mid-window in TRACK from 32 up to the largest
+       that keeps the profile in the guard and then down to 0: the first
+       output cell steps by the change of ``W`` at the next window alone, no
+       wrong cell, passes)
    * - DR-26
      - 8K, 20 continual pilots about 340 carriers apart and a residual of one
        carrier. No two pilots are within N/32 carriers, every metric is 0, the
@@ -429,7 +433,10 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        arithmetic, within 2 LSB, W random or at 0, 32, 48, 16 and 8,192 from
        symbol to symbol at 1K, 8K with K0 = 688 and 32K, passes);
        ``top_random_small_s9`` (8K, Dx 24, W = 32, core MER 33.65 dB
-       against the reference receiver's 34.39 dB, passes)
+       against the reference receiver's 34.39 dB, passes);
+       ``top_backoff_write_8k`` (K0 = 687, W from 64 to 207 and then to 32
+       in TRACK: FREQ_WORD within 0.00014 carrier and PHASE_WORD within
+       0.00008 turn across each write, no wrong cell, passes)
    * - DR-32
      - 1K, twelve taps, 57 continual pilots, W = 36. The search reads pilots
        in list order, so a turn stepped per carrier read in order would give

@@ -829,9 +829,10 @@ and checks them against NumPy.
 Review cases after the full-size runs
 -------------------------------------
 
-These tests are in ``dv/top/tests_cases.svh`` and make each failing case of
-the review of the changes after the full-size runs at the ports. The 1K to 8K
-runs are in ``make test`` and the 16K and 32K runs in ``make test-long``.
+These tests are in ``dv/top/tests_cases.svh`` and ``dv/top/tests_backoff.svh``
+and make each failing case of the review of the changes after the full-size
+runs at the ports. The 1K to 8K runs are in ``make test`` and the 16K and
+32K runs in ``make test-long``.
 Where a case needs a signal that legal frames do not give, the test adds it
 to the channel's input: a burst is a preamble built with a random S2 (at
 least 100 bits from every S2 loaded, so that it decodes weak) added onto the
@@ -916,6 +917,36 @@ preambles and the bursts sent.
        the rule's estimate is 0 (checked). At 32K the span is three frames,
        and the rule's estimate is nonzero from about 26 ppm, so the 32K runs
        start from the estimate's residual instead (DR-24)
+   * - ``top_backoff_write_8k``, ``top_backoff_write_2k``
+     - 8K with GI 1/32 and 2K with GI 1/8, the twelve-tap channel, twelve
+       symbols a frame, the loops on with the recommended gains and warm
+       frame, and FDI.INDEPENDENT set, so that each symbol's first output
+       cell follows the end of its own window. Three frames after the loops
+       have settled, firmware writes SYNC.BACKOFF in the middle of the window
+       of a frame's sixth symbol, up from 32 to ``G - A - 49`` (175 at 8K,
+       199 at 2K), the largest that keeps the profile inside the guard, and
+       four frames later down to 0. The turned cells do not depend on the
+       window while the delay spread fits in ``G - A - B``, so the reference
+       receiver keeps its own window. The checks:
+
+       - every cell and CSI value against the reference receiver, and the
+         lock held;
+       - the symbols from the window being filled at each write to the next
+         write (or the end), and the whole run after settling, within 0.5 dB
+         of the reference receiver together, as in ``top_mer_loops_8k_*``;
+       - FREQ_WORD and RATE_WORD, from the write until the pairs of four
+         windows with the new offset have updated them, within 0.0085
+         carrier and 8.5 ppm of their value at the write, three standard
+         deviations of the difference of two readings each at the tracking
+         accuracy (0.002 carrier and 2 ppm RMS);
+       - PHASE_WORD, which has no accuracy figure, within twice its largest
+         excursion over as long a span in the settled frames before the
+         writes (a relative check);
+       - the first output cell of the four symbols around each write, in
+         input samples after each one's last useful sample, steps by the
+         change of ``W`` between the window being filled at the write and the
+         next one, and by less than a quarter of it elsewhere (DR-25,
+         DR-31)
    * - ``top_case_dr13_32k``
      - 32K, GI 1/16, twelve symbols a frame at +20 ppm with the loops on and
        MER_CTRL's loss count at 8 pairs: after the settling point a 0.86

@@ -492,6 +492,8 @@ module tb;
 
 `include "tests_cases.svh"
 
+`include "tests_backoff.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -591,6 +593,8 @@ module tb;
           "case_guard_frac_p50": t_case_guard_frac(500);
           "case_guard_frac_m50": t_case_guard_frac(-500);
           "case_dr17_busy": t_case_dr17_busy();
+          "backoff_write_8k": t_backoff_write(13);
+          "backoff_write_2k": t_backoff_write(11);
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
