@@ -528,4 +528,8 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - From 16K on, a distance with a preamble decode between its two
        plateaus starts a new run and gives no vote.
      - ``top_case_dr24_32k_p45`` (``make test-long``) adopts the
-       guard of 256, locks and tracks with no wrong cell; no unit case yet
+       guard of 256, locks and tracks with no wrong cell;
+       ``top_case_dr24_16k_m50`` adopts the guard of 128 at the second
+       preamble after the anchor and holds the lock from a clock estimate of
+       0 (it fails on one cell and two CSI values of its early output frames,
+       listed as a known failure); no unit case yet

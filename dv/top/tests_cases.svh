@@ -315,8 +315,8 @@ task automatic t_case_dr24(int lg, int ppm_tenths);
   env.mer_margin = -1.0;
   env.min_cells = full_frame_cells(c);
   env.tx.add_idle(env.rng.range(300, 1500));
-  // at 32K six frames more than the loop tests, since acquisition there takes up to nine frames
-  add_frames(c, loop_frames(c) + ((lg == 15) ? 6 : 0));
+  // frames beyond the loop tests' six for acquisition, which takes up to eight at 16K and nine at 32K
+  add_frames(c, loop_frames(c) + ((lg == 15) ? 6 : 3));
   env.tx.add_frame(c, -1, 1);
   run_plan();
   full_check_model();
