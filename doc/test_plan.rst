@@ -922,15 +922,15 @@ preambles and the bursts sent.
        frames. A frame is 101,120 samples, so the span is below 2^18 only
        when the lock comes within two frames of the anchor, and the lock
        follows the count, which is adopted at the preamble after the guard.
-       In the 16K and 32K runs of these cases (seed 1) the guard was adopted
-       at the second preamble after the anchor, so the span at lock is three
-       frames (303,360 samples at 32K), and the 8-sample floor on the drift
-       leaves the estimate at 0 only below 26.4 ppm. A SYNC.LOCK_COUNT of 2
-       does not change this: at +45 ppm the lock came at the second symbol
-       peak after the third preamble from the anchor, and the estimate was
-       39.6 ppm. No register sets the estimate. The 32K pull-in from 0 is
-       covered by ``unit_trk`` (warm pairs at 32K with 1.49 samples of drift
-       a symbol)
+       In the 16K runs of these cases (seed 1) the guard was adopted at the
+       second preamble after the anchor, and the span at lock was three
+       frames or more. At 32K three frames are 303,360 samples, where the
+       8-sample floor on the drift leaves the estimate at 0 only below
+       26.4 ppm. A SYNC.LOCK_COUNT of 2 does not shorten the span: at 32K and
+       +45 ppm the lock came at the second symbol peak after the third
+       preamble from the anchor, and the estimate was 39.6 ppm. No register
+       sets the estimate. The 32K pull-in from 0 is covered by ``unit_trk``
+       (warm pairs at 32K with 1.49 samples of drift a symbol)
    * - ``top_backoff_write_8k``, ``top_backoff_write_2k``
      - 8K with GI 1/32 and 2K with GI 1/8, the twelve-tap channel, twelve
        symbols a frame, the loops on with the recommended gains and warm
