@@ -338,7 +338,11 @@ known issues.
      - ``unit_sync`` (``backoff_write``, 8K, 0 to 48, and
        ``backoff_write_down``, 96 to 8, each written in mid-window in TRACK:
        every window lands on the timing less its own offset and carries that
-       offset, passes)
+       offset, passes); ``top_backoff_write_8k`` and ``_2k`` (twelve taps,
+       loops on, written in mid-window in TRACK from 32 up to the largest
+       that keeps the profile in the guard and then down to 0: the first
+       output cell steps by the change of ``W`` at the next window alone, no
+       wrong cell, passes)
    * - DR-26
      - 8K, 20 continual pilots about 340 carriers apart and a residual of one
        carrier. No two pilots are within N/32 carriers, every metric is 0, the
@@ -429,7 +433,10 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        arithmetic, within 2 LSB, W random or at 0, 32, 48, 16 and 8,192 from
        symbol to symbol at 1K, 8K with K0 = 688 and 32K, passes);
        ``top_random_small_s9`` (8K, Dx 24, W = 32, core MER 33.65 dB
-       against the reference receiver's 34.39 dB, passes)
+       against the reference receiver's 34.39 dB, passes);
+       ``top_backoff_write_8k`` (K0 = 687, W from 64 to 207 and then to 32
+       in TRACK: FREQ_WORD within 0.00014 carrier and PHASE_WORD within
+       0.00008 turn across each write, no wrong cell, passes)
    * - DR-32
      - 1K, twelve taps, 57 continual pilots, W = 36. The search reads pilots
        in list order, so a turn stepped per carrier read in order would give
@@ -521,7 +528,11 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - From 16K on, a distance with a preamble decode between its two
        plateaus starts a new run and gives no vote.
      - ``top_case_dr24_32k_p45`` (``make test-long``) adopts the
-       guard of 256, locks and tracks with no wrong cell; no unit case yet
+       guard of 256, locks and tracks with no wrong cell;
+       ``top_case_dr24_16k_m50`` adopts the guard of 128 at the second
+       preamble after the anchor and holds the lock from a clock estimate of
+       0 (it fails on one cell and two CSI values of its early output frames,
+       listed as a known failure); no unit case yet
    * - DR-38
      - 2K with the loops on at +50 ppm and on the carrier ramp, seed 1
        (``top_loop_ppm_p50_2k``, ``top_loop_ramp_2k``). The P2 symbol of
