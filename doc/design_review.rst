@@ -508,8 +508,12 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - major
      - The register that the mutated line writes is left out of the equal
        start. M34 also runs as a plain miter that must differ. M08, M21, M23
-       and M28 are open again, their proofs undecided within 25 minutes.
-     - ``make mutants-equiv`` (the plain M34 row is expected to differ)
+       and M28 were then undecided within 25 minutes. They are proved with
+       lemmas that the copies differ only in the mutated register and only
+       until its first write, each asserted in every cycle and assumed for
+       the cycles before it.
+     - ``make mutants-equiv`` (the plain M34 row and M22 under the M28 lemmas
+       are expected to differ)
    * - DR-37
      - 32K, GI 1/128, three symbols a frame, twelve taps, 45 ppm (the top-level
        DR-24 case). The plateaus inside the frames are weak and some are

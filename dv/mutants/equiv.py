@@ -86,12 +86,18 @@ endmodule
 
 
 def stub_of(work, incdirs, paths, module, name):
-    """A module with the ports of another and nothing inside, so that its outputs are free."""
+    """A module with the header of another and nothing inside, so that its outputs are free."""
     out = work / f"{module}.json"
     yosys(f"{slang_read(incdirs, [ROOT / p for p in paths], module)}; write_json {out}", work / f"{module}.log")
     ports = json.loads(out.read_text())["modules"][module]["ports"]
-    decl = [f"    {p['direction']} wire [{len(p['bits']) - 1}:0] {n}" for n, p in ports.items()]
-    return f"module {name} (\n" + ",\n".join(decl) + "\n);\nendmodule\n", ports
+    # The header keeps the parameters, so that every instance keeps its own port widths. An
+    # output declared reg would be a variable that nothing writes, so it becomes a wire.
+    source = next((ROOT / p).read_text() for p in paths if re.search(rf"^\s*module\s+{module}\b",
+                                                                   (ROOT / p).read_text(), re.M))
+    start = re.search(rf"^\s*module\s+{module}\b", source, re.M)
+    header = source[start.start():source.index(");", start.end()) + 2]
+    header = re.sub(r"\boutput\s+reg\b", "output wire", header)
+    return re.sub(rf"\bmodule\s+{module}\b", f"module {name}", header, count=1) + "\nendmodule\n", ports
 
 
 def mutate(text, row):
@@ -161,7 +167,7 @@ def write_miter(work, module, ports, regs, started, mems, environment, cut_ports
     lines += [f"    input wire [{inputs[-1][1] - 1}:0] {inputs[-1][0]}", ");", ""]
     lines += ["  // both copies start in reset", "  reg init = 1'b1;",
               "  always @(posedge clk) init <= 1'b0;", "  wire rst_n_env = rst_n && !init;"]
-    text = ""
+    text, lemmas = "", []
     for name in environment:
         if name.startswith("cut=") and ":" in name:
             path, cut_module = name[4:].split(":")
@@ -202,6 +208,17 @@ def write_miter(work, module, ports, regs, started, mems, environment, cut_ports
         snippet = (HERE / "equiv" / f"{name}.svh").read_text().rstrip()
         text += snippet
         lines += ["", snippet]
+        # A lemma is asserted in every cycle and assumed only for the cycles before, so the
+        # first cycle in which it fails is never cut from a trace. The induction then takes
+        # it as a constraint on the state that it starts from.
+        for lemma in re.findall(r"^\s*wire\s+(lemma_\w+)\s*=", snippet, re.M):
+            lemmas.append(lemma)
+            lines += [f"  reg {lemma}_held = 1'b1;",
+                      f"  always @(posedge clk) {lemma}_held <= init || {lemma};",
+                      "  always @* begin",
+                      f"    if (!init) assert ({lemma});",
+                      f"    assume ({lemma}_held);",
+                      "  end"]
     driven = {n: (f"{n}_env" if n == "rst_n" or f"{n}_env" in text else n) for n, _ in inputs}
     lines.append("")
     for inst in ("gold", "gate"):
@@ -232,6 +249,7 @@ def write_miter(work, module, ports, regs, started, mems, environment, cut_ports
             lines.append(f"    assert (gold_{n} == gate_{n});")
     lines += ["  end", "", "endmodule", ""]
     (work / "miter.sv").write_text("\n".join(lines))
+    return lemmas
 
 
 def prove(row, job, work, timeout):
@@ -250,6 +268,8 @@ def prove(row, job, work, timeout):
     for name in job["assume"]:
         if name.startswith("cut=") and ":" in name:
             module = name.split(":")[1]
+            if module in stubs:
+                continue
             source = next(f for f in files if re.search(rf"^\s*module\s+{module}\b", (ROOT / f).read_text(), re.M))
             for suffix in ("", "_gate"):
                 text, cut_ports[module] = stub_of(work, incdirs, files, module, module + suffix)
@@ -288,14 +308,18 @@ def prove(row, job, work, timeout):
     target = re.match(r"\s*(\w+)\s*(\[[^]]*\])?\s*<?=", row["new"])
     mutated = {r for r in regs if target and any(a.split(".")[-1] == target.group(1) for a in aliases[r])}
     started = [r for r in regs if r not in mutated]
-    write_miter(work, job["module"], ports, regs, started, mems, job["assume"], cut_ports)
+    lemmas = write_miter(work, job["module"], ports, regs, started, mems, job["assume"], cut_ports)
     aig = work / "miter.aig"
     read = slang_read(incdirs, gold_files + gate_files + [work / "miter.sv"], "miter")
     (work / "miter.ys").write_text(MODEL_SCRIPT.format(read=read, aig=aig))
     yosys(f"script {work / 'miter.ys'}", work / "model.log")
     # dprove merges the registers that it proves equal by induction, then proves the rest
     try:
-        proc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; fold; strash; print_stats; dprove -T {timeout}"],
+        # with a lemma, signal correspondence first merges under the constraints, so that
+        # the lemma's implication is known in the induction step
+        merge = "strash; scorr -c; " if lemmas else ""
+        proc = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; {merge}fold; strash; print_stats; "
+                               f"dprove -T {timeout}"],
                               capture_output=True, text=True, timeout=timeout)
         out = proc.stdout + proc.stderr
     except subprocess.TimeoutExpired as error:
@@ -316,7 +340,7 @@ def main():
     parser.add_argument("--jobs-file", default=str(HERE / "equiv.list"))
     parser.add_argument("--build", default="build/mutants-equiv")
     parser.add_argument("--timeout", type=int, default=2400, help="seconds per proof")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("only", nargs="*")
     args = parser.parse_args()
     table = load_table(pathlib.Path(args.table))
