@@ -325,9 +325,11 @@ def prove(row, job, work, timeout):
     except subprocess.TimeoutExpired as error:
         out = (error.stdout or b"").decode() + "\nwall-clock time-out\n"
     (work / "prove.log").write_text(out)
-    if "Networks are equivalent" in out:
+    # a miter that signal correspondence leaves with no register is proved by a combinational check
+    combinational = re.search(r"no latches\. Running CEC\.\s*(\w+)", out)
+    if "Networks are equivalent" in out or (combinational and combinational.group(1) == "UNSATISFIABLE"):
         status = "proved equivalent"
-    elif "networks are not equivalent" in out.lower():
+    elif "networks are not equivalent" in out.lower() or (combinational and combinational.group(1) == "SATISFIABLE"):
         status = "not equivalent"
     else:
         status = "undecided"
