@@ -522,3 +522,22 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        plateaus starts a new run and gives no vote.
      - ``top_case_dr24_32k_p45`` (``make test-long``) adopts the
        guard of 256, locks and tracks with no wrong cell; no unit case yet
+   * - DR-38
+     - 32K, GI 1/128, long-echo profile, no clock offset, loops on, seed 2.
+       The preamble detector's peak sits 9 samples after the first path in
+       the anchor frame and 1 sample after it in the frame before lock (the
+       starts of six frames are 9, 1, 0, 6, 1 and 9 samples late). The drift
+       of -9 samples over two frames passes the 8-sample floor, and RATE_WORD
+       enters TRACK at -11.30 ppm where the channel has none.
+     - major
+     - The floor of the clock estimate's drift rises to 12 samples, and the
+       specification states the spread of the starts on the long echo. We
+       kept the preamble starts rather than the guard correlator's symbol
+       peaks that the plan names, because at 32K on this profile those peaks
+       scatter by up to about 20 samples about the symbol start (33,009 to
+       33,044 samples apart where 33,024 is nominal), so an estimate from them
+       would be off more often than one from the starts.
+     - ``unit_sync`` (``clock_echo_zero``: the first two starts 9 samples
+       late at 0 ppm, estimate 0; fails with the 8-sample floor);
+       ``top_mer_loops_32k_long_s2`` (``make test-long``: RATE_WORD 0 at
+       TRACK, the run still fails on its lock time, see the known failures)

@@ -1171,21 +1171,24 @@ The estimate is 0 when any of these holds:
 
 - no anchor is held when STATE.LOCK rises, or ``S`` is below 2^18 samples,
 - ``K`` is 0 or more than 255, or ``|D|`` is 2^16 or more,
-- ``|D|`` is below 8 samples, the drift that the jitter of two preamble
-  starts on the twelve-tap channel can make with no clock offset,
+- ``|D|`` is below 12 samples, more than the drift that two preamble
+  starts can make with no clock offset on the twelve-tap and long-echo
+  profiles (below),
 - ``floor(|D| * 2^32 / S)`` is 2^19 or more (about 122 ppm).
 
 sync gives the estimate within 100 cycles of STATE.LOCK, and no window is
-filled before it. The preamble starts are whole samples, and on a static
-channel they jitter by about a sample on flat and long-echo channels and by
-up to 4 samples on the twelve-tap channel, so two starts can make a drift
-of up to 8 samples with no clock offset. A nonzero estimate is therefore off
-by up to 8 samples over ``S``, which at the 2^18-sample floor is about
-30 ppm, and it is nonzero only for a clock offset of more than about
-``8 / S``. With frames of a few symbols the span at lock is three or four
-frames, so a nonzero estimate comes only at 32K, and at 16K with long
-frames, for an offset of roughly 20 ppm or more, and the estimate is 0 at 8K
-and below. A lower span floor would let the twelve-tap jitter alone read as
+filled before it. The preamble starts are whole samples. On a static channel
+they jitter by about a sample on a flat channel and by up to 4 samples on
+the twelve-tap channel. On the long-echo profile the detector's peak can
+also sit on a later part of the echo, up to 9 samples after the first path,
+in some frames and not in others (32K, GI 1/128, seed 2: starts 9, 1, 0, 6,
+1 and 9 samples late), so two starts can make a drift of 9 samples with no
+clock offset. A nonzero estimate is therefore off by up to about 9 samples
+over ``S``, which at the 2^18-sample floor is about 35 ppm, and it is
+nonzero only for a clock offset of more than about ``12 / S``. With frames
+of a few symbols the span at lock is two to four frames, so a nonzero
+estimate comes only at 32K, and at 16K with long frames, for an offset of
+roughly 15 to 20 ppm or more, and the estimate is 0 at 8K and below. A lower span floor would let the twelve-tap jitter alone read as
 28 ppm at 8K on a channel with no clock offset. Where the estimate is 0 the
 rate loop starts from the whole clock offset and pulls in on the pairs of the
 warm symbols (Symbols before the output). The loops settle in about 8 to 10

@@ -61,7 +61,9 @@ Unit tests
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections
        in tracking (decoded weak or finding the banks busy) that end nothing,
-       rate estimates, a rate of 0 from jittered peaks, the warm mark on
+       rate estimates, a rate of 0 from jittered peaks and from preamble
+       starts 9 samples late in the first two frames with no clock offset
+       (``clock_echo_zero``), the warm mark on
        the windows in TRACK before the first output frame, whole warm frames
        (TRACK[23:20]) at 1K with a missing and a busy preamble among them and
        at 4K ended by a timing miss, and the first preamble in tracking as an
@@ -771,10 +773,11 @@ strongly, as it does at the SNR of these tests:
 
 For every pair of possible anchor and end, the monitor applies the rule with
 the span moved by every error up to the stated one either way, 2 samples on
-the flat and long-echo channels and 8 on the twelve-tap channel. The error
-moves the span and the drift together, so a drift that crosses the 8-sample
+the flat channel, 8 on the twelve-tap channel and 10 on the long-echo
+profile, where one start can sit 9 samples late on the echo. The error
+moves the span and the drift together, so a drift that crosses the 12-sample
 floor inside that range gives 0 on one side and every estimate from the floor
-(8 samples over ``S``) to the end of the range on the other. Where every
+(12 samples over ``S``) to the end of the range on the other. Where every
 outcome is 0 (the span is surely below 2^18 samples) RATE_WORD must not
 change. Where none is, it must lie within the outcomes of one pair, which is
 the stated sample error over ``S``. Where the polls leave both open, for

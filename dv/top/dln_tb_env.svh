@@ -828,8 +828,10 @@ endclass
 
 // ACQUISITION RATE RULE
 localparam real RATE_SPAN_MIN = 262144.0;  // samples
-localparam real RATE_JITTER = 2.0;  // samples of span, flat and long echo
+localparam real RATE_JITTER = 2.0;  // samples of span, flat channel
+localparam real RATE_JITTER_LONG = 10.0;  // one start up to 9 samples late on the echo, the other on the first path
 localparam real RATE_JITTER_TWELVE = 8.0;  // two starts of up to 4 samples each
+localparam real RATE_DRIFT_MIN = 12.0;  // smallest drift of a nonzero estimate
 localparam int DECODE_END_MIN = 1566;  // parts C and A
 // Detection is armed about 3,072 samples after a reset or a change of PRE_LEN, and a preamble already
 // under way then may be missed.
@@ -1046,7 +1048,7 @@ class dln_monitor;
     span = (tx.frame_start[f1] - tx.frame_start[f0]) * clock / (1.0 + word) + jitter;
     frames = $floor((span + $floor(frame_len / 2.0)) / frame_len);
     drift = span - frames * frame_len;
-    if (span < RATE_SPAN_MIN || frames == 0.0 || frames > 255.0 || rabs(drift) >= 65536.0 || rabs(drift) < 8.0) return 0;
+    if (span < RATE_SPAN_MIN || frames == 0.0 || frames > 255.0 || rabs(drift) >= 65536.0 || rabs(drift) < RATE_DRIFT_MIN) return 0;
     value = $floor(rabs(drift) * 4294967296.0 / span);
     if (value >= 524288.0) return 0;
     return (drift < 0.0) ? -int'(value) : int'(value);
@@ -1054,8 +1056,8 @@ class dln_monitor;
 
   // Outcomes of the rule for frames f0 and f1 over every span error from -jitter to +jitter. The error moves
   // the span and the drift together, and the estimate is monotonic in it wherever it is nonzero, so each sign's
-  // range is bounded by the ends of the error range and by the errors at which the drift crosses the 8-sample
-  // floor; a fine sweep adds the span floor, the drift and estimate ceilings and a change of K.
+  // range is bounded by the ends of the error range and by the errors at which the drift crosses the floor of
+  // RATE_DRIFT_MIN samples; a fine sweep adds the span floor, the drift and estimate ceilings and a change of K.
   function void rule_range(int f0, int f1, real jitter, output bit may_zero, output int pos_lo, output int pos_hi,
                            output int neg_lo, output int neg_hi);
     real clock = 1.0 + base.ppm_tenths * 1e-7;
@@ -1070,9 +1072,9 @@ class dln_monitor;
     neg_lo = 0;
     neg_hi = -(1 << 30);
     for (int i = 0; i <= 64; i++) errors.push_back(-jitter + 2.0 * jitter * i / 64.0);
-    // just past the floor, so that rounding leaves the drift at 8 samples
-    if (rabs(8.0 - drift) < jitter) errors.push_back(8.0 - drift + 1e-7);
-    if (rabs(-8.0 - drift) < jitter) errors.push_back(-8.0 - drift - 1e-7);
+    // just past the floor, so that rounding leaves the drift at the floor
+    if (rabs(RATE_DRIFT_MIN - drift) < jitter) errors.push_back(RATE_DRIFT_MIN - drift + 1e-7);
+    if (rabs(-RATE_DRIFT_MIN - drift) < jitter) errors.push_back(-RATE_DRIFT_MIN - drift - 1e-7);
     foreach (errors[i]) begin
       int v = rule_estimate(f0, f1, errors[i]);
       if (v == 0) may_zero = 1;
@@ -1102,7 +1104,8 @@ class dln_monitor;
   // nonzero from either span.
   function void rate_outcomes(output bit may_zero, output int lo[$], output int hi[$]);
     int first0 = -1, last0 = -1, first1 = -1, last1 = -1, adopted = -1;
-    real jitter = (base.channel == CH_TWELVE) ? RATE_JITTER_TWELVE : RATE_JITTER;
+    real jitter = (base.channel == CH_TWELVE) ? RATE_JITTER_TWELVE :
+        (base.channel == CH_LONG_ECHO) ? RATE_JITTER_LONG : RATE_JITTER;
     may_zero = 0;
     lo.delete();
     hi.delete();

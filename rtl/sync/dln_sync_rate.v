@@ -32,10 +32,11 @@ module dln_sync_rate (
   // more than the rate loop's accuracy, so both are given as 0.
   localparam integer LIMIT_LOG2 = 19;
   localparam integer SPAN_MIN_LOG2 = 18;
-  // Two preamble starts that each jitter by up to 4 samples on a dispersive
-  // channel make a drift of up to 8 samples with no clock offset at all, so a
-  // smaller drift is given as 0 rather than as an error the loops must undo.
-  localparam [MAG_W-1:0] DRIFT_MIN = 16'd8;
+  // On the long-echo profile the preamble peak can sit up to 9 samples late on
+  // a later part of the echo in one frame and on the first path in another,
+  // so a drift below 12 samples is given as 0 rather than as an error that
+  // the loops must undo.
+  localparam [MAG_W-1:0] DRIFT_MIN = 16'd12;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_LENGTH = 3'd1;

@@ -3,7 +3,7 @@ module tb_sync;
 
   localparam int FFT_MAX_LOG2 = 15;
   localparam int PRE_LEN = 2048;
-  localparam int WATCHDOG_CYCLES = 40_000_000;
+  localparam int WATCHDOG_CYCLES = 60_000_000;
 
   // acquisition register words used by sync
   localparam int A_NP2 = 11;
@@ -23,6 +23,7 @@ module tb_sync;
   localparam int PRE_LAT = 40;  // preamble peak after the preamble's end
   localparam int SIG_LAT = 300;  // decode after the peak
   localparam int GI_LAT = 12;  // symbol peak after the symbol's end
+  localparam longint RATE_DRIFT_MIN = 12;  // smallest drift of a nonzero clock estimate
   localparam longint RATE_SPAN_MIN = 262144;  // shortest span of preamble starts for a clock estimate
 
   typedef enum {
@@ -74,6 +75,7 @@ module tb_sync;
     int      far_false_frame;   // a detection this many samples ahead of this frame's
     int      far_false_lead;    // preamble takes the capture and decodes weak
     bit      far_false_silent;  // its decode never comes
+    bit      rate_expect_zero;  // no clock offset: the estimate must be 0
   } scenario_t;
 
   // CLOCK, RESET, DUT
@@ -1099,13 +1101,18 @@ module tb_sync;
       check(jump_seen, $sformatf("%s: the arrival jump never showed in a window", sc.name));
     check(rate_got == rate_rule(), $sformatf("%s: rate %0d, the rule gives %0d from starts %0d and %0d",
           sc.name, rate_got, rate_rule(), lock_anchor, lock_latest));
-    if (lock_anchor >= 0 && lock_latest - lock_anchor >= RATE_SPAN_MIN && sc.pre_error_frames == 0) begin
+    // a drift within a sample of the floor may round either way
+    if (lock_anchor >= 0 && lock_latest - lock_anchor >= RATE_SPAN_MIN && sc.pre_error_frames == 0 &&
+        rate_abs(sc.ppm) * 1.0e-6 * real'(lock_latest - lock_anchor) >= real'(RATE_DRIFT_MIN + 1)) begin
       // exact starts are rounded to the sample, so the two ends are off by a sample at most
       rate_expected = sc.ppm * 1.0e-6 * 4294967296.0;
       check(rate_abs(real'(rate_got) - rate_expected) <= 4294967296.0 / real'(lock_latest - lock_anchor) + 1.0,
             $sformatf("%s: rate %0d, the clock is %0.0f, span %0d samples", sc.name, rate_got,
             rate_expected, lock_latest - lock_anchor));
     end
+    if (sc.rate_expect_zero)
+      check(rate_got == 0, $sformatf("%s: rate %0d with no clock offset, starts %0d and %0d", sc.name, rate_got,
+            lock_anchor, lock_latest));
     if (sc.ending == END_NONE) begin
       check(!lost_seen, $sformatf("%s: tracking ended without a cause", sc.name));
     end else begin
@@ -1137,7 +1144,7 @@ module tb_sync;
     frames = (span + frame / 2) / frame;
     drift  = span - frames * frame;
     mag    = (drift < 0) ? -drift : drift;
-    if (frames == 0 || frames > 255 || mag >= 65536 || mag < 8) return 0;
+    if (frames == 0 || frames > 255 || mag >= 65536 || mag < RATE_DRIFT_MIN) return 0;
     word = (mag << 32) / span;
     if (word >= (longint'(1) << 19)) return 0;
     return int'((drift < 0) ? -word : word);
@@ -1188,6 +1195,7 @@ module tb_sync;
     s.far_false_frame  = -1;
     s.far_false_lead   = 0;
     s.far_false_silent = 0;
+    s.rate_expect_zero = 0;
     return s;
   endfunction
 
@@ -1324,10 +1332,24 @@ module tb_sync;
     s            = base("clock_slow");
     s.ppm        = -38.0;
     s.nsym       = 40;
-    s.lock_count = 60;
+    s.lock_count = 100;
     s.sync_tol   = 12;
     s.frames     = 9;
     s.search     = 0;
+    run_scenario(s);
+
+    // the long echo: the first two preambles are found 9 samples late on a
+    // later part of the echo and the others on the first path, with no clock
+    // offset, over a span of more than 2^18 samples
+    s                  = base("clock_echo_zero");
+    s.nsym             = 40;
+    s.lock_count       = 150;
+    s.sync_tol         = 12;
+    s.gi_jitter        = 1;
+    s.frames           = 10;
+    s.pre_error        = 9;
+    s.pre_error_frames = 2;
+    s.rate_expect_zero = 1;
     run_scenario(s);
 
     // the decode lands after the first window of each frame; a weak decode,
