@@ -541,3 +541,26 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        late at 0 ppm, estimate 0; fails with the 8-sample floor);
        ``top_mer_loops_32k_long_s2`` (``make test-long``: RATE_WORD 0 at
        TRACK, the run still fails on its lock time, see the known failures)
+   * - DR-39
+     - 32K on the long-echo profile at the front end's level, no clock
+       offset. With a guard of 2,432 samples (``top_guard_32k_long``) the
+       core adopts the guard and the count but never locks, and on the
+       twelve-tap profile with 1,024 samples (``top_guard_32k_twelve``) the
+       same. With GI 1/128, seed 2 (``top_mer_loops_32k_long_s2``) lock takes
+       9 frames, and no symbol is left after the loops' settling point. The
+       symbol peak was the first sample at the region's largest magnitude,
+       and the top is flat to within a unit for tens of samples, so the
+       peaks scatter by up to 44 samples (33,009 to 33,044 samples apart where
+       33,024 is nominal at GI 1/128). With a window of 1,024 samples the data
+       also pulls the top below the threshold for four samples and splits the
+       region, and the early part, 300 to 560 samples ahead, goes to sync as
+       the symbol, which makes the grid jump away and back.
+     - major
+     - The peak is placed half way between the first and the last sample at
+       the largest magnitude, and a region ends only after
+       ``max(4, floor(W / 32))`` samples below the threshold. The
+       specification states both.
+     - ``unit_gi`` (``long_echo_broad_32k``: the peaks after the adoption
+       spread over 44 samples before and 30 after, where 32 are allowed);
+       ``top_guard_32k_long``, ``top_guard_32k_twelve``,
+       ``top_mer_loops_32k_long_s2`` (``make test-long``)

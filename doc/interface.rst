@@ -353,7 +353,16 @@ guard itself is found at 50 ppm.
 
 From the adoption on, the window is the adopted guard, and each symbol gives
 one peak at the window's exact alignment. A region of the correlator starts
-where the normalised correlation passes 0.61. A window of 2,048 samples or
+where the normalised correlation passes 0.61. A region of a window of ``W``
+samples ends after ``max(4, floor(W / 32))`` consecutive samples below its
+threshold, because the data can pull the broad top of a long window below the
+threshold for a few samples and split it into an early region and the real
+top. For a window of 32 samples or more the symbol peak is placed half way
+between the first and the last sample of the region that reach its largest
+magnitude. At the front end's level the top of a long window is flat to
+within one unit of the scaled magnitude for tens of samples, and the first of
+those samples alone moves with the data (at 32K on the long-echo profile by up
+to about 20 samples with a guard of 256 samples and 44 with one of 2,432). A window of 2,048 samples or
 more gives a single broad peak, and before the rate word is loaded the clock
 offset and a long echo can hold its top below 0.61 (near 0.59 at 32K, guard
 8,192, 30 ppm on the long-echo profile). For such a window a region therefore

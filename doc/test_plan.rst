@@ -56,7 +56,9 @@ Unit tests
        the 32K guard of 256 samples with the clock 50 ppm slow and fast, on
        a flat channel and on the long echo (DR-34), with the fraction plus
        the clock term against the true offset and the centroid against a
-       NumPy sum over the same samples
+       NumPy sum over the same samples, and the long echo with a guard of
+       2,432 samples at the front end's level, whose symbol peaks must lie
+       within 16 samples of the middle of their range (DR-39)
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections

@@ -73,18 +73,18 @@ def write(path, text):
 
 def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, snr_db, script,
               init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY, count_periods=False,
-              ppm=0.0, channel=()):
+              ppm=0.0, channel=(), level=RMS, spread=0):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
     assert (fractions[tx_entry] * size) % 4096 == 0
 
-    pieces = [RMS / np.sqrt(2) * (rng.standard_normal(LEAD_IN) + 1j * rng.standard_normal(LEAD_IN))]
+    pieces = [level / np.sqrt(2) * (rng.standard_normal(LEAD_IN) + 1j * rng.standard_normal(LEAD_IN))]
     pre_starts = []
     useful_starts = []
     position = LEAD_IN
     for _ in range(frames):
         pre_starts.append(position)
-        preamble = RMS / np.sqrt(2) * (rng.standard_normal(PREAMBLE) + 1j * rng.standard_normal(PREAMBLE))
+        preamble = level / np.sqrt(2) * (rng.standard_normal(PREAMBLE) + 1j * rng.standard_normal(PREAMBLE))
         pieces.append(preamble)
         position += PREAMBLE
         for _ in range(symbols):
@@ -93,7 +93,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
             position += size + guard
     pre_starts.append(position)
     tail = 2 * PREAMBLE + decode_delay
-    pieces.append(RMS / np.sqrt(2) * (rng.standard_normal(tail) + 1j * rng.standard_normal(tail)))
+    pieces.append(level / np.sqrt(2) * (rng.standard_normal(tail) + 1j * rng.standard_normal(tail)))
     signal = np.concatenate(pieces)
 
     # static echoes, (delay in samples, complex amplitude)
@@ -193,7 +193,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     eps_word = int(round(epsilon * 2 ** (32 - log2_n))) & 0xFFFFFFFF
     config = [init_word] + gi_words + [len(signal), len(events), len(useful_starts), INDEX_BASE, eps_word,
                                        log2_n, guard, estimate & 0xFFFFFFFF, centroid & 0xFFFFFFFF,
-                                       max([delay for delay, _ in channel], default=0)]
+                                       max([delay for delay, _ in channel], default=0), spread]
     write(folder / "config.hex", HEADER + "".join(f"{w:08x}\n" for w in config))
     write(folder / "samples.hex",
         "".join(f"{((q & 0xFFF) << 12) | (i & 0xFFF):06x}\n" for i, q in zip(i_part, q_part)))
@@ -330,6 +330,20 @@ def main():
             ("decode", 4, True, True, None),
             ("decode", 5, True, True, None),
         ], init_entry=2, count_periods=True, ppm=clock_ppm, channel=long_echo)
+
+    # the long echo with the guard of 19/256 (2,432 samples) at the level the
+    # front end delivers (an input of 350 RMS times its gain of 5/16) and no
+    # clock offset: the top of each peak is flat to within a unit of the
+    # scaled magnitude for tens of samples, and every symbol peak after the
+    # adoption must lie within 16 samples of the middle of their range, twice
+    # the SYNC tolerance of 8 that firmware uses, inside which the distance
+    # detector halves its corrections and keeps the lock run
+    make_case(rng, "long_echo_broad_32k", 15, t2_list, 3, 4, 4, -0.08, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+    ], init_entry=0, count_periods=True, channel=long_echo, rms=110.0, level=110.0, spread=16)
 
 
 if __name__ == "__main__":

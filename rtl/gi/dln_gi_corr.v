@@ -25,7 +25,7 @@ module dln_gi_corr #(
 
     // PEAKS
     output wire        corr_peak,
-    output wire [31:0] corr_peak_index,  // sample of the maximum
+    output wire [31:0] corr_peak_index,  // middle of the samples at the maximum
     output wire [31:0] corr_mid_index,   // middle of the region above threshold
     output wire [17:0] corr_peak_level,  // largest magnitude of the region
     output wire [17:0] corr_peak_re,     // correlation at the largest coherent sample
@@ -69,7 +69,8 @@ module dln_gi_corr #(
   localparam integer AVG_W = HALF_W + 18;
   localparam integer LEVEL_W = HALF_W + 2;
   localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd3;
-  localparam [2:0] BELOW_LAST = 3'd3;  // four samples below close a region
+  localparam integer BELOW_W = 9;
+  localparam [BELOW_W-1:0] BELOW_LAST = 9'd3;  // four samples below close a short region
   localparam [14:0] LONG_WINDOW = 15'd32;
   localparam [14:0] BROAD_WINDOW = 15'd2048;
   localparam integer CNT_W = 18;
@@ -723,8 +724,9 @@ module dln_gi_corr #(
   reg [31:0] peak_rise_q;
   reg [31:0] peak_last_q;
   reg [31:0] peak_max_index_q;
+  reg [31:0] peak_max_last_q;  // last sample at the largest magnitude
   reg [MAG_W-1:0] peak_max_q;
-  reg [2:0] peak_below_q;
+  reg [BELOW_W-1:0] peak_below_q;
   reg peak_coherent_q;
   reg peak_armed_q;  // a warm sample below the threshold has been seen
   reg peak_out_q;
@@ -749,12 +751,26 @@ module dln_gi_corr #(
   wire [LEVEL_W-1:0] accept_level = {2'b00, avg_half} - {5'b00000, avg_half[HALF_W-1:3]} -
       {6'b000000, avg_half[HALF_W-1:4]} + LEVEL_FLOOR;
   wire window_long = (corr_window >= LONG_WINDOW);
+  // The data can pull the top of a long window's peak below the threshold for
+  // a few samples, which would split it into an early region reported as the
+  // symbol and the real top, so a region closes only after W / 32 samples
+  // below the threshold, and at least four.
+  wire [14:0] window_gap = corr_window >> 5;
+  wire [BELOW_W-1:0] below_last = (window_gap > {6'd0, BELOW_LAST}) ?
+      window_gap[BELOW_W-1:0] - 9'd1 : BELOW_LAST;
   wire peak_strong = (peak_coherent_q || window_long) && ({3'b000, peak_max_q} > accept_level);
   // the sample index wraps, so the middle is taken from the region length
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] peak_mid = peak_rise_q + {1'b0, peak_span[31:1]};
+  // The top of a correlation over hundreds of samples is flat to within a unit
+  // of the scaled magnitude for tens of samples at the front end's level, so
+  // the first sample at the maximum would follow the data. The peak is placed
+  // half way between the first and the last sample that reach it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] peak_max_spread = peak_max_last_q - peak_max_index_q;  // halved
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -762,8 +778,9 @@ module dln_gi_corr #(
       peak_rise_q      <= 32'd0;
       peak_last_q      <= 32'd0;
       peak_max_index_q <= 32'd0;
+      peak_max_last_q  <= 32'd0;
       peak_max_q       <= {MAG_W{1'b0}};
-      peak_below_q     <= 3'd0;
+      peak_below_q     <= {BELOW_W{1'b0}};
       peak_coherent_q  <= 1'b0;
       peak_armed_q     <= 1'b0;
       peak_out_q       <= 1'b0;
@@ -793,8 +810,9 @@ module dln_gi_corr #(
             peak_rise_q      <= out_index;
             peak_last_q      <= out_index;
             peak_max_index_q <= out_index;
+            peak_max_last_q  <= out_index;
             peak_max_q       <= out_mag;
-            peak_below_q     <= 3'd0;
+            peak_below_q     <= {BELOW_W{1'b0}};
             peak_coherent_q  <= norm_coherent;
             peak_re_q        <= out_re;
             peak_im_q        <= out_im;
@@ -803,9 +821,13 @@ module dln_gi_corr #(
             peak_coherent_im_q  <= out_im;
           end
         end else begin
+          if (out_mag == peak_max_q) begin
+            peak_max_last_q <= out_index;
+          end
           if (out_mag > peak_max_q) begin
             peak_max_q       <= out_mag;
             peak_max_index_q <= out_index;
+            peak_max_last_q  <= out_index;
             peak_re_q        <= out_re;
             peak_im_q        <= out_im;
           end
@@ -818,15 +840,15 @@ module dln_gi_corr #(
             peak_coherent_im_q  <= out_im;
           end
           if (norm_above) begin
-            peak_below_q <= 3'd0;
+            peak_below_q <= {BELOW_W{1'b0}};
             peak_last_q  <= out_index;
           end else begin
             peak_below_q <= peak_below_q + 1'b1;
           end
-          if (!norm_above && (peak_below_q >= BELOW_LAST)) begin
+          if (!norm_above && (peak_below_q >= below_last)) begin
             peak_above_q     <= 1'b0;
             peak_out_q       <= peak_strong;
-            peak_out_index_q <= peak_max_index_q;
+            peak_out_index_q <= peak_max_index_q + {1'b0, peak_max_spread[31:1]};
             peak_out_mid_q   <= peak_mid;
             peak_out_level_q <= peak_max_q;
             peak_out_re_q    <= peak_coherent_q ? peak_coherent_re_q : peak_re_q;

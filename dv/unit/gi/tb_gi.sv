@@ -4,13 +4,13 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 12;
-  localparam integer MAX_SAMPLES = 450000;
+  localparam integer CASES = 13;
+  localparam integer MAX_SAMPLES = 850000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
   localparam integer CHECK_DELAY = 150;  // samples from an event to its state check
   localparam integer PEAK_TOLERANCE = 4;  // samples, plus a sixteenth of the guard
-  localparam integer WATCHDOG = 30000000;
+  localparam integer WATCHDOG = 40000000;
   localparam integer TRACK_END_WAIT = 100;  // cycles for the estimate at the start of tracking
 
   localparam integer KIND_DECODE = 0;
@@ -30,7 +30,8 @@ module tb_gi;
       "clock_slow_50ppm_32k",
       "clock_fast_50ppm_32k",
       "long_echo_slow_50ppm_32k",
-      "long_echo_fast_50ppm_32k"
+      "long_echo_fast_50ppm_32k",
+      "long_echo_broad_32k"
   };
 
   // CLOCK AND RESET
@@ -166,7 +167,7 @@ module tb_gi;
   end
 
   // CASE DATA
-  logic [31:0] config_words[0:14];
+  logic [31:0] config_words[0:15];
   logic [23:0] samples[0:MAX_SAMPLES-1];
   logic [31:0] event_words[0:8*MAX_EVENTS-1];
   logic [31:0] starts[0:MAX_STARTS-1];
@@ -185,6 +186,10 @@ module tb_gi;
   integer frac_tolerance;
   integer peak_tolerance = PEAK_TOLERANCE;
   integer peak_error_max = 0;
+  // signed distance of each peak from its symbol start, for the cases that bound their spread
+  integer peak_low = 0;
+  integer peak_high = 0;
+  bit peak_any = 0;
   integer tracking_quiet = 0;
   integer peaks_seen = 0;
   integer tone_peaks = 0;
@@ -209,9 +214,13 @@ module tb_gi;
       for (int s = 0; s < start_count; s++) begin
         integer distance;
         distance = $signed(gi_peak_index - starts[s]);
-        if (distance < 0) distance = -distance;
-        if (distance < best) best = distance;
+        if ((distance < 0 ? -distance : distance) < (best < 0 ? -best : best)) best = distance;
       end
+      if (config_words[15] != 0) $display("symbol peak %0d samples from its start", best);
+      if (!peak_any || best < peak_low) peak_low = best;
+      if (!peak_any || best > peak_high) peak_high = best;
+      peak_any = 1;
+      if (best < 0) best = -best;
       peaks_checked++;
       if (best > peak_error_max) peak_error_max = best;
       if (best > peak_tolerance) begin
@@ -317,6 +326,7 @@ module tb_gi;
     // a peak may sit anywhere within the spread of the echoes
     peak_tolerance = PEAK_TOLERANCE + (config_words[11] >> 4) + config_words[14];
     peak_error_max = 0;
+    peak_any = 0;
     $readmemh({case_dir, name, "/samples.hex"}, samples, 0, sample_count - 1);
     $readmemh({case_dir, name, "/events.hex"}, event_words, 0, 8 * event_count - 1);
     $readmemh({case_dir, name, "/starts.hex"}, starts, 0, start_count - 1);
@@ -399,8 +409,13 @@ module tb_gi;
              frac_count - frac_before, frac_expected);
       errors++;
     end
-    $display("%s: %0d samples, %0d guard adoptions, largest peak error %0d samples (tolerance %0d)",
-             name, sample_count, guard_adoptions, peak_error_max, peak_tolerance);
+    $display("%s: %0d samples, %0d guard adoptions, largest peak error %0d samples (tolerance %0d), peaks from %0d to %0d samples off",
+             name, sample_count, guard_adoptions, peak_error_max, peak_tolerance, peak_low, peak_high);
+    if (config_words[15] != 0 && peak_high - peak_low > 2 * int'(config_words[15])) begin
+      $error("%s: symbol peaks spread over %0d samples, from %0d to %0d, where %0d are allowed", name,
+             peak_high - peak_low, peak_low, peak_high, 2 * config_words[15]);
+      errors++;
+    end
   endtask
 
   // RESETS IN MID-STREAM
