@@ -540,7 +540,7 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``unit_sync`` (``clock_echo_zero``: the first two starts 9 samples
        late at 0 ppm, estimate 0; fails with the 8-sample floor);
        ``top_mer_loops_32k_long_s2`` (``make test-long``: RATE_WORD 0 at
-       TRACK, the run still fails on its lock time, see the known failures)
+       TRACK, and with DR-39 the run passes)
    * - DR-39
      - 32K on the long-echo profile at the front end's level, no clock
        offset. With a guard of 2,432 samples (``top_guard_32k_long``) the
