@@ -563,4 +563,5 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``unit_gi`` (``long_echo_broad_32k``: the peaks after the adoption
        spread over 44 samples before and 30 after, where 32 are allowed);
        ``top_guard_32k_long``, ``top_guard_32k_twelve``,
-       ``top_mer_loops_32k_long_s2`` (``make test-long``)
+       ``top_mer_loops_32k_long_s2``, ``top_case_dr24_16k_m50``
+       (``make test-long``, each locks and passes)
