@@ -591,3 +591,47 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``unit_fe`` (tones around an offset of 129 carriers at 8K with
        +50 ppm, and every output against the coefficients' interpolation of
        the derotated input); ``top_random_small_s6``, ``top_random_small_s8``
+       guard of 256, locks and tracks with no wrong cell; no unit case yet
+   * - DR-41
+     - 32K, GI 1/128, long-echo profile, no clock offset, loops on, seed 2.
+       The preamble detector's peak sits 9 samples after the first path in
+       the anchor frame and 1 sample after it in the frame before lock (the
+       starts of six frames are 9, 1, 0, 6, 1 and 9 samples late). The drift
+       of -9 samples over two frames passes the 8-sample floor, and RATE_WORD
+       enters TRACK at -11.30 ppm where the channel has none.
+     - major
+     - The floor of the clock estimate's drift rises to 12 samples, and the
+       specification states the spread of the starts on the long echo. We
+       kept the preamble starts rather than the guard correlator's symbol
+       peaks that the plan names, because at 32K on this profile those peaks
+       scatter by up to about 20 samples about the symbol start (33,009 to
+       33,044 samples apart where 33,024 is nominal), so an estimate from them
+       would be off more often than one from the starts.
+     - ``unit_sync`` (``clock_echo_zero``: the first two starts 9 samples
+       late at 0 ppm, estimate 0; fails with the 8-sample floor);
+       ``top_mer_loops_32k_long_s2`` (``make test-long``: RATE_WORD 0 at
+       TRACK, and with DR-42 the run passes)
+   * - DR-42
+     - 32K on the long-echo profile at the front end's level, no clock
+       offset. With a guard of 2,432 samples (``top_guard_32k_long``) the
+       core adopts the guard and the count but never locks, and on the
+       twelve-tap profile with 1,024 samples (``top_guard_32k_twelve``) the
+       same. With GI 1/128, seed 2 (``top_mer_loops_32k_long_s2``) lock takes
+       9 frames, and no symbol is left after the loops' settling point. The
+       symbol peak was the first sample at the region's largest magnitude,
+       and the top is flat to within a unit for tens of samples, so the
+       peaks scatter by up to 44 samples (33,009 to 33,044 samples apart where
+       33,024 is nominal at GI 1/128). With a window of 1,024 samples the data
+       also pulls the top below the threshold for four samples and splits the
+       region, and the early part, 300 to 560 samples ahead, goes to sync as
+       the symbol, which makes the grid jump away and back.
+     - major
+     - The peak is placed half way between the first and the last sample at
+       the largest magnitude, and a region ends only after
+       ``max(4, floor(W / 32))`` samples below the threshold. The
+       specification states both.
+     - ``unit_gi`` (``long_echo_broad_32k``: the peaks after the adoption
+       spread over 44 samples before and 30 after, where 32 are allowed);
+       ``top_guard_32k_long``, ``top_guard_32k_twelve``,
+       ``top_mer_loops_32k_long_s2``, ``top_case_dr24_16k_m50``
+       (``make test-long``, each locks and passes)
