@@ -538,6 +538,14 @@ class dln_cfg;
     return -1;
   endfunction
 
+  // start of the FFT window ahead of the symbol timing, A + B limited to G (FFT window)
+  function int window_offset();
+    int advance = g / 4;
+    if (n / 256 < advance) advance = n / 256;
+    if (advance > 32) advance = 32;
+    return (advance + backoff > g) ? g : advance + backoff;
+  endfunction
+
   // carrier count with every data-symbol phase equal: C = 2 mod lcm of the Dx*Dy products
   static function int carriers_for(int lg, int modulus, bit ext = 0);
     int nominal = (lg == 10) ? 853 : (lg == 11) ? 1705 : (853 << (lg - 10)) - 3;
@@ -1110,6 +1118,10 @@ class dln_rx;
   real grid0_re[], grid0_im[], grid_var[];
   bit usable[];  // per pilot phase
   real ls_err_max;  // largest pilot LS error against the true channel, relative
+  // Cells turned back by the window's own offset as the core turns them (FFT window), with the window placed
+  // that offset ahead of the first useful sample. Without it the window starts the backoff alone ahead and
+  // the estimate carries that slope.
+  bit turn;
 
   // one frame's symbols in order; stream is the reference input (no offsets)
   function void run_symbol(dln_sym sym, ref real st_re[], ref real st_im[], input real gain,
@@ -1124,7 +1136,9 @@ class dln_rx;
     int unsigned prbs;
     real ref_v, fr, chr, chi, den;
     real t_mid = sym.start_tx + cfg.n / 2;
-    int first = sym.start_tx - cfg.backoff;
+    int lead = turn ? cfg.window_offset() : cfg.backoff;
+    int first = sym.start_tx - lead;
+    int slope_lead = turn ? 0 : lead;
     real slope;
     bit anc[];
     real er[], ei[];
@@ -1138,8 +1152,7 @@ class dln_rx;
 
     wr = new[cfg.n];
     wi = new[cfg.n];
-    // The window starts SYNC's backoff into the guard, where the core places it with exact timing, so both
-    // see the same phase slope across the band.
+    // window from lead samples ahead of the first useful sample
     for (int m = 0; m < cfg.n; m++) begin
       if (first + m >= 0 && first + m < st_re.size()) begin
         wr[m] = st_re[first+m];
@@ -1147,6 +1160,13 @@ class dln_rx;
       end
     end
     dln_fft::fft_bins(wr, wi, yr, yi);
+    if (turn)
+      for (k = 0; k < cfg.c; k++) begin
+        real angle = 2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * lead / cfg.n;
+        real bin_re = yr[cfg.k0+k];
+        yr[cfg.k0+k] = bin_re * $cos(angle) - yi[cfg.k0+k] * $sin(angle);
+        yi[cfg.k0+k] = bin_re * $sin(angle) + yi[cfg.k0+k] * $cos(angle);
+      end
 
     // least squares on the pilots of this symbol
     lsr = new[cfg.c];
@@ -1157,7 +1177,7 @@ class dln_rx;
     var_ls = new[cfg.c];
     for (k = 0; k < cfg.c; k++) begin
       ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
-      slope = -2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * cfg.backoff / cfg.n;
+      slope = -2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * slope_lead / cfg.n;
       tr[k] = gain * (chr * $cos(slope) - chi * $sin(slope));
       ti[k] = gain * (chr * $sin(slope) + chi * $cos(slope));
     end
