@@ -436,6 +436,153 @@ loops-off runs stay as they are. ``make test-long`` runs the same at 32K
 whole number of symbols) with the loops on, frames of 12 symbols and the
 same MER comparison after the settling point.
 
+Readout turn
+~~~~~~~~~~~~
+
+The core turns every cell back by its window's offset ``W = A + B`` (FFT
+window in the specification), so its channel estimate sees the channel
+against the symbol timing. The ``top_turn_*`` runs (``dv/top/tests_turn.svh``,
+``+TEST=turn``) check this at 8K and 32K with ``G`` = 256 (GI 1/32 and
+1/128), no carrier or clock offset, and the loops on at the recommended TRK
+value with the recommended warm frames. The plan is that of the MER runs with
+the loops on (frames of 12 symbols, six frames for acquisition, the 60
+settling pairs and three more frames). The runs cover six factors of two
+values each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Factor
+     - Values
+     - Plusarg
+   * - Scattered-pilot spacing
+     - Dx = 24, 12
+     - ``+DX``
+   * - Pilot period
+     - Dy = 2, 4
+     - ``+DY``
+   * - Frequency interpolation
+     - linear, cubic
+     - ``+CHEST`` bit 0
+   * - Time filter
+     - hold, first order with CHEST.SHIFT 2
+     - ``+CHEST`` bit 1
+   * - SYNC.BACKOFF
+     - 0, and 224 (``G - A``, the largest that still moves the window, so
+       ``W = G``)
+     - ``+BACKOFF``, ``+BACKOFF_MAX``
+   * - Channel
+     - flat, long echo
+     - ``+CHANNEL``
+
+Dx = 24 with Dy = 4 is beyond the build limit ``Dx * Dy`` of 64, so that
+pair is left out, and a full factorial would take 48 runs per size. We run a
+covering set instead. At 8K six runs hold every pair of values of any two
+factors at least once (pairwise, apart from the illegal pair). At 32K four
+runs hold every value of each factor (and 48 of the 59 legal pairs). One more
+8K run writes BACKOFF as 65,535, the largest the field holds, which must give
+the same window as 224 because ``A + B`` is limited to ``G``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Dx, Dy
+     - Interpolation, filter
+     - Backoff
+     - Channel
+     - List
+   * - ``top_turn_8k_dx24_dy2_linear_hold_b224_flat``
+     - 24, 2
+     - linear, hold
+     - 224
+     - flat
+     - ``make test``
+   * - ``top_turn_8k_dx24_dy2_linear_filter_b224_long``
+     - 24, 2
+     - linear, filter
+     - 224
+     - long echo
+     - ``make test``
+   * - ``top_turn_8k_dx24_dy2_cubic_hold_b0_long``
+     - 24, 2
+     - cubic, hold
+     - 0
+     - long echo
+     - ``make test``
+   * - ``top_turn_8k_dx12_dy2_cubic_filter_b0_flat``
+     - 12, 2
+     - cubic, filter
+     - 0
+     - flat
+     - ``make test``
+   * - ``top_turn_8k_dx12_dy4_linear_hold_b0_flat``
+     - 12, 4
+     - linear, hold
+     - 0
+     - flat
+     - ``make test``
+   * - ``top_turn_8k_dx12_dy4_cubic_filter_b224_long``
+     - 12, 4
+     - cubic, filter
+     - 224
+     - long echo
+     - ``make test``
+   * - ``top_turn_8k_dx24_dy2_linear_hold_b65535_flat``
+     - 24, 2
+     - linear, hold
+     - 65,535
+     - flat
+     - ``make test-long``
+   * - ``top_turn_32k_dx24_dy2_linear_hold_b224_long``
+     - 24, 2
+     - linear, hold
+     - 224
+     - long echo
+     - ``make test-long``
+   * - ``top_turn_32k_dx12_dy4_cubic_filter_b0_flat``
+     - 12, 4
+     - cubic, filter
+     - 0
+     - flat
+     - ``make test-long``
+   * - ``top_turn_32k_dx24_dy2_cubic_filter_b224_flat``
+     - 24, 2
+     - cubic, filter
+     - 224
+     - flat
+     - ``make test-long``
+   * - ``top_turn_32k_dx12_dy4_linear_hold_b0_long``
+     - 12, 4
+     - linear, hold
+     - 0
+     - long echo
+     - ``make test-long``
+
+In these runs the reference receiver places its window ``W`` ahead of the
+first useful sample and turns each bin ``b`` back by
+``2 pi (b - N/2) W / N``, as the specification has the core do with exact
+timing. The other top-level runs keep the reference receiver windowed the
+backoff alone ahead of the first useful sample and not turned, as described
+above. The reference receiver is checked against the true channel as in the
+MER runs, except where the window leaves less of the guard than the delay
+spread (the long echo with a backoff of 224), because the predicted loss has
+no term for samples of the previous symbol. A run passes on the scoreboard's
+check of every cell and its CSI, the whole-run MER within 0.5 dB of the
+reference receiver on the same cells (as in ``top_chest_*``), the MER of
+every symbol after the settling point within 0.5 dB of the reference
+receiver's on its cells (as in the loop runs), and the end checks of every
+top-level run. The runs also print the worst time from a window's end to fdi
+taking its last carrier.
+
+With ``W`` = 256 the slope is 4.71 rad between grid carriers 24 apart at 8K,
+so with linear interpolation a missing or wrong turn spoils every
+interpolated cell. Dx = 24 cannot follow the long echo's 137-sample path,
+which turns by 2.5 rad between grid carriers at 8K, so on that channel the
+reference receiver itself reaches only 12 to 14 dB there (against about
+23 dB with the true channel) and its own error widens the cell tolerance. Those runs show the turn and the bookkeeping of ``W``
+rather than a tight bound on the cells.
+
 Model self-test
 ~~~~~~~~~~~~~~~
 

@@ -492,6 +492,8 @@ module tb;
 
 `include "tests_cases.svh"
 
+`include "tests_turn.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -523,6 +525,7 @@ module tb;
           "warm_frames": t_warm_frames();
           "warm_frames_1k": t_warm_frames_1k();
           "chest": t_chest();
+          "turn": t_turn();
           "stall_dr14": t_stall_dr14();
           "overflow_inplace": t_overflow(0);
           "overflow_indep": t_overflow(1);
