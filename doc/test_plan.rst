@@ -1131,7 +1131,8 @@ Runs outside CI
 ---------------
 
 ``make test-long`` runs ``dv/tests_long.list``: the 16K and 32K runs, the
-slowly moving channels, the twelve-tap preamble runs and 500 preambles on a
-third seed in one run on both channels. ``make test`` runs the 1K and 2K
+slowly moving channels, the twelve-tap preamble runs, the readout turn's run
+with a backoff of 65,535 and 500 preambles on a third seed in one run on both
+channels. ``make test`` runs the 1K and 2K
 tests in both simulators and the 4K and 8K runs in the simulator only, which
 is about three times faster than Verilator on them.
