@@ -19,6 +19,10 @@ module dln_chest_interp_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       b0_go && !queue_anchor |-> anchor_valid || queue_full);
 
+  // a full queue never waits for an anchor, since none can still arrive
+  a_full_queue_moves :
+  assert property (@(posedge clk) disable iff (!rst_n) adv && queue_full |-> b0_go);
+
   // a cubic segment is short enough that its fourth anchor fits the queue
   a_cubic_short :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,6 +23,28 @@ module dln_chest_sva (
     input wire        grid_wr
 );
 
+  // PROGRESS
+  // A carrier that waits at the input while the output is neither offered
+  // nor held must be taken within the bound. The longest legal wait is the
+  // drain and setup between two symbols, well under 256 cycles.
+  localparam integer PROGRESS_BOUND = 512;
+
+  reg [9:0] wait_cycles_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_cycles_q <= 10'd0;
+    end else if (sw_rst || !pm_valid || pm_ready || ch_valid) begin
+      wait_cycles_q <= 10'd0;
+    end else if (wait_cycles_q != 10'h3FF) begin
+      wait_cycles_q <= wait_cycles_q + 1'b1;
+    end
+  end
+
+  a_input_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+      wait_cycles_q < PROGRESS_BOUND[9:0]);
+
   // CELL STREAM
   a_cell_stable :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)

@@ -195,7 +195,10 @@ module dln_chest_interp #(
   wire [14:0] span_after = after_carrier - anchor_carrier;
   wire spacing_even = a0_valid_q && a1_valid_q && !anchor_final && (span_before == span_next) &&
       (span_next <= CUBIC_MAX[14:0]);
-  wire cubic_wait = queue_cubic && spacing_even && !after_valid;
+  // The anchor after a2 may lie up to 64 carriers beyond it, past the queue's
+  // reach, so a full queue without it decides a linear segment. The queue
+  // then holds every carrier up to a2 + D, since 2 * CUBIC_MAX < QUEUE_DEPTH.
+  wire cubic_wait = queue_cubic && spacing_even && !after_valid && !queue_full;
   wire cubic_go = queue_cubic && spacing_even && after_valid && (span_after == span_next);
   wire [6:0] span_index = (span_next > 15'd127) ? 7'd127 : span_next[6:0];
 

@@ -296,6 +296,7 @@ module tb_chest;
   } tap_exp_t;
 
   int cubic_cells = 0;  // interpolated by the cubic kernel in the model
+  int far_segments = 0;  // evenly spaced, with the next anchor past 64 carriers
   cell_exp_t exp_cells[$];
   tap_exp_t  exp_taps [$];
 
@@ -363,6 +364,9 @@ module tb_chest;
       while (a0 >= 0 && !anchor[a0]) a0--;
       a3 = next_anchor + 1;
       while (a3 < c.c && !anchor[a3]) a3++;
+      if (c.cubic && span <= 31 && k == last_anchor + 1 && a0 >= 0 && last_anchor - a0 == span &&
+          a3 < c.c && a3 - last_anchor > 64)
+        far_segments++;
       if (c.cubic && span <= 31 && a0 >= 0 && last_anchor - a0 == span && a3 < c.c &&
           a3 - next_anchor == span) begin
         real c0 = (-w * w * w + 2.0 * w * w - w) / 2.0;
@@ -889,6 +893,58 @@ module tb_chest;
     ready_pct = 100;
   endtask
 
+  // WIDE PILOT PERIODS
+  // Cubic mode at Dx * Dy of 48 and 64 with no usable phase, so scattered
+  // pilots are the only grid anchors. Continual pilots on the grid just
+  // before some of them make evenly spaced anchors whose next anchor lies
+  // more than 64 carriers on, beyond the interpolator's queue.
+  task automatic wide_period_tests();
+    int dx_plan[4] = '{24, 12, 16, 8};
+    int dy_plan[4] = '{2, 4, 4, 8};
+    int far_before;
+    noise_sigma = 0.0;
+    gap_pct = 10;
+    ready_pct = 90;
+    for (int run = 0; run < 4; run++) begin
+      int period;
+      int offsets[$];
+      random_cfg(cfg[0]);
+      cfg[0].dx = dx_plan[run];
+      cfg[0].dy = dy_plan[run];
+      cfg[0].dp2 = $urandom_range(6, 2);
+      cfg[0].c = $urandom_range(1200, 700);
+      cfg[0].cubic = 1;
+      cfg[0].filter = run[0];
+      cfg[0].shift = 2;
+      period = cfg[0].dx * cfg[0].dy;
+      // one continual pilot half a period back, or two at the grid spacing
+      if (period == 48) offsets = '{24};
+      else offsets = '{cfg[0].dx, 2 * cfg[0].dx};
+      cfg[0].cp.delete();
+      for (int k = 1; k < cfg[0].c - 1; k++) begin
+        if ((k + cfg[0].ksp) % period == cfg[0].dx && (k / period) % 2 == 1) begin
+          foreach (offsets[i]) if (k - offsets[i] > 0) cfg[0].cp.push_back(k - offsets[i]);
+        end
+      end
+      cfg[0].cp.sort();
+      cfg_sym0 = pack_cfg(cfg[0]);
+      set_channel(1);
+      far_before = far_segments;
+      reinit_next = 1;
+      for (int l = 1; l < 6; l++) send_symbol(l, 1'b0, 0, -1);
+      send_frame(8, 1, 0, 25);
+      drain($sformatf("wide period run %0d (Dx %0d, Dy %0d, %0d distant fourth anchors)", run,
+                      cfg[0].dx, cfg[0].dy, far_segments - far_before));
+      if (far_segments - far_before < 2) begin
+        $error("wide period run %0d: only %0d segments with a distant fourth anchor", run,
+               far_segments - far_before);
+        errors++;
+      end
+    end
+    gap_pct = 0;
+    ready_pct = 100;
+  endtask
+
   // DEEP NOTCHES
   // Small pilots and cells near a notch, at exponents that change from symbol
   // to symbol so that held estimates are realigned, in all four estimator
@@ -1080,6 +1136,7 @@ module tb_chest;
     end
 
     estimator_tests();
+    wide_period_tests();
     notch_tests();
     dropped_p2_tests();
 
