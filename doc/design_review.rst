@@ -522,3 +522,25 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        plateaus starts a new run and gives no vote.
      - ``top_case_dr24_32k_p45`` (``make test-long``) adopts the
        guard of 256, locks and tracks with no wrong cell; no unit case yet
+   * - DR-41
+     - 8K, Dx 24, Dy 2, cubic interpolation, long echo (the readout-turn
+       case ``top_turn_8k_dx24_dy2_cubic_hold_b0_long``). In a data symbol
+       with no usable phase, a continual pilot on the grid midway between two
+       scattered pilots gives three anchors 24 apart. The carriers of the
+       segment wait for a fourth anchor to decide on cubic, but the next
+       anchor is 48 carriers on, 72 from the segment start, and the
+       interpolator's queue of 64 carriers fills before it arrives. The
+       carrier stream into fdi stops for good and every later symbol is
+       abandoned. Every pilot period of 48 can show it (Dx 12 Dy 4 and
+       Dx 6 Dy 8 too), and one of 64 with two continual pilots on the grid
+       before a scattered pilot.
+     - critical
+     - A full queue without the fourth anchor decides a linear segment. The
+       queue then holds every carrier up to ``a2 + D``, because twice the
+       widest cubic segment (62) is below its depth, so a fourth anchor at
+       the cubic spacing would already be in it.
+     - ``unit_chest`` (wide period runs at Dx 24 Dy 2, Dx 12 Dy 4, Dx 16
+       Dy 4 and Dx 8 Dy 8 with no usable phase and continual pilots placed
+       on the grid, against the model; hangs before the fix); the bound
+       checker's ``a_input_progress`` and ``a_full_queue_moves``; the
+       readout-turn cubic runs

@@ -115,7 +115,9 @@ Unit tests
        taken back, in hold and in the time filter; deep notches at exponents
        that change from symbol to symbol, with cells and CSI against the
        design's own estimate and that estimate against the model within the
-       stored resolution and with no mean offset
+       stored resolution and with no mean offset; cubic interpolation at
+       pilot periods of 48 and 64 with no usable phase, where evenly spaced
+       anchors have their next anchor more than 64 carriers on (DR-41)
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
