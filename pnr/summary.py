@@ -53,6 +53,15 @@ def main():
     drc = metrics.get("detailedroute__route__drc_errors")
     rows.append(("router DRC violations", drc, drc == 0))
 
+    # SIZE
+    report = json.loads(find_one(run_dir, "logs/*/*/*/6_report.json").read_text())
+    cells = report.get("finish__design__instance__count__stdcell")
+    macros = report.get("finish__design__instance__count__macros")
+    die_area = report.get("finish__design__die__area")
+    die_side = None if die_area is None else f"{die_area ** 0.5 / 1000:.2f}"
+    sizes = [("cells after layout", cells), ("macros", macros), ("die side (mm)", die_side)]
+    rows += [(label, value, value is not None) for label, value in sizes]
+
     print(f"{name}")
     print(f"{'figure':36} {'value':>10}  result")
     for label, value, passed in rows:
