@@ -10,30 +10,36 @@ SRAM_SHAPES = 4096x16_c3 4096x8_c3 1024x16_c2 1024x8_c2 512x16_c2 512x8_c3 256x1
 SRAM_LIBS = $(foreach s,$(SRAM_SHAPES),--lib $(IHP)/sg13g2_sram/lib/RM_IHPSG13_1P_$(s)_bm_bist_slow_1p08V_125C.lib)
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk OPENROAD_EXE=$(shell command -v laypnr)
 
-# RUN: small (dln_top of the small build) or a unit of the large build
+# RUN: small (dln_top of the small build), small_units (the same with every unit kept as a module
+# through synthesis and layout, proved unit by unit) or a unit of the large build
 RUN ?= small
-TOP = $(if $(filter small,$(RUN)),dln_top,$(RUN))
-FLIST = $(if $(filter small,$(RUN)),rtl/dln_small.f,rtl/dln_large.f)
+SMALL_RUNS = small small_units
+UNITS = dln_fe dln_pre dln_sig dln_gi dln_sync dln_fft dln_pmap dln_chest dln_trk dln_fdi dln_csr
+TOP = $(if $(filter $(SMALL_RUNS),$(RUN)),dln_top,$(RUN))
+FLIST = $(if $(filter $(SMALL_RUNS),$(RUN)),rtl/dln_small.f,rtl/dln_large.f)
 RUN_DIR = $(PNR_BUILD)/$(RUN)
 NETLIST = $(RUN_DIR)/syn/$(TOP).v
 # a unit has none of the top's port names that syn/dln_top.sdc constrains
-SYN_SDC = $(if $(filter small,$(RUN)),syn/dln_top.sdc,pnr/dln_top.sdc)
+SYN_SDC = $(if $(filter $(SMALL_RUNS),$(RUN)),syn/dln_top.sdc,pnr/dln_top.sdc)
+# small_units: each unit built in place with the ports of its text, and laid out with its module's ports kept
+SYN_KEEP = $(if $(filter small_units,$(RUN)),$(foreach u,$(UNITS),--keep $(u)) --in-place)
+FLOW_KEEP = $(if $(filter small_units,$(RUN)),OPENROAD_HIERARCHICAL=1 PNR_KEEP_MODULES=1)
 
 .PHONY: pnr syn layout summary
 pnr: layout
 	status=0; $(MAKE) -f tools/pnr.mk RUN=$(RUN) summary || status=1; \
-	  $(MAKE) -f tools/pnr.mk RUN=$(RUN) eq || status=1; exit $$status
+	  $(MAKE) -f tools/pnr.mk RUN=$(RUN) $(if $(filter small_units,$(RUN)),eq-units,eq) || status=1; exit $$status
 
 syn: $(NETLIST)
 
 $(NETLIST):
 	mkdir -p $(RUN_DIR)/syn
 	gatesyn --top $(TOP) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 \
-	  --sdc $(SYN_SDC) --same-polarity -D DLN_SRAM_MACROS --stages $(RUN_DIR)/syn/stages \
+	  --sdc $(SYN_SDC) --same-polarity -D DLN_SRAM_MACROS $(SYN_KEEP) --stages $(RUN_DIR)/syn/stages \
 	  -o $@ -f $(FLIST) rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(RUN_DIR)/syn/synth.log 2>&1
 
 layout: $(NETLIST)
-	cd $(RUN_DIR) && $(FLOW) DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(RUN) WORK_HOME=$(RUN_DIR) \
+	cd $(RUN_DIR) && $(FLOW) DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(RUN) WORK_HOME=$(RUN_DIR) $(FLOW_KEEP) \
 	  SYNTH_NETLIST_FILES=$(NETLIST) > $(RUN_DIR)/flow.log 2>&1 || { tail -20 $(RUN_DIR)/flow.log; exit 1; }
 
 summary:
@@ -67,25 +73,89 @@ gates-reset:
 	grep -q "TEST PASSED" $(GATE_DIR)/reset_x.log
 	tail -1 $(GATE_DIR)/reset_x.log
 
-# EQUIVALENCE of the routed netlist with its RTL, macros compared at their pins
+# EQUIVALENCE of the routed netlist with its RTL, macros compared at their pins, in two proofs that
+# must both pass: the RTL against the synthesis netlist (eq_job.yaml), guided by the synthesis stages,
+# and the synthesis netlist against the routed one register by register (eq_route_job.yaml)
 EQ_DIR = $(RUN_DIR)/eq
-# EQ_RESET names the reset to hold low at the start; EQ_BUDGET overrides the wall budget in seconds
+# EQ_RESET names the reset held low for 4 cycles at the start of the first proof (none if empty);
+# synthesis takes rst_n to be on at the start (FLOW-051). EQ_BUDGET overrides its wall budget in seconds.
+EQ_RESET ?= rst_n
 ROUTED = $(RUN_DIR)/results/ihp-sg13g2/$(RUN)/base/6_final.v
 EQ_LIBS = $(STD_SLOW_LIB) $(foreach s,$(SRAM_SHAPES),$(IHP)/sg13g2_sram/lib/RM_IHPSG13_1P_$(s)_bm_bist_slow_1p08V_125C.lib)
+EQ_LIB_LIST = $(foreach l,$(notdir $(EQ_LIBS)),'in/$(l)',)
+
+# $(call eq_pair,FOLDER,TOP): runs both proofs in FOLDER/rtl_syn and FOLDER/syn_route, whose in/
+# folders hold ref.v with ref.v.boxes and stages, and syn.v with net.v
+define eq_pair
+	cp $(EQ_LIBS) $(1)/rtl_syn/in/
+	cp $(EQ_LIBS) $(1)/rtl_syn/in/ref.v.boxes $(1)/syn_route/in/
+	sed -e 's/@TOP@/$(2)/g' -e "s|@LIBS@|$(EQ_LIB_LIST)|" -e "s|,]|]|" -e "s|'in/net.v'|'in/syn.v'|" \
+	  $$(test -d $(1)/rtl_syn/in/stages || echo "-e /^hints:/d") tools/eq_job.yaml > $(1)/rtl_syn/job.yaml
+	$(if $(EQ_RESET),printf 'reset: {$(EQ_RESET): 0}\nreset_cycles: 4\n' >> $(1)/rtl_syn/job.yaml)
+	$(if $(EQ_BUDGET),sed -i 's/^budget_wall_s: .*/budget_wall_s: $(EQ_BUDGET)/' $(1)/rtl_syn/job.yaml)
+	sed -e 's/@TOP@/$(2)/g' -e "s|@LIBS@|$(EQ_LIB_LIST)|" -e "s|,]|]|" tools/eq_route_job.yaml > $(1)/syn_route/job.yaml
+	status=0; for step in syn_route rtl_syn; do \
+	  (cd $(1)/$$step && eqcheck --config job.yaml > run.log 2>&1) || { status=1; tail -3 $(1)/$$step/run.log; }; \
+	  echo "$(2) $$step: $$(grep -o 'Verdict.*' $(1)/$$step/run.log | cut -c1-100)"; done; exit $$status
+endef
 
 .PHONY: eq
 eq:
 	rm -rf $(EQ_DIR)
-	mkdir -p $(EQ_DIR)/in
+	mkdir -p $(EQ_DIR)/rtl_syn/in $(EQ_DIR)/syn_route/in
 	gatesyn ref --top $(TOP) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
-	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v \
+	  --findings $(EQ_DIR)/rtl_syn/in/findings.txt -o $(EQ_DIR)/rtl_syn/in/ref.v \
 	  -f $(FLIST) rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(EQ_DIR)/ref.log 2>&1
-	cp $(ROUTED) $(EQ_DIR)/in/net.v
-	cp -r $(RUN_DIR)/syn/stages $(EQ_DIR)/in/stages
-	cp $(EQ_LIBS) $(EQ_DIR)/in/
-	sed -e 's/@TOP@/$(TOP)/g' -e "s|@LIBS@|$(foreach l,$(notdir $(EQ_LIBS)),'in/$(l)',)|" -e "s|,]|]|" \
-	  tools/eq_job.yaml > $(EQ_DIR)/job.yaml
-	$(if $(EQ_RESET),printf 'reset: {$(EQ_RESET): 0}\nreset_cycles: 4\n' >> $(EQ_DIR)/job.yaml)
-	$(if $(EQ_BUDGET),sed -i 's/^budget_wall_s: .*/budget_wall_s: $(EQ_BUDGET)/' $(EQ_DIR)/job.yaml)
-	cd $(EQ_DIR) && eqcheck --config job.yaml > run.log 2>&1 || { tail -5 run.log; exit 1; }
-	tail -2 $(EQ_DIR)/run.log
+	cp -r $(RUN_DIR)/syn/stages $(EQ_DIR)/rtl_syn/in/stages
+	cp $(NETLIST) $(EQ_DIR)/rtl_syn/in/syn.v
+	cp $(NETLIST) $(EQ_DIR)/syn_route/in/syn.v
+	cp $(ROUTED) $(EQ_DIR)/syn_route/in/net.v
+	$(call eq_pair,$(EQ_DIR),$(TOP))
+
+# UNIT BY UNIT EQUIVALENCE of the small build (RUN=small_units): each unit's module of the synthesis
+# and routed netlists against the unit's RTL at the small build's FFT_MAX_LOG2, and the top's own
+# logic with every unit a box. eq-unit proves the unit that UNIT names, eq-top the top's own logic.
+UNIT ?= dln_chest
+SMALL_LOG2 = $(shell sed -n 's/^+define+DLN_FFT_MAX_LOG2=//p' rtl/dln_small.f)
+UNIT_PARAMS = $(if $(filter dln_fe dln_pre,$(UNIT)),,-G FFT_MAX_LOG2=$(SMALL_LOG2))
+UNIT_EQ_DIR = $(PNR_BUILD)/small_units/eq_units/$(UNIT)
+TOP_EQ_DIR = $(PNR_BUILD)/small_units/eq_units/dln_top
+SMALL_UNITS_NETLIST = $(PNR_BUILD)/small_units/syn/dln_top.v
+SMALL_UNITS_ROUTED = $(PNR_BUILD)/small_units/results/ihp-sg13g2/small_units/base/6_final.v
+
+.PHONY: eq-units eq-unit eq-top
+eq-units:
+	status=0; for unit in $(UNITS); do \
+	  $(MAKE) -f tools/pnr.mk RUN=small_units UNIT=$$unit eq-unit || status=1; done; \
+	  $(MAKE) -f tools/pnr.mk RUN=small_units eq-top || status=1; exit $$status
+
+# The stages of the whole run are flat, so the unit synthesized alone with the same options gives
+# the stages that guide the first proof; the checker takes nothing in them on trust.
+eq-unit:
+	test -f $(SMALL_UNITS_ROUTED)
+	rm -rf $(UNIT_EQ_DIR)
+	mkdir -p $(UNIT_EQ_DIR)/rtl_syn/in $(UNIT_EQ_DIR)/syn_route/in $(UNIT_EQ_DIR)/hints
+	gatesyn ref --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
+	  --findings $(UNIT_EQ_DIR)/rtl_syn/in/findings.txt -o $(UNIT_EQ_DIR)/rtl_syn/in/ref.v \
+	  -f rtl/dln_small.f rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/ref.log 2>&1
+	gatesyn --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 \
+	  --sdc pnr/dln_top.sdc --same-polarity -D DLN_SRAM_MACROS --stages $(UNIT_EQ_DIR)/rtl_syn/in/stages \
+	  -o $(UNIT_EQ_DIR)/hints/$(UNIT).v -f rtl/dln_small.f rtl/common/dln_ram_tiles.v \
+	  rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/hints/synth.log 2>&1
+	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) $(UNIT) > $(UNIT_EQ_DIR)/rtl_syn/in/syn.v
+	cp $(UNIT_EQ_DIR)/rtl_syn/in/syn.v $(UNIT_EQ_DIR)/syn_route/in/syn.v
+	python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) $(UNIT) > $(UNIT_EQ_DIR)/syn_route/in/net.v
+	$(call eq_pair,$(UNIT_EQ_DIR),$(UNIT))
+
+eq-top:
+	test -f $(SMALL_UNITS_ROUTED)
+	rm -rf $(TOP_EQ_DIR)
+	mkdir -p $(TOP_EQ_DIR)/rtl_syn/in $(TOP_EQ_DIR)/syn_route/in
+	gatesyn ref --top dln_top --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
+	  $(foreach u,$(UNITS),--blackbox $(u)) --findings $(TOP_EQ_DIR)/rtl_syn/in/findings.txt \
+	  -o $(TOP_EQ_DIR)/rtl_syn/in/ref.v -f rtl/dln_small.f rtl/common/dln_ram_tiles.v \
+	  rtl/common/dln_sram_macro.v > $(TOP_EQ_DIR)/ref.log 2>&1
+	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) dln_top > $(TOP_EQ_DIR)/rtl_syn/in/syn.v
+	cp $(TOP_EQ_DIR)/rtl_syn/in/syn.v $(TOP_EQ_DIR)/syn_route/in/syn.v
+	python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) dln_top > $(TOP_EQ_DIR)/syn_route/in/net.v
+	$(call eq_pair,$(TOP_EQ_DIR),dln_top)
