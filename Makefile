@@ -6,7 +6,7 @@ BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
 export SIM_CMD SIM_RANDOM_START SIM_ELAB_CMD
 
-.PHONY: all lint test test-long crosscheck elab synth pnr pnr-units gates formal mutants mutants-equiv coverage clean
+.PHONY: all lint test test-long crosscheck elab synth pnr pnr-units pnr-unit pnr-small-units gates formal mutants mutants-equiv coverage clean
 
 all: lint test elab
 
@@ -50,6 +50,14 @@ pnr:
 
 pnr-units:
 	status=0; for unit in $(PNR_UNITS); do $(MAKE) -f tools/pnr.mk BUILD=$(BUILD) RUN=$$unit pnr || status=1; done; exit $$status
+
+# one unit of the large build (make pnr-unit UNIT=dln_fe)
+pnr-unit:
+	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD) RUN=$(UNIT) pnr
+
+# the small build with its units kept as modules, proved unit by unit
+pnr-small-units:
+	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD) RUN=small_units pnr
 
 gates:
 	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD) gates
