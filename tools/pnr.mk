@@ -83,6 +83,9 @@ EQ_RESET ?= rst_n
 ROUTED = $(RUN_DIR)/results/ihp-sg13g2/$(RUN)/base/6_final.v
 EQ_LIBS = $(STD_SLOW_LIB) $(foreach s,$(SRAM_SHAPES),$(IHP)/sg13g2_sram/lib/RM_IHPSG13_1P_$(s)_bm_bist_slow_1p08V_125C.lib)
 EQ_LIB_LIST = $(foreach l,$(notdir $(EQ_LIBS)),'in/$(l)',)
+# EQ_STEPS=rtl_syn runs the first proof alone, which needs no layout
+EQ_STEPS ?= syn_route rtl_syn
+NEEDS_ROUTE = $(filter syn_route,$(EQ_STEPS))
 
 # $(call eq_pair,FOLDER,TOP): runs both proofs in FOLDER/rtl_syn and FOLDER/syn_route, whose in/
 # folders hold ref.v with ref.v.boxes and stages, and syn.v with net.v
@@ -94,7 +97,7 @@ define eq_pair
 	$(if $(EQ_RESET),printf 'reset: {$(EQ_RESET): 0}\nreset_cycles: 4\n' >> $(1)/rtl_syn/job.yaml)
 	$(if $(EQ_BUDGET),sed -i 's/^budget_wall_s: .*/budget_wall_s: $(EQ_BUDGET)/' $(1)/rtl_syn/job.yaml)
 	sed -e 's/@TOP@/$(2)/g' -e "s|@LIBS@|$(EQ_LIB_LIST)|" -e "s|,]|]|" tools/eq_route_job.yaml > $(1)/syn_route/job.yaml
-	status=0; for step in syn_route rtl_syn; do \
+	status=0; for step in $(EQ_STEPS); do \
 	  (cd $(1)/$$step && eqcheck --config job.yaml > run.log 2>&1) || { status=1; tail -3 $(1)/$$step/run.log; }; \
 	  echo "$(2) $$step: $$(grep -o 'Verdict.*' $(1)/$$step/run.log | cut -c1-100)"; done; exit $$status
 endef
@@ -126,30 +129,31 @@ SMALL_UNITS_ROUTED = $(PNR_BUILD)/small_units/results/ihp-sg13g2/small_units/bas
 .PHONY: eq-units eq-unit eq-top
 eq-units:
 	status=0; for unit in $(UNITS); do \
-	  $(MAKE) -f tools/pnr.mk RUN=small_units UNIT=$$unit eq-unit || status=1; done; \
-	  $(MAKE) -f tools/pnr.mk RUN=small_units eq-top || status=1; exit $$status
+	  $(MAKE) -f tools/pnr.mk RUN=small_units UNIT=$$unit EQ_STEPS="$(EQ_STEPS)" eq-unit || status=1; done; \
+	  $(MAKE) -f tools/pnr.mk RUN=small_units EQ_STEPS="$(EQ_STEPS)" eq-top || status=1; exit $$status
 
 # The stages of the whole run are flat, so the unit synthesized alone with the same options gives
 # the stages that guide the first proof; the checker takes nothing in them on trust.
 eq-unit:
-	test -f $(SMALL_UNITS_ROUTED)
-	rm -rf $(UNIT_EQ_DIR)
+	$(if $(NEEDS_ROUTE),test -f $(SMALL_UNITS_ROUTED))
+	rm -rf $(addprefix $(UNIT_EQ_DIR)/,$(EQ_STEPS))
 	mkdir -p $(UNIT_EQ_DIR)/rtl_syn/in $(UNIT_EQ_DIR)/syn_route/in $(UNIT_EQ_DIR)/hints
 	gatesyn ref --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
 	  --findings $(UNIT_EQ_DIR)/rtl_syn/in/findings.txt -o $(UNIT_EQ_DIR)/rtl_syn/in/ref.v \
 	  -f rtl/dln_small.f rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/ref.log 2>&1
-	gatesyn --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 \
+	if [ -n "$(filter rtl_syn,$(EQ_STEPS))" ]; then \
+	  gatesyn --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 \
 	  --sdc pnr/dln_top.sdc --same-polarity -D DLN_SRAM_MACROS --stages $(UNIT_EQ_DIR)/rtl_syn/in/stages \
 	  -o $(UNIT_EQ_DIR)/hints/$(UNIT).v -f rtl/dln_small.f rtl/common/dln_ram_tiles.v \
-	  rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/hints/synth.log 2>&1
+	  rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/hints/synth.log 2>&1; fi
 	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) $(UNIT) > $(UNIT_EQ_DIR)/rtl_syn/in/syn.v
 	cp $(UNIT_EQ_DIR)/rtl_syn/in/syn.v $(UNIT_EQ_DIR)/syn_route/in/syn.v
-	python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) $(UNIT) > $(UNIT_EQ_DIR)/syn_route/in/net.v
+	$(if $(NEEDS_ROUTE),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) $(UNIT) > $(UNIT_EQ_DIR)/syn_route/in/net.v)
 	$(call eq_pair,$(UNIT_EQ_DIR),$(UNIT))
 
 eq-top:
-	test -f $(SMALL_UNITS_ROUTED)
-	rm -rf $(TOP_EQ_DIR)
+	$(if $(NEEDS_ROUTE),test -f $(SMALL_UNITS_ROUTED))
+	rm -rf $(addprefix $(TOP_EQ_DIR)/,$(EQ_STEPS))
 	mkdir -p $(TOP_EQ_DIR)/rtl_syn/in $(TOP_EQ_DIR)/syn_route/in
 	gatesyn ref --top dln_top --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
 	  $(foreach u,$(UNITS),--blackbox $(u)) --findings $(TOP_EQ_DIR)/rtl_syn/in/findings.txt \
@@ -157,5 +161,5 @@ eq-top:
 	  rtl/common/dln_sram_macro.v > $(TOP_EQ_DIR)/ref.log 2>&1
 	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) dln_top > $(TOP_EQ_DIR)/rtl_syn/in/syn.v
 	cp $(TOP_EQ_DIR)/rtl_syn/in/syn.v $(TOP_EQ_DIR)/syn_route/in/syn.v
-	python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) dln_top > $(TOP_EQ_DIR)/syn_route/in/net.v
+	$(if $(NEEDS_ROUTE),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) dln_top > $(TOP_EQ_DIR)/syn_route/in/net.v)
 	$(call eq_pair,$(TOP_EQ_DIR),dln_top)
