@@ -21,9 +21,11 @@ RUN_DIR = $(PNR_BUILD)/$(RUN)
 NETLIST = $(RUN_DIR)/syn/$(TOP).v
 # a unit has none of the top's port names that syn/dln_top.sdc constrains
 SYN_SDC = $(if $(filter $(SMALL_RUNS),$(RUN)),syn/dln_top.sdc,pnr/dln_top.sdc)
-# small_units: each unit built in place with the ports of its text, and laid out with its module's ports kept
+# small_units: each unit built in place with the ports of its text, and laid out with its module's
+# ports kept; the stock flow reads no variable for that, so a floorplan hook of this folder sets it
 SYN_KEEP = $(if $(filter small_units,$(RUN)),$(foreach u,$(UNITS),--keep $(u)) --in-place)
-FLOW_KEEP = $(if $(filter small_units,$(RUN)),OPENROAD_HIERARCHICAL=1 PNR_KEEP_MODULES=1)
+FLOW_KEEP = $(if $(filter small_units,$(RUN)),OPENROAD_HIERARCHICAL=1 \
+  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/floorplan_keep_modules.tcl)
 
 .PHONY: pnr syn layout summary
 pnr: layout
