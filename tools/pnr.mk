@@ -87,10 +87,9 @@ EQ_LIBS = $(STD_SLOW_LIB) $(foreach s,$(SRAM_SHAPES),$(IHP)/sg13g2_sram/lib/RM_I
 EQ_LIB_LIST = $(foreach l,$(notdir $(EQ_LIBS)),'in/$(l)',)
 # EQ_STEPS=rtl_syn runs the first proof alone, which needs no layout
 EQ_STEPS ?= syn_route rtl_syn
-NEEDS_ROUTE = $(filter syn_route,$(EQ_STEPS))
 
-# $(call eq_pair,FOLDER,TOP): runs both proofs in FOLDER/rtl_syn and FOLDER/syn_route, whose in/
-# folders hold ref.v with ref.v.boxes and stages, and syn.v with net.v
+# $(call eq_pair,FOLDER,TOP[,STEPS]): runs both proofs (or STEPS) in FOLDER/rtl_syn and
+# FOLDER/syn_route, whose in/ folders hold ref.v with ref.v.boxes and stages, and syn.v with net.v
 define eq_pair
 	cp $(EQ_LIBS) $(1)/rtl_syn/in/
 	cp $(EQ_LIBS) $(1)/rtl_syn/in/ref.v.boxes $(1)/syn_route/in/
@@ -99,7 +98,7 @@ define eq_pair
 	$(if $(EQ_RESET),printf 'reset: {$(EQ_RESET): 0}\nreset_cycles: 4\n' >> $(1)/rtl_syn/job.yaml)
 	$(if $(EQ_BUDGET),sed -i 's/^budget_wall_s: .*/budget_wall_s: $(EQ_BUDGET)/' $(1)/rtl_syn/job.yaml)
 	sed -e 's/@TOP@/$(2)/g' -e "s|@LIBS@|$(EQ_LIB_LIST)|" -e "s|,]|]|" tools/eq_route_job.yaml > $(1)/syn_route/job.yaml
-	status=0; for step in $(EQ_STEPS); do \
+	status=0; for step in $(or $(3),$(EQ_STEPS)); do \
 	  (cd $(1)/$$step && eqcheck --config job.yaml > run.log 2>&1) || { status=1; tail -3 $(1)/$$step/run.log; }; \
 	  echo "$(2) $$step: $$(grep -o 'Verdict.*' $(1)/$$step/run.log | cut -c1-100)"; done; exit $$status
 endef
@@ -127,35 +126,52 @@ UNIT_EQ_DIR = $(PNR_BUILD)/small_units/eq_units/$(UNIT)
 TOP_EQ_DIR = $(PNR_BUILD)/small_units/eq_units/dln_top
 SMALL_UNITS_NETLIST = $(PNR_BUILD)/small_units/syn/dln_top.v
 SMALL_UNITS_ROUTED = $(PNR_BUILD)/small_units/results/ihp-sg13g2/small_units/base/6_final.v
+# a module alone is proved against its RTL only, unless EQ_STEPS is given
+UNIT_STEPS = $(if $(filter command line,$(origin EQ_STEPS)),$(EQ_STEPS),rtl_syn)
 
-.PHONY: eq-units eq-unit eq-top
+# Layout removes the drivers of unit outputs that the top leaves open, so a routed module alone is
+# refused (undriven outputs); the routed netlist is proved whole against the synthesis netlist instead.
+.PHONY: eq-units eq-unit eq-top eq-small-route
 eq-units:
 	status=0; for unit in $(UNITS); do \
-	  $(MAKE) -f tools/pnr.mk RUN=small_units UNIT=$$unit EQ_STEPS="$(EQ_STEPS)" eq-unit || status=1; done; \
-	  $(MAKE) -f tools/pnr.mk RUN=small_units EQ_STEPS="$(EQ_STEPS)" eq-top || status=1; exit $$status
+	  $(MAKE) -f tools/pnr.mk RUN=small_units UNIT=$$unit eq-unit || status=1; done; \
+	  $(MAKE) -f tools/pnr.mk RUN=small_units eq-top || status=1; \
+	  $(MAKE) -f tools/pnr.mk RUN=small_units eq-small-route || status=1; exit $$status
+
+SMALL_ROUTE_DIR = $(PNR_BUILD)/small_units/eq_route
+eq-small-route:
+	test -f $(SMALL_UNITS_ROUTED)
+	rm -rf $(SMALL_ROUTE_DIR)
+	mkdir -p $(SMALL_ROUTE_DIR)/rtl_syn/in $(SMALL_ROUTE_DIR)/syn_route/in
+	gatesyn ref --top dln_top --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
+	  -o $(SMALL_ROUTE_DIR)/rtl_syn/in/ref.v -f rtl/dln_small.f rtl/common/dln_ram_tiles.v \
+	  rtl/common/dln_sram_macro.v > $(SMALL_ROUTE_DIR)/ref.log 2>&1
+	cp $(SMALL_UNITS_NETLIST) $(SMALL_ROUTE_DIR)/syn_route/in/syn.v
+	cp $(SMALL_UNITS_ROUTED) $(SMALL_ROUTE_DIR)/syn_route/in/net.v
+	$(call eq_pair,$(SMALL_ROUTE_DIR),dln_top,syn_route)
 
 # The stages of the whole run are flat, so the unit synthesized alone with the same options gives
 # the stages that guide the first proof; the checker takes nothing in them on trust.
 eq-unit:
-	$(if $(NEEDS_ROUTE),test -f $(SMALL_UNITS_ROUTED))
-	rm -rf $(addprefix $(UNIT_EQ_DIR)/,$(EQ_STEPS))
+	$(if $(filter syn_route,$(UNIT_STEPS)),test -f $(SMALL_UNITS_ROUTED))
+	rm -rf $(addprefix $(UNIT_EQ_DIR)/,$(UNIT_STEPS))
 	mkdir -p $(UNIT_EQ_DIR)/rtl_syn/in $(UNIT_EQ_DIR)/syn_route/in $(UNIT_EQ_DIR)/hints
 	gatesyn ref --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
 	  --findings $(UNIT_EQ_DIR)/rtl_syn/in/findings.txt -o $(UNIT_EQ_DIR)/rtl_syn/in/ref.v \
 	  -f rtl/dln_small.f rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/ref.log 2>&1
-	if [ -n "$(filter rtl_syn,$(EQ_STEPS))" ]; then \
+	if [ -n "$(filter rtl_syn,$(UNIT_STEPS))" ]; then \
 	  gatesyn --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 \
 	  --sdc pnr/dln_top.sdc --same-polarity -D DLN_SRAM_MACROS --stages $(UNIT_EQ_DIR)/rtl_syn/in/stages \
 	  -o $(UNIT_EQ_DIR)/hints/$(UNIT).v -f rtl/dln_small.f rtl/common/dln_ram_tiles.v \
 	  rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/hints/synth.log 2>&1; fi
 	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) $(UNIT) > $(UNIT_EQ_DIR)/rtl_syn/in/syn.v
 	cp $(UNIT_EQ_DIR)/rtl_syn/in/syn.v $(UNIT_EQ_DIR)/syn_route/in/syn.v
-	$(if $(NEEDS_ROUTE),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) $(UNIT) > $(UNIT_EQ_DIR)/syn_route/in/net.v)
-	$(call eq_pair,$(UNIT_EQ_DIR),$(UNIT))
+	$(if $(filter syn_route,$(UNIT_STEPS)),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) $(UNIT) > $(UNIT_EQ_DIR)/syn_route/in/net.v)
+	$(call eq_pair,$(UNIT_EQ_DIR),$(UNIT),$(UNIT_STEPS))
 
 eq-top:
-	$(if $(NEEDS_ROUTE),test -f $(SMALL_UNITS_ROUTED))
-	rm -rf $(addprefix $(TOP_EQ_DIR)/,$(EQ_STEPS))
+	$(if $(filter syn_route,$(UNIT_STEPS)),test -f $(SMALL_UNITS_ROUTED))
+	rm -rf $(addprefix $(TOP_EQ_DIR)/,$(UNIT_STEPS))
 	mkdir -p $(TOP_EQ_DIR)/rtl_syn/in $(TOP_EQ_DIR)/syn_route/in
 	gatesyn ref --top dln_top --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
 	  $(foreach u,$(UNITS),--blackbox $(u)) --findings $(TOP_EQ_DIR)/rtl_syn/in/findings.txt \
@@ -163,5 +179,5 @@ eq-top:
 	  rtl/common/dln_sram_macro.v > $(TOP_EQ_DIR)/ref.log 2>&1
 	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) dln_top > $(TOP_EQ_DIR)/rtl_syn/in/syn.v
 	cp $(TOP_EQ_DIR)/rtl_syn/in/syn.v $(TOP_EQ_DIR)/syn_route/in/syn.v
-	$(if $(NEEDS_ROUTE),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) dln_top > $(TOP_EQ_DIR)/syn_route/in/net.v)
-	$(call eq_pair,$(TOP_EQ_DIR),dln_top)
+	$(if $(filter syn_route,$(UNIT_STEPS)),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) dln_top > $(TOP_EQ_DIR)/syn_route/in/net.v)
+	$(call eq_pair,$(TOP_EQ_DIR),dln_top,$(UNIT_STEPS))
