@@ -8,6 +8,12 @@ out unit by unit from the same config and constraints, each unit with its
 own macros. The tools that run each step and their versions are listed in
 ``tools/README.rst``.
 
+The small build can also be laid out with its eleven units kept as modules
+through synthesis and layout. Each unit is then built where it stands, with
+the ports of its text, and layout adds no port to a module. This costs some
+area, but lets the routed netlist be proved unit by unit where the whole is
+too large for one proof.
+
 Set-up
 ------
 
@@ -31,13 +37,17 @@ The files in ``pnr/`` are read by the flow:
   reset pins out of the floorplan's timing repair and restore them before
   the constraints are written. The reset tree is not buffered until
   placement, so the repair would otherwise chase recovery paths that the
-  later stages fix by buffering.
+  later stages fix by buffering. The pins are found at every level of the
+  hierarchy, so that the same holds inside kept units.
 - ``final_post.tcl`` writes ``signoff.rpt`` after the final extraction: the
   worst setup and hold slack of each path group at each corner, and the
   number of signal nets with two or more pins that carry no wire.
-- ``summary.py`` reads ``signoff.rpt`` and the router's violation count
-  and prints a pass or fail table. A missing report or a figure it cannot
-  read fails the run.
+- ``summary.py`` reads ``signoff.rpt``, the router's violation count and
+  the final report, and prints a pass or fail table with the cells after
+  layout, the macros and the die side. A missing report or a figure it
+  cannot read fails the run.
+- ``pick_modules.py`` copies named modules out of a netlist, for the unit
+  by unit proofs.
 
 Targets
 -------
@@ -57,6 +67,13 @@ None of these run in CI. Every output goes under ``build/pnr/``.
    * - ``make pnr-units``
      - The same for each unit of the large build in turn; the unit's ports
        are constrained as the top's are, by the same SDC
+   * - ``make pnr-unit UNIT=dln_fe``
+     - The same for one unit of the large build
+   * - ``make pnr-small-units``
+     - The small build laid out with its units kept, and proved unit by
+       unit: the whole routed netlist against the synthesis netlist, each
+       unit's synthesis module against the unit's RTL at the small build's
+       parameters, and the top's own logic with the units as black boxes
    * - ``make gates``
      - The small build's synthesis netlist with the kit's cell and SRAM
        models in the simulator: ``top_e2e_1k`` (``dv/top/tb_gates.f``), and
@@ -65,19 +82,132 @@ None of these run in CI. Every output goes under ``build/pnr/``.
        and pslverr are known in reset and for 200 cycles after it
 
 The gate-level bench defines ``DLN_GATE_LEVEL``, which leaves out the one
-measurement of ``dv/top/tb.sv`` that reads signals inside the design. The
-equivalence check uses the hints of the synthesis run and treats an X of the
-RTL as a don't-care. Its reference is written from the RTL with the same
-defines as the synthesis.
+measurement of ``dv/top/tb.sv`` that reads signals inside the design.
+
+The routed netlist is proved equal to its RTL in two proofs, and both must
+pass:
+
+- the synthesis netlist against the RTL, guided by the stages that
+  synthesis writes, with rst_n held low for the first 4 cycles, because
+  synthesis takes the reset to be asserted at the start, and with an X of
+  the RTL treated as a don't-care;
+- the routed netlist against the synthesis netlist, register by register
+  from the first cycle.
+
+The reference is written from the RTL with the same defines as the
+synthesis. A single proof from the RTL straight to the routed netlist is
+guided only as far as the synthesis netlist, and it left the large
+arithmetic cones of dln_chest open after layout had resized and rebuilt
+them.
+
+For the unit by unit proof, the whole routed netlist is proved against the
+synthesis netlist, every unit's module is taken out of the synthesis
+netlist and proved against the unit's RTL at the small build's
+``FFT_MAX_LOG2``, and the top's own logic (reset synchronizer and wiring)
+is proved with the units as black boxes. The stages of the whole run are
+flat, so a unit's proof is guided by the stages of the unit synthesized
+alone with the same options. The thirteen proofs together cover the small
+build, but the claim that they add up to the whole rests on the kept
+module ports and is not itself proved.
 
 Results
 -------
 
-These figures are from runs on 2026-12-21 of the steps that ``make pnr``
-and ``make pnr-units`` chain (synthesis, layout, summary, equivalence), each
-started on its own. Every layout below closed on its first attempt with the
-same config and SDC, and every unit of the large build was laid out. The
-large build was not laid out whole.
+We reran the six units whose RTL is not changing in this release's last
+merges (dln_pre, dln_sig, dln_fft, dln_chest, dln_fdi and dln_csr) on this
+tree, one at a time, each step started on its own (``make -f tools/pnr.mk
+RUN=<unit> syn``, ``layout``, ``summary`` and ``eq``) with 4 cores on a
+machine shared with other jobs. Each laid out on its first attempt with the
+same config and SDC, and each routed netlist was proved equal to its RTL by
+both proofs (exit 0). dln_chest was laid out before the reset pins were
+found at every level of the hierarchy, which finds the same 8,405 pins in
+its flat netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after layout
+     - Macros
+     - Die side (mm)
+     - Setup slack, slow / fast (ns)
+     - Hold slack, slow / fast (ns)
+     - Router DRC, unrouted nets
+     - Equivalence
+     - Wall time, synthesis / layout / equivalence
+   * - dln_pre
+     - 33,892
+     - 14
+     - 1.33
+     - 2.792 / 7.394
+     - 0.259 / 0.141
+     - 0, 0
+     - proved
+     - 13 s / 3 min 52 s / 42 s
+   * - dln_sig
+     - 23,279
+     - 2
+     - 0.78
+     - 4.825 / 5.117
+     - 0.223 / 0.167
+     - 0, 0
+     - proved
+     - 3 s / 2 min 27 s / 15 s
+   * - dln_fft
+     - 60,935
+     - 24
+     - 3.55
+     - 2.071 / 7.658
+     - 0.693 / 0.147
+     - 0, 0
+     - proved
+     - 15 s / 7 min 19 s / 41 s
+   * - dln_chest
+     - 75,725
+     - 6
+     - 1.68
+     - 2.562 / 4.446
+     - 0.451 / 0.121
+     - 0, 0
+     - proved
+     - 9 s / 5 min 42 s / 1 min 8 s
+   * - dln_fdi
+     - 12,098
+     - 17
+     - 2.71
+     - 3.567 / 4.586
+     - 0.675 / 0.137
+     - 0, 0
+     - proved
+     - 2 s / 2 min 45 s / 6 s
+   * - dln_csr
+     - 16,998
+     - 0
+     - 0.61
+     - 3.067 / 4.618
+     - 0.310 / 0.194
+     - 0, 0
+     - proved
+     - 2 s / 1 min 39 s / 9 s
+
+dln_sig and dln_chest gave the figures of the earlier runs again. dln_pre,
+dln_fft, dln_fdi and dln_csr came out differently on this tree's RTL, and
+each still meets timing at both corners.
+
+dln_chest had ended with no answer before (8,478 points open after an hour
+with no reset named). Holding rst_n low for 4 cycles, as synthesis assumes,
+left 268 points open after 40 minutes: the data inputs of the
+interpolator's segment registers, cones of some 23,000 gates over 2,000
+inputs and registers each, which the synthesis stages did not guide
+through the logic that layout had resized and rebuilt. Split at the
+synthesis netlist, the routed netlist was proved against the synthesis
+netlist register by register in 10 s, and the synthesis netlist against
+the RTL in 53 s.
+
+Not rerun on this tree: the flat small build (``make pnr``), dln_fe, dln_gi, dln_sync,
+dln_pmap and dln_trk, whose RTL changes in the last merges. Their figures
+below are from runs on the RTL before this release's changes, proved (where
+proved) in a single proof from the RTL to the routed netlist.
 
 .. list-table::
    :header-rows: 1
@@ -105,23 +235,7 @@ large build was not laid out whole.
      - 3.249 / 7.693
      - 0.342 / 0.182
      - 0, 0
-     - still running at the deadline
-   * - dln_pre
-     - 33,560
-     - 14
-     - 1.33
-     - 2.657 / 7.188
-     - 0.220 / 0.151
-     - 0, 0
-     - proved
-   * - dln_sig
-     - 23,279
-     - 2
-     - 0.78
-     - 4.825 / 5.117
-     - 0.223 / 0.167
-     - 0, 0
-     - proved
+     - unfinished
    * - dln_gi
      - 33,936
      - 0
@@ -138,14 +252,6 @@ large build was not laid out whole.
      - 0.306 / 0.197
      - 0, 0
      - proved
-   * - dln_fft
-     - 59,637
-     - 24
-     - 3.55
-     - 2.677 / 7.484
-     - 0.470 / 0.011
-     - 0, 0
-     - proved
    * - dln_pmap
      - 10,786
      - 3
@@ -154,36 +260,12 @@ large build was not laid out whole.
      - 0.210 / 0.192
      - 0, 0
      - proved
-   * - dln_chest
-     - 75,725
-     - 6
-     - 1.68
-     - 2.562 / 4.446
-     - 0.451 / 0.121
-     - 0, 0
-     - no answer (exit 2), 8,478 points open
    * - dln_trk
      - 48,252
      - 4
      - 1.24
      - 2.061 / 4.596
      - 0.400 / 0.149
-     - 0, 0
-     - proved
-   * - dln_fdi
-     - 12,228
-     - 17
-     - 2.71
-     - 3.501 / 4.558
-     - 0.545 / 0.102
-     - 0, 0
-     - proved
-   * - dln_csr
-     - 17,067
-     - 0
-     - 0.61
-     - 3.345 / 4.563
-     - 0.298 / 0.195
      - 0, 0
      - proved
 
@@ -194,14 +276,101 @@ right after the clock tree, where repair stopped at its buffer limit; the
 remaining hold violations were cleared after global routing. The power
 grid analysis found every shape of VDD and VSS connected, with a worst IR
 drop of 31 mV, although pdngen warned of 26 narrow channels between macros.
+Its equivalence was not decided, neither with no reset named (an hour,
+with the checker twice stopped by the machine running out of memory) nor
+with rst_n held low for 4 cycles (40 minutes, no relation found between the
+registers).
 
-The small build's equivalence was not decided. A first run, naming no
-reset, ended with no answer after its hour; the checker was stopped twice on
-the way by the machine running out of memory and restarted itself. A second
-run, holding rst_n low for 4 cycles with a budget of 40 minutes, also ended
-with no answer (the checker found no relation between the registers). A
-failed or undecided proof fails ``make pnr``, so the small build's sign-off
-stays open until it is proved, for example unit by unit.
+The small build was also laid out on this tree with its units kept
+(``make -f tools/pnr.mk RUN=small_units``, the steps of ``make
+pnr-small-units``). Synthesis gave 297,313 cells (the flat build of the
+earlier RTL had 282,525) in 3 min 53 s with 2 threads, and layout took 13 min 11 s with 4 cores. It
+met every check, with the same hold repair at its buffer limit after the
+clock tree as the flat run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after layout
+     - Macros
+     - Die side (mm)
+     - Setup slack, slow / fast (ns)
+     - Hold slack, slow / fast (ns)
+     - Router DRC, unrouted nets
+   * - small build, units kept
+     - 390,663
+     - 62
+     - 3.96
+     - 3.008 / 7.443
+     - 0.320 / 0.099
+     - 0, 0
+
+The routed netlist was proved whole against the synthesis netlist,
+register by register, in 12 s (exit 0). The synthesis netlist was then
+proved against the RTL module by module:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Synthesis netlist against RTL
+   * - dln_fe
+     - no answer (exit 2) in a budget of 5 minutes, 231 points open
+   * - dln_pre
+     - proved
+   * - dln_sig
+     - proved
+   * - dln_gi
+     - proved (4 min 12 s)
+   * - dln_sync
+     - proved
+   * - dln_fft
+     - proved
+   * - dln_pmap
+     - proved
+   * - dln_chest
+     - no answer (exit 2) in a budget of 5 minutes, 7,583 points open
+   * - dln_trk
+     - proved (2 min 29 s)
+   * - dln_fdi
+     - proved
+   * - dln_csr
+     - proved
+   * - dln_top, units as black boxes
+     - proved (4 s)
+
+Each proof that passed took under 80 s in the checker, but for dln_gi and
+dln_trk.
+dln_chest's and dln_fe's modules were not decided: the stages of the unit
+synthesized alone did not lead the checker through the module as it was
+built in place, and large arithmetic cones stayed open (dln_chest's
+interpolator, dln_fe's CORDIC). The small build's routed netlist is
+therefore proved equal to its RTL for the top's own logic and the units
+marked proved, and not for the others. The claim that the module proofs
+add up to the whole rests on the kept module ports, and is not itself
+proved. A larger budget, or stages written for each kept module, may close
+them.
+
+A routed module cannot be proved alone against its synthesis module. Output
+bits that the top leaves unconnected (bit 47 of ``sync_fill_desc``, for
+example) are dead logic at the top, and layout removed their drivers inside
+the module, so the routed module leaves those outputs undriven. Keeping the
+module ports does not stop this, and the checker refuses to compare an
+undriven output (seven of the twelve modules). This is why the second step
+is made on the whole netlist, where it is quick. The first try of this
+layout set the option that keeps module ports by a variable that the stock
+flow does not read, and layout gave the modules new ports. It took 16 min
+50 s and met every check, with 394,056 cells.
+
+For planning the reruns after the merges: on this tree a unit's layout
+took from 1 min 39 s (dln_csr, 17,000 cells) to 7 min 19 s (dln_fft, 61,000
+cells and 24 macros), synthesis of a unit under 20 s, and both proofs of a
+unit under 70 s. By size, dln_fe, dln_sync and dln_pmap should lay out in
+2 to 3 minutes, dln_gi in about 4 and dln_trk in about 5. The small build
+took 4 minutes to synthesize and 13 to 17 minutes to lay out. dln_fe,
+dln_gi and dln_trk hold CORDIC pipelines, and their proofs against the RTL
+have taken longer than the others before.
 
 On the small build's synthesis netlist, ``top_e2e_1k`` passed with 25,573
 checks, no error and 686,813 cycles, the same figures as the RTL. The reset
