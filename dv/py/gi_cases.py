@@ -238,14 +238,15 @@ def main():
     ], init_entry=2, jitter=[(1, 0), (2, -151)])
 
     # 2K symbols, two-entry list, quarter guard, frame start reported a whole
-    # guard early, so the count does not round; a loud signal that clips, and
-    # an offset near half a carrier
+    # guard early, so the count does not round; a loud signal (an input of
+    # 1,600 RMS times the front end's gain of 5/16), and an offset near half a
+    # carrier
     make_case(rng, "list2_quarter_2k", 11, [512, 1024], 1, 8, 4, 0.45, 20.0, [
         ("decode", 0, True, True, None),
         ("decode", 1, True, True, None),
         ("decode", 2, True, True, None),
         ("decode", 3, True, True, 10),
-    ], init_log2=10, jitter=[(1, 0), (2, -512)], rms=1600.0)
+    ], init_log2=10, jitter=[(1, 0), (2, -512)], rms=500.0)
 
     # short 1K frames decoded late, as at the top level: a shortest guard of
     # 8 samples gives a noisy plateau on a 128-sample guard, and a frame of

@@ -63,12 +63,13 @@ module dln_gi_corr #(
   localparam integer CORDIC_PER_STAGE = 2;
   localparam integer CORDIC_LAT = (CORDIC_ITER + CORDIC_PER_STAGE - 1) / CORDIC_PER_STAGE + 2;
   localparam integer MAG_W = CORDIC_W;
-  // |S| never exceeds half the window energy, which this shift keeps below 2^17
-  localparam integer SCALE_EXTRA = 6;
+  // |S| never exceeds half the window energy. A constant full-scale input after
+  // the gain of 5/16 has |r|^2 below 2^19.7, so this shift keeps |S| below 2^17.
+  localparam integer SCALE_EXTRA = 3;
   localparam integer HALF_W = MAG_W + 1;
   localparam integer AVG_W = HALF_W + 18;
   localparam integer LEVEL_W = HALF_W + 2;
-  localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd3;
+  localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd25;
   localparam integer BELOW_W = 9;
   localparam [BELOW_W-1:0] BELOW_LAST = 9'd3;  // four samples below close a short region
   localparam [14:0] LONG_WINDOW = 15'd32;
@@ -516,18 +517,27 @@ module dln_gi_corr #(
   localparam signed [SUM_W-1:0] SAT_HI = (40'sd1 <<< (CORDIC_W - 1)) - 40'sd1;
   localparam signed [SUM_W-1:0] SAT_LO = -(40'sd1 <<< (CORDIC_W - 1));
 
+  localparam signed [SUM_W-1:0] HALF_HI = (40'sd1 <<< CORDIC_W) - 40'sd2;
+  localparam signed [SUM_W-1:0] HALF_LO = -(40'sd1 <<< CORDIC_W) - 40'sd1;
+
+  // The sum is rounded to nearest, because the half-unit bias of a floor turns
+  // the phase of small peaks. The increment is on the bits that are kept.
   function signed [CORDIC_W-1:0] scale_sat;
     input signed [SUM_W-1:0] value;
     input [4:0] shift;
-    reg signed [SUM_W-1:0] shifted;
+    reg signed [SUM_W-1:0] halves;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [CORDIC_W:0] rounded;  // the half is dropped
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      shifted = value >>> shift;
-      if (shifted > SAT_HI) begin
+      halves  = value >>> (shift - 5'd1);
+      rounded = halves[CORDIC_W:0] + 1'b1;
+      if (halves > HALF_HI) begin
         scale_sat = SAT_HI[CORDIC_W-1:0];
-      end else if (shifted < SAT_LO) begin
+      end else if (halves < HALF_LO) begin
         scale_sat = SAT_LO[CORDIC_W-1:0];
       end else begin
-        scale_sat = shifted[CORDIC_W-1:0];
+        scale_sat = rounded[CORDIC_W:1];
       end
     end
   endfunction
@@ -538,15 +548,21 @@ module dln_gi_corr #(
 
   // half the energy of both windows, on the scale of the correlation
   wire signed [SUM_W-1:0] energy_sum = sum_diff_q + {sum_re_q[SUM_W-2:0], 1'b0};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] energy_half = energy_sum >>> (scale_shift + 5'd1);  // below 2^18
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] energy_half = energy_sum >>> (scale_shift + 5'd1);  // below 2^17
+  // a 12-bit corner past the front end's range would wrap the word
+  wire energy_over = |energy_half[SUM_W-2:HALF_W];
 
   always @(posedge clk) begin
     if (slot_q[SL_SCALE]) begin
       scaled_re_q   <= scale_sat(sum_re_q, scale_shift);
       scaled_im_q   <= scale_sat(sum_im_q, scale_shift);
-      scaled_half_q <= energy_half[SUM_W-1] ? {HALF_W{1'b0}} : energy_half[HALF_W-1:0];
+      if (energy_half[SUM_W-1]) begin
+        scaled_half_q <= {HALF_W{1'b0}};
+      end else if (energy_over) begin
+        scaled_half_q <= {HALF_W{1'b1}};
+      end else begin
+        scaled_half_q <= energy_half[HALF_W-1:0];
+      end
     end
   end
 
@@ -764,10 +780,9 @@ module dln_gi_corr #(
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
   /* verilator lint_on UNUSEDSIGNAL */
   wire [31:0] peak_mid = peak_rise_q + {1'b0, peak_span[31:1]};
-  // The top of a correlation over hundreds of samples is flat to within a unit
-  // of the scaled magnitude for tens of samples at the front end's level, so
-  // the first sample at the maximum would follow the data. The peak is placed
-  // half way between the first and the last sample that reach it.
+  // The top of a correlation over hundreds of samples is nearly flat for tens
+  // of samples, so the first sample at the maximum would follow the data. The
+  // peak is placed half way between the first and the last sample that reach it.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_max_spread = peak_max_last_q - peak_max_index_q;  // halved
   /* verilator lint_on UNUSEDSIGNAL */
