@@ -635,3 +635,26 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        ``top_guard_32k_long``, ``top_guard_32k_twelve``,
        ``top_mer_loops_32k_long_s2``, ``top_case_dr24_16k_m50``
        (``make test-long``, each locks and passes)
+   * - DR-44
+     - 32K, GI 1/128, flat channel, loops off, seed 1
+       (``top_mer_32k_flat_s1``). Since the front end's gain of 5/16 the
+       guard correlator kept the scaling shift that was sized for a
+       full-scale 12-bit sample, so each scaled symbol peak is only about 50
+       to 100 units and the floor of the shift biases every part down by
+       half a unit. FREQ_WORD enters TRACK 0.003 carrier off where it was
+       0.001 before the gain, and the core gives 27.53 dB against the
+       reference receiver's 29.31 dB. The drained rate run (27.6 against
+       29.3 dB) and the twelve-tap run (23.21 against 24.10 dB) fail the same
+       way.
+     - major
+     - The window energy at the front end's level is (5/16)^2 of what it
+       was, so the shift is three bits shorter with the same bound (a
+       constant full-scale input after the gain keeps the correlation below
+       2^17). The scaling rounds to nearest, and the level floor moves from
+       3 to 25. Half the energy saturates instead of wrapping, because a
+       12-bit corner past the front end's range now reaches 2^19.
+     - ``unit_gi`` (the fraction of ``long_echo_broad_32k`` is 0.00014
+       carrier off where it was 0.00134, and the tones at full-scale 12-bit
+       corners give no peak); ``top_mer_32k_flat_s1``,
+       ``top_rate_32k_drained``, ``top_mer_32k_twelve_s1``,
+       ``top_guard_32k_long`` (``make test-long``)

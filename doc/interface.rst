@@ -400,9 +400,8 @@ threshold, because the data can pull the broad top of a long window below the
 threshold for a few samples and split it into an early region and the real
 top. For a window of 32 samples or more the symbol peak is placed half way
 between the first and the last sample of the region that reach its largest
-magnitude. At the front end's level the top of a long window is flat to
-within one unit of the scaled magnitude for tens of samples, and the first of
-those samples alone moves with the data (at 32K on the long-echo profile by up
+magnitude. The top of a long window is nearly flat for tens of samples, and
+the first of those samples alone moves with the data (at 32K on the long-echo profile by up
 to about 20 samples with a guard of 256 samples and 44 with one of 2,432). A window of 2,048 samples or
 more gives a single broad peak, and before the rate word is loaded the clock
 offset and a long echo can hold its top below 0.61 (near 0.59 at 32K, guard
@@ -499,17 +498,17 @@ measured these errors against the true offset:
      - Fraction alone (carrier)
      - With the clock term (carrier)
    * - flat, receiver clock 50 ppm slow
-     - 0.0005
-     - 0.0005
+     - 0.0004
+     - 0.0003
    * - flat, receiver clock 50 ppm fast
-     - 0.0054
-     - 0.0056
+     - 0.0057
+     - 0.0058
    * - long echo, 50 ppm slow
-     - 0.0435
-     - 0.0002
+     - 0.0455
+     - 0.0023
    * - long echo, 50 ppm fast
-     - 0.0363
-     - 0.0072
+     - 0.0366
+     - 0.0074
 
 The narrower band of the 32K filter also leaves fewer independent samples in
 a window, so with no clock offset its estimate is noisier than the figures
