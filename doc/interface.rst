@@ -982,7 +982,10 @@ one. Both include the preamble transform (about 2,930 cycles) and signature
 table accesses by firmware during the decode. The reference point is the
 later of the capture (``pre_cap_ready``) and the end of the symbol transform
 that is running at the capture, because the preamble transform takes the
-engine only when it is idle.
+engine only when it is idle. The FFT size in the table below is therefore
+that of the symbols in progress, not the size the preamble decodes to. At
+the last 32K symbol before an 8K frame, for example, the 8K preamble's
+decode is counted from the end of that 32K symbol's transform.
 
 .. list-table::
    :header-rows: 1

@@ -27,7 +27,7 @@ module dln_sig_sva #(
   localparam int ACK_BOUND = 14;
   localparam int DONE_BOUND_FULL = 7700;
   localparam int DONE_BOUND_NARROW = 5500;
-  localparam int ENGINE_FROM_LOG2 = 14;  // from 16K the bound counts from the end of the running transform
+  localparam int ENGINE_FROM_LOG2 = 14;  // symbols of 16K and up: the bound counts from the end of the running transform
 
   // AUXILIARY STATE
   logic        transform_done_q;  // bins are in the banks for this capture
@@ -42,6 +42,8 @@ module dln_sig_sva #(
   int unsigned engine_age_q;  // cycles since the end of that transform
   logic        narrow_q;  // the last decode was accepted, so the narrow range is in use
   logic        narrow_at_capture_q;
+  logic [3:0]  symbol_log2_q;  // size of the symbol transforms, that of the last accepted decode
+  logic        engine_rule_q;  // the capture came while symbols of 16K or 32K ran
   int unsigned done_bound;
   int unsigned done_age;
 
@@ -58,6 +60,8 @@ module dln_sig_sva #(
       engine_age_q     <= 0;
       narrow_q         <= 1'b0;
       narrow_at_capture_q <= 1'b0;
+      symbol_log2_q    <= '0;
+      engine_rule_q    <= 1'b0;
     end else begin
       if (fft_pre_done) transform_done_q <= 1'b1;
       if (sig_cap_release || sw_rst || !pre_cap_ready) transform_done_q <= 1'b0;
@@ -92,6 +96,12 @@ module dln_sig_sva #(
         engine_age_q <= engine_age_q + 1;
       end
 
+      // symbol size at the capture
+      if (sw_rst) symbol_log2_q <= '0;
+      else if (sig_done && sig_strong && sig_size_ok) symbol_log2_q <= sig_size_log2;
+      if (pre_cap_ready && !capture_open_q && !transform_done_q)
+        engine_rule_q <= 32'(symbol_log2_q) >= ENGINE_FROM_LOG2;
+
       // search range
       if (pre_cap_ready && !capture_open_q && !transform_done_q) narrow_at_capture_q <= narrow_q;
       if (sw_rst || sync_stop) narrow_q <= 1'b0;
@@ -103,12 +113,13 @@ module dln_sig_sva #(
   assign engine_free = (symbol_transformed && !transformed_q) || (pre_active && !pre_active_q);
 
   // DECODE BOUND
-  // From the capture up to 8K; from 16K from the end of the symbol transform running at the capture, seen only
-  // where the engine is connected.
+  // The reference point follows the size of the symbols running at the capture, not the decoded size: a preamble
+  // of another size waits for the same transform. From the capture with symbols up to 8K, from the end of the
+  // running transform at 16K and 32K, which only an instance that sees the engine can check.
   always_comb begin
     done_bound = narrow_at_capture_q ? DONE_BOUND_NARROW : DONE_BOUND_FULL;
     done_age   = capture_age_q;
-    if (sig_size_ok && 32'(sig_size_log2) >= ENGINE_FROM_LOG2) done_age = waiting_q ? 0 : engine_age_q;
+    if (engine_rule_q) done_age = waiting_q ? 0 : engine_age_q;
   end
 
   // TABLE PORT
@@ -143,7 +154,7 @@ module dln_sig_sva #(
   ));
   a_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-                   sig_done && capture_open_q && (ENGINE_SEEN || !(sig_size_ok && 32'(sig_size_log2) >= ENGINE_FROM_LOG2))
+                   sig_done && capture_open_q && (ENGINE_SEEN || !engine_rule_q)
                    |-> done_age <= done_bound);
   a_size_ok_in_build :
   assert property (@(posedge clk) disable iff (!rst_n)
