@@ -250,9 +250,12 @@ module dln_fft_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst) waits_q <= 2'd1);
   a_pre_done_ends :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_pre_done |-> !fft_pre_active);
+  // as a_req_held, the drop at the edge a software reset acts on is left out
   a_pre_active_until_done :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst) $fell(
       fft_pre_active
+  ) && !$past(
+      sw_rst
   ) |-> fft_pre_done);
   a_exponent_range :
   assert property (@(posedge clk) disable iff (!rst_n) eng_done |-> eng_exp_acc >= 0 && eng_exp_acc <= 31);

@@ -131,9 +131,10 @@ module dln_sig_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tbl_ack |=> !tbl_ack);
 
   // TRANSFORM REQUEST
+  // a software reset drops the request at the edge it acts on, so that cycle is left out
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-                   sig_fft_req && !fft_pre_done |=> sig_fft_req);
+                   sig_fft_req && !fft_pre_done && !sw_rst |=> sig_fft_req);
   a_req_drops :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_pre_done |=> !sig_fft_req);
   a_req_needs_capture :
