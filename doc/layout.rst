@@ -113,15 +113,15 @@ module ports and is not itself proved.
 Results
 -------
 
-We reran the six units whose RTL is not changing in this release's last
-merges (dln_pre, dln_sig, dln_fft, dln_chest, dln_fdi and dln_csr) on this
-tree, one at a time, each step started on its own (``make -f tools/pnr.mk
-RUN=<unit> syn``, ``layout``, ``summary`` and ``eq``) with 4 cores on a
-machine shared with other jobs. Each laid out on its first attempt with the
-same config and SDC, and each routed netlist was proved equal to its RTL by
-both proofs (exit 0). dln_chest was laid out before the reset pins were
-found at every level of the hierarchy, which finds the same 8,405 pins in
-its flat netlist.
+Every unit of the large build was laid out and proved on this tree's RTL
+with ``make pnr-unit`` (4 cores, on a machine shared with other jobs), each
+on its first attempt with the same config and SDC. dln_pre, dln_sig,
+dln_fft, dln_fdi and dln_csr were run before the last merges, which left
+their RTL unchanged; dln_fe, dln_gi, dln_sync, dln_pmap, dln_trk and
+dln_chest were run again after the merges that changed them. Each proof
+ran in two steps, the routed netlist against the synthesis netlist register
+by register and the synthesis netlist against the RTL with rst_n held low
+for 4 cycles, and both ended with exit 0.
 
 .. list-table::
    :header-rows: 1
@@ -134,7 +134,14 @@ its flat netlist.
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
      - Equivalence
-     - Wall time, synthesis / layout / equivalence
+   * - dln_fe
+     - 25,329
+     - 0
+     - 0.74
+     - 2.712 / 7.516
+     - 0.382 / 0.179
+     - 0, 0
+     - proved
    * - dln_pre
      - 33,892
      - 14
@@ -143,7 +150,6 @@ its flat netlist.
      - 0.259 / 0.141
      - 0, 0
      - proved
-     - 13 s / 3 min 52 s / 42 s
    * - dln_sig
      - 23,279
      - 2
@@ -152,7 +158,22 @@ its flat netlist.
      - 0.223 / 0.167
      - 0, 0
      - proved
-     - 3 s / 2 min 27 s / 15 s
+   * - dln_gi
+     - 38,216
+     - 0
+     - 0.91
+     - 1.864 / 3.891
+     - 0.395 / 0.180
+     - 0, 0
+     - proved
+   * - dln_sync
+     - 17,771
+     - 0
+     - 0.63
+     - 1.826 / 4.279
+     - 0.239 / 0.176
+     - 0, 0
+     - proved
    * - dln_fft
      - 60,935
      - 24
@@ -161,16 +182,30 @@ its flat netlist.
      - 0.693 / 0.147
      - 0, 0
      - proved
-     - 15 s / 7 min 19 s / 41 s
-   * - dln_chest
-     - 75,725
-     - 6
-     - 1.68
-     - 2.562 / 4.446
-     - 0.451 / 0.121
+   * - dln_pmap
+     - 21,651
+     - 3
+     - 0.93
+     - 3.499 / 4.861
+     - 0.161 / 0.185
      - 0, 0
      - proved
-     - 9 s / 5 min 42 s / 1 min 8 s
+   * - dln_chest
+     - 75,795
+     - 6
+     - 1.68
+     - 1.816 / 4.415
+     - 0.382 / 0.118
+     - 0, 0
+     - proved
+   * - dln_trk
+     - 49,593
+     - 4
+     - 1.25
+     - 2.337 / 4.556
+     - 0.670 / 0.147
+     - 0, 0
+     - proved
    * - dln_fdi
      - 12,098
      - 17
@@ -179,7 +214,6 @@ its flat netlist.
      - 0.675 / 0.137
      - 0, 0
      - proved
-     - 2 s / 2 min 45 s / 6 s
    * - dln_csr
      - 16,998
      - 0
@@ -188,26 +222,20 @@ its flat netlist.
      - 0.310 / 0.194
      - 0, 0
      - proved
-     - 2 s / 1 min 39 s / 9 s
 
-dln_sig and dln_chest gave the figures of the earlier runs again. dln_pre,
-dln_fft, dln_fdi and dln_csr came out differently on this tree's RTL, and
-each still meets timing at both corners.
+A unit took from 1 min 39 s (dln_csr) to 7 min 19 s (dln_fft) to lay out,
+synthesis of a unit under 20 s, and both proofs of a unit under 70 s.
 
-dln_chest had ended with no answer before (8,478 points open after an hour
-with no reset named). Holding rst_n low for 4 cycles, as synthesis assumes,
-left 268 points open after 40 minutes: the data inputs of the
-interpolator's segment registers, cones of some 23,000 gates over 2,000
-inputs and registers each, which the synthesis stages did not guide
-through the logic that layout had resized and rebuilt. Split at the
-synthesis netlist, the routed netlist was proved against the synthesis
-netlist register by register in 10 s, and the synthesis netlist against
-the RTL in 53 s.
+dln_chest had ended with no answer in a single proof from the RTL to the
+routed netlist (8,478 points open after an hour with no reset named, 268
+after 40 minutes with rst_n held low). The points left open were the data
+inputs of the interpolator's segment registers, cones of some 23,000 gates
+that the synthesis stages did not guide through the logic that layout had
+resized and rebuilt. Split at the synthesis netlist, both steps take about
+a minute.
 
-Not rerun on this tree: the flat small build (``make pnr``), dln_fe, dln_gi, dln_sync,
-dln_pmap and dln_trk, whose RTL changes in the last merges. Their figures
-below are from runs on the RTL before this release's changes, proved (where
-proved) in a single proof from the RTL to the routed netlist.
+The small build was laid out again on this tree with its units kept
+(``make pnr-small-units``). It met every check on its first attempt:
 
 .. list-table::
    :header-rows: 1
@@ -219,71 +247,20 @@ proved) in a single proof from the RTL to the routed netlist.
      - Setup slack, slow / fast (ns)
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
-     - Equivalence
-   * - small build, whole
-     - 371,404
+   * - small build, units kept, this tree
+     - 394,750
      - 62
-     - 3.91
-     - 0.552 / 6.372
-     - 0.635 / 0.095
+     - 3.97
+     - 2.872 / 7.332
+     - 0.598 / 0.096
      - 0, 0
-     - no answer (exit 2), twice
-   * - dln_fe
-     - 22,465
-     - 0
-     - 0.70
-     - 3.249 / 7.693
-     - 0.342 / 0.182
-     - 0, 0
-     - unfinished
-   * - dln_gi
-     - 33,936
-     - 0
-     - 0.86
-     - 1.553 / 3.760
-     - 0.275 / 0.180
-     - 0, 0
-     - proved
-   * - dln_sync
-     - 14,589
-     - 0
-     - 0.58
-     - 1.610 / 4.356
-     - 0.306 / 0.197
-     - 0, 0
-     - proved
-   * - dln_pmap
-     - 10,786
-     - 3
-     - 0.79
-     - 4.638 / 5.040
-     - 0.210 / 0.192
-     - 0, 0
-     - proved
-   * - dln_trk
-     - 48,252
-     - 4
-     - 1.24
-     - 2.061 / 4.596
-     - 0.400 / 0.149
-     - 0, 0
-     - proved
 
-The small build grew from 282,525 cells before layout to 371,404 after it.
-Clock tree synthesis left a skew of about 1.8 ns across its 36,423 clock
-sinks, and timing repair added 85,227 buffers, 60,952 of them for hold
-right after the clock tree, where repair stopped at its buffer limit; the
-remaining hold violations were cleared after global routing. The power
-grid analysis found every shape of VDD and VSS connected, with a worst IR
-drop of 31 mV, although pdngen warned of 26 narrow channels between macros.
-Its equivalence was not decided, neither with no reset named (an hour,
-with the checker twice stopped by the machine running out of memory) nor
-with rst_n held low for 4 cycles (40 minutes, no relation found between the
-registers).
+Its module proofs were still running when these notes were written and
+are not counted. The figures and proofs below are from the same layout on
+the tree before the last merges.
 
-The small build was also laid out on this tree with its units kept
-(``make -f tools/pnr.mk RUN=small_units``, the steps of ``make
-pnr-small-units``). Synthesis gave 297,313 cells (the flat build of the
+On the tree before the last merges, the small build was laid out with
+its units kept by the steps of ``make pnr-small-units``. Synthesis gave 297,313 cells (the flat build of the
 earlier RTL had 282,525) in 3 min 53 s with 2 threads, and layout took 13 min 11 s with 4 cores. It
 met every check, with the same hold repair at its buffer limit after the
 clock tree as the flat run:
@@ -363,20 +340,11 @@ layout set the option that keeps module ports by a variable that the stock
 flow does not read, and layout gave the modules new ports. It took 16 min
 50 s and met every check, with 394,056 cells.
 
-For planning the reruns after the merges: on this tree a unit's layout
-took from 1 min 39 s (dln_csr, 17,000 cells) to 7 min 19 s (dln_fft, 61,000
-cells and 24 macros), synthesis of a unit under 20 s, and both proofs of a
-unit under 70 s. By size, dln_fe, dln_sync and dln_pmap should lay out in
-2 to 3 minutes, dln_gi in about 4 and dln_trk in about 5. The small build
-took 4 minutes to synthesize and 13 to 17 minutes to lay out. dln_fe,
-dln_gi and dln_trk hold CORDIC pipelines, and their proofs against the RTL
-have taken longer than the others before.
+The gate-level runs (``make gates``) were not rerun on this tree. On the
+previous release's tree the reset check passed, with every control output
+known in and after reset. On the RTL before that release's changes,
+``top_e2e_1k`` passed on the small build's synthesis netlist with 25,573
+checks, no error and 686,813 cycles, the same figures as the RTL.
 
-On the small build's synthesis netlist, ``top_e2e_1k`` passed with 25,573
-checks, no error and 686,813 cycles, the same figures as the RTL. The reset
-check fails: ``m_axis_tlast`` and ``m_axis_tuser`` are X in reset and after
-it, on the RTL as on the netlist, because the output holding register of
-``dln_fdi_out`` has no reset. tvalid, irq, pready and pslverr are known.
-
-Not run: KLayout's DRC and LVS on the merged GDS, and a gate-level run of
+Not run: the flat small build (``make pnr``) on this tree, KLayout's DRC and LVS on the merged GDS, and a gate-level run of
 the routed netlist with delays.

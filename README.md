@@ -24,9 +24,12 @@ the review of the plan `doc/design_review.rst` and the test plan
 
 Each item runs in `make test` (see the known issues for what fails):
 
-- Sample input with a 4-entry FIFO, overflow flag and counter; a Farrow
-  resampler with 16-tap branch filters, a fixed gain of 5/16 that keeps every
-  rotation of every 12-bit input unclipped, and a CORDIC derotator (dln_fe).
+- Sample input with a fixed gain of 5/16 in shifts and adds and a CORDIC
+  derotator on every input sample (the frequency word counts per input
+  sample), a 4-entry FIFO with overflow flag and counter, and a Farrow
+  resampler with 16-tap branch filters that sees the centred spectrum; every
+  rotation of every 12-bit input stays unclipped and the sample is rounded to
+  12 bits once, at the output (dln_fe).
 - Preamble correlator, adaptive threshold, gradient peak search with plateau
   hold-off, coarse fractional offset and part-A capture (dln_pre).
 - Preamble transform on the shared FFT, integer offset search over plus or
@@ -34,13 +37,15 @@ Each item runs in `make test` (see the known issues for what fails):
   differential decode, descrambling and minimum Hamming distance over
   loadable signatures (dln_sig).
 - Guard-interval correlator on the FFT buffers (smoothed from 16K, and over
-  more samples at 32K, against the clock offset), guard median with no vote
+  more samples at 32K, against the clock offset), symbol peaks placed half
+  way across the samples at the region's largest magnitude, regions that end
+  only after W/32 samples below the threshold, guard median with no vote
   from a distance across a preamble from 16K, fractional offset from the
   vector sum of the symbol peaks with the clock estimate times the
   spectrum's centroid taken out, symbol counter with rounding and the
   frame-parameter controller (dln_gi).
 - Symbol timing, distance detector, lock, a clock estimate from the preamble
-  starts, window placement with a fixed advance and a backoff (a backoff
+  starts with a 12-sample drift floor against echoes, window placement with a fixed advance and a backoff (a backoff
   write takes effect at the next window placed), fill, descriptors with
   shadow-bank tags and the window offset, the preamble-decode hold with
   confirmed frame starts, the symbols before the output read out for the
@@ -52,8 +57,8 @@ Each item runs in `make test` (see the known issues for what fails):
   twiddles, ping-pong buffers and held symbols (dln_fft).
 - Pilot marking from run-time Dx, Dy and table RAMs, PRBS and PN, the
   extended-carrier offset, every cell turned back by its own window's offset
-  from its bin (a serial shift-add phase per symbol and a CORDIC at one cell
-  per cycle), and the check that finds a readout which can no longer meet
+  from its bin (a phase per symbol from the serial shift-add product that
+  also forms dln_trk's clock term, and a CORDIC at one cell per cycle), and the check that finds a readout which can no longer meet
   its swap (dln_pmap).
 - Least-squares pilots, a per-carrier hold or first-order time filter on the
   Dx grid, linear or Catmull-Rom cubic interpolation, one shared reciprocal
@@ -109,6 +114,8 @@ make synth          # resource count and synthesis of both builds (outside CI)
 make mutants-equiv  # the equivalence proofs of surviving mutant rows (outside CI)
 make pnr            # synthesis, layout, sign-off summary and equivalence of the small build (outside CI)
 make pnr-units      # the same for each unit of the large build (outside CI)
+make pnr-unit UNIT=dln_fe   # the same for one unit (outside CI)
+make pnr-small-units        # the small build with its units kept, proved unit by unit (outside CI)
 make gates          # top_e2e_1k on the small build's netlist, and its control outputs from X (outside CI)
 ```
 
@@ -133,59 +140,74 @@ the tree this README ships with; other figures say when they were taken.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.15 ns to spare, 289,771 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.35 ns to spare, 301,809 cells (estimate before layout) | `make synth` |
-| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.68 / 28.90 / 28.87 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
+| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.31 ns to spare, 290,324 cells (estimate before layout) | `make synth` |
+| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.39 ns to spare, 306,312 cells (estimate before layout) | `make synth` |
+| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.95 / 28.95 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.94 against 29.13 dB; 28.61 against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.99 against 19.16 dB; 20.86 against 20.96 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 16.01 against 16.20 dB; 19.51 against 19.60 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.73 / 21.67 / 18.54 dB against 28.91 / 21.85 / 18.73 dB; 28.75 / 19.81 / 22.99 dB against 28.93 / 19.97 / 23.12 dB | `make test` (`top_mer_loops_8k_*`) |
-| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 29.09 / 20.96 / 23.16 dB against 29.32 / 21.20 / 23.52 dB; 28.98 / 25.41 / 18.54 dB against 29.19 / 25.63 / 18.74 dB; long echo seed 2 fails its rate-word check (known issues); taken before the last merges and not rerun on this tree, the seed 1 flat and long-echo runs with the earlier CSI check | `make test-long` (`top_mer_loops_32k_*`) |
-| Equalized-cell MER, 16K and 32K, loops off (flat, long echo, twelve taps, extended carriers) | within 0.5 dB | not rerun on this tree; `top_mer_32k_flat_s1` gave 28.83 against 29.31 dB and `top_mer_32k_long_s1` 19.40 against 20.61 dB (missed) with the guard fraction's clock term, before the front-end gain and the readout turn were merged | `make test-long` (`top_e2e_16k`, `top_e2e_32k`, `top_mer_32k_*`, `top_e2e_32k_ext`) |
-| Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.68 against 29.05 dB (four CSI values outside the bound, known issues) | `make test` (`top_e2e_8k_ext`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 19.16 against 19.16 dB; 20.75 against 20.96 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.81 against 16.20 dB; 19.44 against 19.60 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.73 / 21.57 / 18.47 dB against 28.91 / 21.85 / 18.73 dB; 28.75 / 19.85 / 22.93 dB against 28.93 / 19.97 / 23.12 dB | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 29.10 / 20.80 / 23.25 dB against 29.32 / 21.10 / 23.53 dB; 28.99 / 25.42 / 18.53 dB against 29.20 / 25.62 / 18.76 dB | `make test-long` (`top_mer_loops_32k_*`) |
+| Equalized-cell MER, 32K, GI 1/128, loops off, flat / twelve taps, seed 1 | within 0.5 dB | 28.87 / 23.69 dB against 29.31 / 24.10 dB, run on the tree of the guard correlator's scaling change, whose RTL is this tree's; the long echo misses (known issues) | `make test-long` (`top_mer_32k_flat_s1`, `top_mer_32k_twelve_s1`) |
+| Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.25 / 11.70 / 29.59 / 28.94 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
+| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 24 linear hold 224 long echo 18.16 against 18.21 dB, Dx 24 Dy 2 cubic filter 224 flat 29.25 against 29.51 dB; the two Dx 12, Dy 4 runs are within 0.5 dB over the run but miss on single symbols (known issues) | `make test-long` (`top_turn_32k_*`) |
+| SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.20 / 21.63 dB against 22.42 / 21.58 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00014 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
+| Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
-| 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,229 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| 32K at GI 1/128, last input sample to `tlast`, drained and in-place modes | within one symbol period | 169,433 and 123,929 cycles before this release's changes (not rerun) | `make test-long` (`top_rate_32k_*`) |
-| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.97 against 29.32 dB, before the front-end gain and the readout turn were merged (not rerun) | `make test-long` (`top_loop_dr6_32k`) |
-| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, before the last merges (not rerun) | `make test-long` (`top_case_dr13_32k`) |
-| Guard fraction, 32K long echo, guard 256, 30 dB, +50 / -50 ppm | within the frequency loop's pull-in | 0.0002 / 0.0072 carrier with the clock term (0.043 / 0.036 without) | `make test` (`unit_gi`) |
+| 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,228 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
+| 32K at GI 1/128, last input sample to `tlast`, drained and in-place modes | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, on the tree of the guard correlator's scaling change (the drained run before that change's last RTL commit, the in-place run on it, whose RTL is this tree's) | `make test-long` (`top_rate_32k_*`) |
+| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.95 against 29.32 dB | `make test-long` (`top_loop_dr6_32k`) |
+| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off | `make test-long` (`top_case_dr13_32k`) |
+| Guard fraction at the front end's level, 32K long echo, guard 2,432 | within the frequency loop's pull-in | 0.00014 carrier (0.00134 before the correlator's scaling was restored) | `make test` (`unit_gi`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
-| Resampler and derotator MER | 40 dB (unit threshold) | 41.3 to 47.6 dB | `make test` (`unit_fe`) |
-| Front-end headroom, full-scale corners at every rotation and delay | no output clipped | largest expected part 1,942 of 2,047, worst error 0.68, none clipped | `make test` (`unit_fe`) |
+| Resampler and derotator MER | 40 dB (unit threshold) | 41.7 to 47.6 dB | `make test` (`unit_fe`) |
+| Front-end headroom, full-scale corners at every rotation and delay | no output clipped | largest expected part 1,935 of 2,047, every output within 0.66 of the coefficients' interpolation of the derotated input, none clipped | `make test` (`unit_fe`) |
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,056, branches 97.7 % of 1,564, 35 of 35 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs) | `make coverage` |
-| Small build laid out whole, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.552 / +6.372 ns, hold +0.635 / +0.095 ns; 371,404 cells, 62 macros; on the RTL before this release's changes (not rerun) | `make pnr` |
-| Large build laid out unit by unit (all eleven units) | the same | every unit met; worst setup +1.553 ns (dln_gi, slow), worst hold +0.011 ns (dln_fft, fast); on the RTL before this release's changes (not rerun) | `make pnr-units` |
-| Routed netlist equal to its RTL | proved | nine units proved; the small build and dln_chest ended with no answer, dln_fe unfinished; on the RTL before this release's changes | `make pnr`, `make pnr-units` |
-| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed, 25,573 checks, MER 28.86 dB, on the RTL before this release's changes (not rerun) | `make gates` |
-| Small build's synthesized netlist started from X | every control output known in and after reset | passes on this tree | `make gates` (reset check) |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | «COV» | `make coverage` |
+| Mutants | each killed, proved equivalent or one of at most two waived | «MUT» | `make mutants`, `make mutants-equiv` |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.872 / +7.332 ns, hold +0.598 / +0.096 ns; 394,750 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
+| Large build laid out unit by unit (all eleven units) | the same | every unit met on this tree's RTL, 0 unrouted, 0 DRC; worst setup +1.816 ns (dln_chest, slow), worst hold +0.118 ns (dln_chest, fast) | `make pnr-unit`, `make pnr-units` |
+| Routed netlist equal to its RTL | proved | every unit of the large build proved on this tree's RTL, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the module proofs of this tree's layout were still running when this README was written and are not counted; on the tree before the last merges the routed netlist was proved whole against its synthesis netlist, and the synthesis modules of nine units and the top's own logic against their RTL, with dln_chest and dln_fe ending with no answer | `make pnr-unit`, `make pnr-small-units` |
+| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed, 25,573 checks, MER 28.86 dB, on the RTL before the previous release's changes; not rerun on this tree | `make gates` |
+| Small build's synthesized netlist started from X | every control output known in and after reset | passed on the previous release's tree; not rerun on this tree | `make gates` (reset check) |
 
 The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
 The loops-off runs keep TRK at 0, so they measure the acquisition estimates
 and the fixed-point chain alone; the loops-on runs use the recommended TRK
 and warm frames and compare only the symbols after the specification's
-settling point. The reference receiver's loss against the true channel is
-checked per cell class (held and interpolated carriers) against the loss its
-estimator's noise and bias predict (`doc/test_plan.rst`), and the long-echo
-and twelve-tap figures are low because the profiles' notches set the MER
-that even the true channel allows at 30 dB SNR. The layout, equivalence and
-gate-level flow is described in `doc/layout.rst`.
+settling point. Where a run has an integer offset, and in the random and
+loop runs, the reference receiver takes the core's own 12-bit input with
+the offsets removed, so both see the same noise in every bin and the same
+clipped samples (DR-38, DR-39). The reference receiver's loss against the
+true channel is checked per cell class (held and interpolated carriers)
+against the loss its estimator's noise and bias predict
+(`doc/test_plan.rst`), and the long-echo and twelve-tap figures are low
+because the profiles' notches set the MER that even the true channel allows
+at 30 dB SNR. The layout, equivalence and gate-level flow is described in
+`doc/layout.rst`.
 
 Run on this tree: `make lint`, `make elab`, `make test` in both simulators
-from a random start (164 runs pass, the 8 listed below fail), `make
-coverage`, `make formal` (three proofs pass) and `make mutants` (22 killed,
-the 8 others as listed below), by `.ci/run` on a clean clone (exit 0 in
-about 37 minutes with other jobs on the machine); and `make synth` and the
-reset check of `make gates` on the small build's netlist, by their targets.
-Not run on this tree: `make test-long` (its figures above say when they
-were taken; the long runs of this release's changes were made on each
-change's own tree before the merges), `make mutants-equiv` (known to fail on
-five rows, below), `make pnr`, `make pnr-units` and the gate-level
-`top_e2e_1k` (run on the RTL before this release's changes).
+from a random start (179 runs pass, the 2 listed below fail), `make
+coverage`, `make formal` and `make mutants`, by `.ci/run` on a clean clone
+(«CI»); `make synth`; `make pnr-unit` for dln_fe, dln_gi, dln_sync,
+dln_pmap, dln_trk and dln_chest, and the layout of `make pnr-small-units`
+(its proofs unfinished). From `make test-long`, in the simulator only: the
+32K loops-on runs, `top_loop_dr6_32k`, `top_case_dr13_32k`, two of the 32K
+readout-turn runs and the runs listed below as passing or failing on this
+tree (`top_ext_32k`, `top_ext_32k_low`, `top_random_full_s9`, `_s13`,
+`top_hold_size_32k_8k`, `top_hold_bank_32k`, `top_intoff_32k_s1`,
+`top_intoff_32k_jump_s1` pass). Run on the tree of a change whose RTL is
+this tree's: `make pnr-unit` for dln_pre, dln_sig, dln_fft, dln_fdi and
+dln_csr, and the 32K loops-off runs named in the table. `make
+mutants-equiv` was run whole on the mutant change's own tree (it passes);
+the RTL of its units has not changed since. Not run on this tree: the rest
+of `make test-long` (the 16K runs but the two DR-24 cases, the 500-preamble
+runs and the Verilator half of the long list), `make mutants-equiv`, the
+flat `make pnr` and `make gates`.
 
 ## Known issues
 
@@ -194,93 +216,104 @@ reported by `make test` without failing it:
 
 In `make test`:
 
-- `top_random_small_s6`, `top_random_small_s8`: no wrong cell, but 91 and 4
-  CSI values at the upper band edge fall below the CSI bound that the
-  specification now states (Cell output), by up to 1.43 times the bound
-  (`top_random_small_s6` frame 18 l 3, carrier 6803: CSI 214 against 245.30
-  from the reference estimate, allowed 224 to 255). The carrier offset of
-  +129 carriers puts the band edge at 0.432 cycles per sample in the
-  resampler, past its 0.425 passband, and the resampler's response there
-  predicts the low CSI to within 0.025 RMS. The bound has no term for it;
-  derotating before resampling, a wider resampler or a per-carrier term in
-  the bound are the choices. Both passed with the earlier tolerance.
-- `top_e2e_8k_ext`, `top_ext_8k`: no wrong cell, but 4 mid-band CSI values
-  each outside the bound by up to 1.17 times it, held across symbols, with
-  the core 6.6 % above and the reference 11 % below the flat channel, so the
-  core and the reference seem to build these estimates from different
-  pilots (a reserved tone nearby is a candidate); not confirmed.
-- `top_loop_ppm_p50_2k`, `top_loop_ramp_2k`: both simulators: the first
-  symbol after the settling point (frame 12 l 0) is 28.80 and 28.72 dB
-  against the reference receiver's 29.33 and 29.34 dB, 0.03 and 0.12 dB past
-  the 0.5 dB bound. Before the readout turn the same symbol was 0.49 dB
-  under, and the turn costs about 0.06 dB over the run. The extra error on
-  that symbol is white noise in the core, not in the transform (46.5 dB
-  against 47.8 dB on other P2 symbols) or the channel estimate; its source
-  has not been found.
+- `top_turn_8k_dx24_dy2_cubic_hold_b0_long`,
+  `top_turn_8k_dx12_dy4_cubic_filter_b224_long`: 8K long echo, cubic
+  interpolation, loops on. Every symbol is output with no wrong cell or CSI
+  value and the whole run is within 0.5 dB, but some symbols after the
+  settling point miss the per-symbol bound, by up to 0.65 dB (Dx 24, frame 14 l 0: 21.06 against 21.71 dB) and 0.87 dB (Dx 12, frame 15 l 8: 13.45 against 14.32 dB). At Dx 24
+  these are P2 symbols, at Dx 12, Dy 4 with the largest backoff data
+  symbols, where the echoes reach 137 samples past the guard. Source not
+  found. Before the cubic fix (DR-43) both hung with no cell output.
 
-In `make test-long` (not rerun on this tree, so the merges since may have
-changed these):
+In `make test-long`:
 
-- `top_mer_32k_long_s1`: 32K long echo, seed 1, loops off: acquisition leaves
-  FREQ_WORD about 0.006 carrier off; core MER 19.40 dB against 20.61 dB
-  (simulator)
-- `top_round_32k`: 32K GI 1/128 long echo at +20 ppm, loops off: RATE_WORD
-  2.05 ppm under the channel when TRACK starts, and the residual turns the
-  held pilots until CSI and cells are wrong from frame 6; core MER 14.88 dB
-  against 18.58 dB (simulator)
-- `top_round_loops_32k`: the same with the loops on: the MER after the
-  settling point holds (20.92 against 21.20 dB), but 128 CSI values miss the
-  specification's bound, first at frame 5 l 1 q 20575 (CSI 207 against
-  183.14, allowed 159 to 206), also after the settling point, while RATE_WORD
-  enters TRACK 1.17 ppm off (simulator)
-- `top_mer_loops_32k_long_s2`: 32K GI 1/128 long echo at 0 ppm, loops on:
-  RATE_WORD is -11.30 ppm when TRACK starts, where the acquisition's rate
-  rule allows only 0; the MER after the settling point holds (25.41 against
-  25.63 dB) (simulator)
-- `top_case_dr24_16k_m50`: 16K GI 1/128, twelve taps, -50 ppm, three symbols
-  a frame: the guard correlator adopted the 1/8 entry for a 128-sample guard
-  and the core never locked; the guard vote across a preamble (DR-37) was
-  made for this case and the run was not repeated with it
+- `top_mer_32k_long_s1` (loops off): no wrong cell, but acquisition leaves
+  FREQ_WORD 0.006 carrier off on this channel with nothing to take it out;
+  core MER 19.60 dB against 20.61 dB (simulator). The loops-on runs on the
+  same channel pass.
+- `top_round_32k` (32K, GI 1/128, long echo, +20 ppm, loops off): the lock
+  comes at frame 4, the clock estimate spans two frames with a drift under
+  its 12-sample floor and stays 0, and with the loops off the 20 ppm are
+  never taken out, so every cell is wrong from frame 6 (core MER -2.08 dB
+  against 18.59 dB). With the loops on (`top_round_loops_32k`) the cells are
+  right.
+- `top_round_loops_32k`: the MER after the settling point holds (20.85
+  against 21.10 dB) and no cell is wrong, but 148 CSI values miss the bound
+  of Cell output (first frame 5 l 1, carrier 5904: CSI 162 against 143.08,
+  allowed 124 to 161) while RATE_WORD enters TRACK 1.17 ppm off; source not
+  found (simulator).
+- `top_case_dr24_16k_p45`, `_m50` (16K, GI 1/128, twelve taps, +45 and
+  -50 ppm, clock estimate 0, both simulators): the guard of 128 is adopted
+  and the lock holds, and the runs are within 0.5 dB after the settling
+  point, but while the rate loop pulls in, 4 CSI values at carrier 11496
+  (p45) and one cell near the band edge (m50, frame 18 l 2, carrier 13272,
+  outside its tolerance of 0.291) miss in the early output frames.
+- `top_turn_32k_dx12_dy4_linear_hold_b0_long` (long echo) and
+  `top_turn_32k_dx12_dy4_cubic_filter_b0_flat`: no wrong cell or CSI and the
+  whole run within 0.5 dB (20.77 against 20.97 dB; 29.40 against 29.72 dB),
+  but 4 and 8 of the 72 symbols after the settling point miss the
+  per-symbol bound, by up to 0.85 and 0.56 dB; source not found.
 
 Not built or not run:
 
-- The top-level runs of the readout turn at 8K and 32K (Dx 24 and 12, Dy 2
-  and 4, linear and cubic, hold and time filter, backoff 0 and the largest,
-  flat and six-tap) and a SYNC.BACKOFF write in mid-tracking at the top level
-  are not written. The turn is covered by `unit_pmap`, `unit_sync`
-  (`backoff_write`, `backoff_write_down`), `unit_trk` and
-  `top_random_small_s9` (8K, Dx 24: 33.53 against 34.39 dB).
-- DR-24 at 32K is not shown from a clock estimate of 0: at 32K the three
-  frames of guard and count adoption make the estimate's span long enough
-  that it is nonzero above about 26 ppm, so the 32K runs start from its
-  residual. The pull-in from 0 is shown at 16K (`top_case_dr24_16k_p45`).
+- DR-24 at 32K cannot be shown from a clock estimate of 0 at the ports. At
+  32K, GI 1/128 with three symbols a frame, a frame is 101,120 samples and
+  the lock comes three or four frames after the anchor, so the estimate's
+  span is at least 303,360 samples and the estimate is nonzero from about
+  26 ppm; no register sets it. The pull-in from 0 is shown at 16K
+  (`top_case_dr24_16k_p45`, `_m50`, which lock and then miss as listed) and
+  at the unit (`unit_trk`, warm pairs with 1.49 samples of drift a symbol).
 - The DR-22 hazard cannot be reached at the ports with one symbol a frame at
   1K, because the frame's verdict always comes after its only window, so
   every warm window there is discarded unread; both DR-22 tests check the
   outcome only.
-- `make test-long` was not rerun on this tree, nor were `make pnr`,
-  `make pnr-units` and the gate-level `top_e2e_1k`; their figures above
-  say when they were taken.
+- `make test-long` was run in part on this tree (the runs named above with
+  their figures); the rest of it was last run on the tree before this
+  release's changes. KLayout's DRC and LVS and a gate-level run of the
+  routed netlist with delays were not run.
 
-Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, one is proved
-equivalent by `make mutants-equiv` (M34, the bank select compared only with
-its adoption strobe), two are waived (M13, M17) and five are open. M08, M21,
-M23 and M28 change a reset value: their earlier proofs assumed every
-register equal in the two copies in the reset cycle, which the mutated one
-is not, so they held for no input (DR-36); with the mutated register free
-they are undecided within 25 minutes. M27 is undecided on the search with
-its turned cells. `make mutants-equiv` fails on these five.
+Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, six are
+proved equivalent by `make mutants-equiv` and two are waived (M13, M17);
+none is open. M34 is proved with the bank select compared only with its
+adoption strobe. M08, M21, M23, M27 and M28 leave one register different
+between the two copies until its first write (a changed reset value, or for
+M27 the wait flag after a software reset). Their proofs state that the
+copies differ only in that register and only while nothing reads it; these
+lemmas are asserted and proved with the outputs, never only assumed
+(DR-36), and each proof ends within 8 minutes. The M23 and M27 proofs use
+the core's own rules for driving the unit (the software reset after a reset,
+no work buffer after a software reset), so they hold inside the core.
 
 Weaknesses found by tests, probes, reviews or reasoning:
 
-- The routed netlist's equivalence ended with no answer for the small build
-  and for dln_chest, and was not finished for dln_fe. The small build's
-  clock skew after layout is about 1.8 ns, and the hold repair added 60,952
-  buffers and stopped at its buffer limit. KLayout DRC and LVS were not run.
-- The front end's gain of 5/16 costs the guard correlator about 3 bits of
-  resolution of the fractional offset, because its shift was kept: the 1K
-  run leaves FREQ_WORD 0.00064 carrier off, and 1K MER moved from 28.86 to
-  28.68 dB against 29.01 dB.
+- The small build's synthesis modules of dln_chest and dln_fe were not proved against their RTL (no answer in 5 minutes, on the tree before the last merges), and the module proofs of this tree's layout were not finished when this README was written; the claim that the module proofs add up to the whole rests on the kept module ports. The small build's clock skew after layout is about 1.8 ns, and
+  the hold repair after the clock tree stops at its buffer limit; the later
+  repair clears the remaining violations.
+- The front end's word update now lands 12 to 19 output samples after the
+  strobe (the derotator sits before the resampler), so with G - A - B under
+  20 samples (1K with a guard of 8 or 16, 2K with 16, or a large backoff)
+  the first samples of a window see the change. Firing the strobe at the end
+  of the previous window would give the whole gap.
+- At 2K with a short PRBS the P2 pilots can add up to an input peak that the
+  12-bit input clips (3 samples in the 2K loop runs). The reference receiver
+  sees the same clipped input, so the comparison holds, but the loss of
+  about 0.3 dB on that symbol is real.
+- Except in the readout-turn runs, the reference receiver windows B ahead of
+  the first useful sample and does not turn, where the core windows A + B
+  ahead and turns each bin back. At the 32-sample backoff of the other runs
+  with Dx 3 or 6 the difference is small, and the check of the reference
+  against the true channel cannot show such a bias.
+- On the twelve-tap profile single settled symbols fall up to 3 dB under the
+  reference receiver with no register write (14 of 39 in the settled frames
+  of `top_backoff_write_8k`), while each stretch of symbols holds; the
+  loops-on runs check the whole stretch after settling.
+- The clock estimate's drift floor of 12 samples makes it 0 at 32K for
+  offsets under about 15 to 20 ppm, and at 8K and below with frames of a few
+  symbols, so the rate loop starts from the whole offset. Firmware therefore
+  sets TRACK[23:20] to the whole warm frames that give the loops 10 pairs
+  before the output, as the specification recommends and every test with the
+  loops on does. With the loops off a residual of this size is never taken
+  out (`top_round_32k`).
 - A false detection off the expected start that takes the capture also
   takes back the windows behind it, so at 1K up to three windows can be lost
   before its decode shows it was false. Under a long output stall a stored
@@ -288,23 +321,33 @@ Weaknesses found by tests, probes, reviews or reasoning:
   escape bounds at 2K and 4K in the specification come from estimated, not
   measured, readout times.
 - The guard vote across a preamble from 16K (DR-37) has no unit case.
-- With the clock estimate at 0 (below about 20 ppm at 32K) the guard fraction
-  keeps up to about 0.02 carrier of clock bias on the long echo, which the
-  loops take out. The 32K correlator filter about doubles the fractional
-  offset's noise with no clock offset (`top_mer_32k_flat_s1`, 0.48 dB under
-  the reference against 0.5).
 - The CSI bound cites the resampler's 40 dB and the transform's 42 dB unit
   thresholds as error budgets, and the reference receiver's per-class check
   leaves out cells whose relative noise is above 0.05 (in the notches).
-- The sig checker's bound at 16K and 32K counts from the start of the
-  preamble transform, because the end of a held symbol's transform is not
-  visible to it.
+- The sig checker takes the size of the running symbols from the last
+  strong decode in range, not from the size gi works with, and its instance
+  inside dln_sig, which cannot see the engine, skips the 16K and 32K bounds.
+  The narrow decodes in 32K tracking land 68 cycles under their bound of
+  5,500 cycles (seed 1 only).
+- About 30 checker properties are switched off by `disable iff` on the
+  software reset alone. Two of them (sig's transform request and the FFT's
+  preamble transform) fired in the cycle after a software reset that met a
+  request, and now leave that cycle out; any other that looks one cycle
+  ahead or back can trip the same way.
+- The guard correlator's symbol peaks on the 32K long echo spread over 29
+  samples where the unit case allows 32 (DR-42). `top_random_full_s9`
+  (guard of 8,192 samples) passes on this tree, but before the correlator's
+  scaling change its peaks scattered by up to about 60 samples against the
+  SYNC tolerance of 8 that the bench writes, so its margin is not known.
 - With a random start the csr and fdi checkers skip the first clock edge,
   because the reset synchronizer can start low with no edge to act on. The
   mutant runs start from reset values, not from a random start.
 - Synthesis builds for 80 % of the period (`tools/README.rst`), and its
   estimate before layout shows no path over 12.5 ns; the plan's rule is met
   by that estimate, with one path pipelined (pre's detector shift).
+- The Farrow branch filters are products by generated constants, which
+  synthesis builds without a multiplier, where the plan asks for shifts and
+  adds.
 - The integer search turns each cell back by its window's offset and uses
   only neighbouring continual pilots within N/32 carriers. A NumPy model of
   the metric (`dv/py/search_metric.py`) still finds a wrong result in about
@@ -313,12 +356,6 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - The integer search takes more than two symbols with a CP list longer than
   the specification's table (57 entries at 1K up to 1,105 at 16K, at the full
   range of 32).
-- The acquisition clock estimate from the preamble starts is 0 at 8K and
-  below with frames of a few symbols, and at 32K for offsets under about
-  20 ppm, so the rate loop starts from the whole offset. Firmware therefore
-  sets TRACK[23:20] to the whole warm frames that give the loops 10 pairs
-  before the output, as the specification recommends and every test with the
-  loops on does.
 - At 1K, GI 1/128 with no burst, data symbols l 2 to l 5 are 0.7 to 1.0 dB
   under the reference receiver while l 0 and l 1 are within 0.3 dB, so the
   DR-23 test allows 1.5 dB per symbol after the burst.
