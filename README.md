@@ -166,8 +166,8 @@ the tree this README ships with; other figures say when they were taken.
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | «COV» | `make coverage` |
-| Mutants | each killed, proved equivalent or one of at most two waived | «MUT» | `make mutants`, `make mutants-equiv` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,065, branches 97.8 % of 1,577, 36 of 36 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs) | `make coverage` |
+| Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open | `make mutants`, `make mutants-equiv` |
 | Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.872 / +7.332 ns, hold +0.598 / +0.096 ns; 394,750 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met on this tree's RTL, 0 unrouted, 0 DRC; worst setup +1.816 ns (dln_chest, slow), worst hold +0.118 ns (dln_chest, fast) | `make pnr-unit`, `make pnr-units` |
 | Routed netlist equal to its RTL | proved | every unit of the large build proved on this tree's RTL, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the module proofs of this tree's layout were still running when this README was written and are not counted; on the tree before the last merges the routed netlist was proved whole against its synthesis netlist, and the synthesis modules of nine units and the top's own logic against their RTL, with dln_chest and dln_fe ending with no answer | `make pnr-unit`, `make pnr-small-units` |
@@ -193,7 +193,7 @@ at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 Run on this tree: `make lint`, `make elab`, `make test` in both simulators
 from a random start (179 runs pass, the 2 listed below fail), `make
 coverage`, `make formal` and `make mutants`, by `.ci/run` on a clean clone
-(«CI»); `make synth`; `make pnr-unit` for dln_fe, dln_gi, dln_sync,
+(exit 0 in about 47 minutes on a machine busy with layout and long runs; coverage 98.8 % of lines, 97.8 % of branches, 36 of 36 cover points; three proofs pass; 22 mutants killed, 6 proved equivalent, 2 waived); `make synth`; `make pnr-unit` for dln_fe, dln_gi, dln_sync,
 dln_pmap, dln_trk and dln_chest, and the layout of `make pnr-small-units`
 (its proofs unfinished). From `make test-long`, in the simulator only: the
 32K loops-on runs, `top_loop_dr6_32k`, `top_case_dr13_32k`, two of the 32K
