@@ -45,6 +45,7 @@ module dln_sig_sva #(
   logic [3:0]  symbol_log2_q;  // size of the symbol transforms, that of the last accepted decode
   logic        engine_rule_q;  // the capture came while symbols of 16K or 32K ran
   int unsigned done_bound;
+  logic        capture_starts;  // a capture is ready and not yet counted
   int unsigned done_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,7 +70,7 @@ module dln_sig_sva #(
       if (sw_rst || sig_done || !pre_cap_ready) begin
         capture_open_q <= 1'b0;
         capture_age_q  <= 0;
-      end else if (pre_cap_ready && !capture_open_q && !transform_done_q) begin
+      end else if (capture_starts) begin
         capture_open_q <= 1'b1;
         capture_age_q  <= 0;
       end else if (capture_open_q) begin
@@ -86,7 +87,7 @@ module dln_sig_sva #(
       if (sw_rst || sig_done || !pre_cap_ready) begin
         waiting_q    <= 1'b0;
         engine_age_q <= 0;
-      end else if (pre_cap_ready && !capture_open_q && !transform_done_q) begin
+      end else if (capture_starts) begin
         waiting_q    <= symbol_busy_q && !engine_free;
         engine_age_q <= 0;
       end else if (waiting_q && engine_free) begin
@@ -99,17 +100,18 @@ module dln_sig_sva #(
       // symbol size at the capture
       if (sw_rst) symbol_log2_q <= '0;
       else if (sig_done && sig_strong && sig_size_ok) symbol_log2_q <= sig_size_log2;
-      if (pre_cap_ready && !capture_open_q && !transform_done_q)
+      if (capture_starts)
         engine_rule_q <= 32'(symbol_log2_q) >= ENGINE_FROM_LOG2;
 
       // search range
-      if (pre_cap_ready && !capture_open_q && !transform_done_q) narrow_at_capture_q <= narrow_q;
+      if (capture_starts) narrow_at_capture_q <= narrow_q;
       if (sw_rst || sync_stop) narrow_q <= 1'b0;
       else if (sig_done && sig_strong && sig_size_ok) narrow_q <= 1'b1;
       else if (sig_done && !sync_tracking) narrow_q <= 1'b0;
     end
   end
 
+  assign capture_starts = pre_cap_ready && !capture_open_q && !transform_done_q;
   assign engine_free = (symbol_transformed && !transformed_q) || (pre_active && !pre_active_q);
 
   // DECODE BOUND
