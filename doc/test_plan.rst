@@ -1200,6 +1200,25 @@ line or branch is excluded today; an exclusion would go into a list given to
 ``dv/py/coverage_report.py`` with its reason. The uncovered lines and
 branches are listed in ``holes.txt`` beside the counts.
 
+Checkers across resets
+----------------------
+
+Every property of the bound checkers is disabled while ``rst_n`` is low. A
+property whose state the software reset clears is also disabled by it, and
+its clause takes the reset's sampled value (``$sampled(sw_rst)``), so the
+cycle the reset acts in is left out and the first cycle after it is checked.
+The simulator reads a plain ``disable iff`` at the value after the clock
+edge, where Verilator reads the sampled value. At the top level ``sw_rst``
+changes on the clock edge, so a plain clause left the reset's own cycle
+checked in the simulator alone, and a property that began in that cycle and
+ended after it could fail there. The guard correlator's clear is taken the same
+way. A property that looks back into the reset's cycle from the cycle after
+it, as ``a_pre_active_until_done`` does, leaves that cycle out by its own
+term. The properties disabled by ``rst_n`` alone hold across the software
+reset and are checked in its cycle too, among them the output beat that
+stays offered (``a_beat_stable``) and the reset's own effects
+(``sync_state_idle``, ``a_index_restart``, ``a_sw_rst_words``).
+
 Runs outside CI
 ---------------
 

@@ -41,13 +41,15 @@ module dln_chest_sva (
     end
   end
 
+  // Disable clauses take the software reset at its sampled value, so that both simulators leave out
+  // the cycle it acts in. One of them reads a plain clause after the clock edge, where that cycle is checked.
   a_input_progress :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
       wait_cycles_q < PROGRESS_BOUND[9:0]);
 
   // CELL STREAM
   a_cell_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
       ch_valid && !ch_ready |=> ch_valid && $stable(
       ch_i
   ) && $stable(

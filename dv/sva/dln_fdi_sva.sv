@@ -106,21 +106,23 @@ module dln_fdi_sva #(
   a_count_err_drops :
   assert property (@(posedge clk) disable iff (!rst_n) fdi_count_err |-> fdi_drop_sym);
 
+  // Disable clauses take the software reset at its sampled value, so that both simulators leave out
+  // the cycle it acts in. One of them reads a plain clause after the clock edge, where that cycle is checked.
   // A report from pmap waits at most one slot, so none may arrive while one waits behind a drop found here.
   a_drop_wait_single :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) !(pmap_drop_sym && drop_wait_q && own_drop));
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) !(pmap_drop_sym && drop_wait_q && own_drop));
 
   a_drop_report_passed :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) pmap_drop_sym && !own_drop && !drop_wait_q |=>
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) pmap_drop_sym && !own_drop && !drop_wait_q |=>
                    fdi_drop_sym);
 
   // ABANDONED SYMBOLS
   // every beat is taken while symbols are abandoned, and none is written
   a_abandon_full_rate :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) abandon_q && head_valid |-> head_pop);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) abandon_q && head_valid |-> head_pop);
 
   a_abandon_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) abandon_q |-> !step_wr);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) abandon_q |-> !step_wr);
 
   c_abandon :
   cover property (@(posedge clk) disable iff (!rst_n) abandon_q && head_valid);

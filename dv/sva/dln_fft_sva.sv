@@ -184,10 +184,12 @@ module dln_fft_sva #(
   ));
 
   // ALTERNATION
+  // Disable clauses take the software reset at its sampled value, so that both simulators leave out
+  // the cycle it acts in. One of them reads a plain clause after the clock edge, where that cycle is checked.
   a_read_then_write :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) eng_read_q |-> !eng_read);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) eng_read_q |-> !eng_read);
   a_write_then_read :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) eng_write_q |-> !eng_write);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) eng_write_q |-> !eng_write);
 
   // OWNERSHIP
   a_fill_owns :
@@ -200,22 +202,22 @@ module dln_fft_sva #(
   a_delay_line_owns :
   assert property (@(posedge clk) disable iff (!rst_n) port_valid && port_dl |-> mode_q == MODE_DL);
   a_fill_in_tracking :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fill_valid |-> mode_q == MODE_TRACK);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) fill_valid |-> mode_q == MODE_TRACK);
   a_capture_only_active :
   assert property (@(posedge clk) disable iff (!rst_n) |fft_cap_en |-> fft_pre_active);
 
   // WORK BUFFER HAND-OFF
   a_valid_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
       fft_work_valid && !work_done && !swap && !take_abort |=> fft_work_valid);
   a_abort_drops :
   assert property (@(posedge clk) disable iff (!rst_n) fft_work_abort |-> (fft_drop || fft_take) && !fft_work_valid);
   a_take_aborts :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_take |-> fft_work_abort && !fft_drop);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) fft_take |-> fft_work_abort && !fft_drop);
   c_take_abort :
   cover property (@(posedge clk) disable iff (!rst_n) fft_take);
   a_drop_only_at_swap :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_drop |-> $past(swap));
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) fft_drop |-> $past(swap));
   a_delay_line_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
       mode == MODE_DL && mode_q == MODE_DRAIN |-> $past(
@@ -236,7 +238,7 @@ module dln_fft_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !(work_desc[27] && work_desc[25]));
   wire work_open = sync_open[work_desc[15]];
   a_release_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
       $fell(work_desc[27]) && !$past(swap) |-> $past(take_now) || !$past(work_open) && !$past(sync_miss_hold));
   a_tag_not_at_swap :
   assert property (@(posedge clk) disable iff (!rst_n) fft_tag |-> !$past(swap));
@@ -247,12 +249,12 @@ module dln_fft_sva #(
 
   // PREAMBLE AND EXPONENT
   a_symbol_waits_one_preamble :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) waits_q <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) waits_q <= 2'd1);
   a_pre_done_ends :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_pre_done |-> !fft_pre_active);
-  // as a_req_held, the drop at the edge a software reset acts on is left out
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) fft_pre_done |-> !fft_pre_active);
+  // a software reset ends the preamble transform without its done strobe, so the cycle after it is left out
   a_pre_active_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) $fell(
       fft_pre_active
   ) && !$past(
       sw_rst

@@ -53,18 +53,20 @@ module dln_gi_sva (
   ) <= SLOT_ACCESSES);
 
   // ADOPTION ORDER
+  // Disable clauses take the software reset and the correlator clear at their sampled values, so that both
+  // simulators leave out the cycle they act in. One of them reads a plain clause after the clock edge.
   a_guard_needs_size :
   assert property (@(posedge clk) disable iff (!rst_n) gi_known[1] |-> gi_known[0]);
   a_count_needs_guard :
   assert property (@(posedge clk) disable iff (!rst_n) gi_known[2] |-> gi_known[1]);
   a_guard_after_size :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) $rose(
       gi_known[1]
   ) |-> $past(
       gi_known[0]
   ));
   a_count_after_guard :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) $rose(
       gi_known[2]
   ) |-> $past(
       gi_known[1]
@@ -72,7 +74,7 @@ module dln_gi_sva (
   a_count_initial :
   assert property (@(posedge clk) disable iff (!rst_n) !gi_known[2] |-> gi_nsym == 12'd4095);
   a_stop_resets :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) sync_stop |=> gi_known[2:1] == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) sync_stop |=> gi_known[2:1] == 2'b00);
 
   // PARAMETER CHANGE
   wire [36:0] params = {gi_fft_log2, gi_guard_entry, gi_guard_len, gi_known, gi_nsym};
@@ -94,9 +96,9 @@ module dln_gi_sva (
   a_multiplier_slots :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(corr_mul_slots));
   a_energy_positive :
-  assert property (@(posedge clk) disable iff (!rst_n || corr_clear) corr_energy >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(corr_clear)) corr_energy >= 0);
   a_correlation_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || corr_clear)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(corr_clear))
       (corr_sum_re <= corr_half + 1) && (-corr_sum_re <= corr_half + 1) &&
       (corr_sum_im <= corr_half + 1) && (-corr_sum_im <= corr_half + 1));
 

@@ -61,8 +61,10 @@ module dln_pmap_sva #(
   else $error("table answer without request");
 
   // CARRIER STREAM
+  // Disable clauses take the software reset at its sampled value, so that both simulators leave out
+  // the cycle it acts in. One of them reads a plain clause after the clock edge, where that cycle is checked.
   a_pm_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
       pm_valid && !pm_ready |=> pm_valid &&
       $stable(
       {pm_cell, pm_type, pm_ref, pm_boost, pm_carrier, pm_first, pm_last, pm_abort, pm_desc}
@@ -100,11 +102,11 @@ module dln_pmap_sva #(
   // A cell enters the turn only once its symbol's first phase is known, and a
   // new symbol's product starts with no cell of the last one left before the turn.
   a_turn_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) turn_cell |-> turn_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) turn_cell |-> turn_ready)
   else $error("cell turned before its symbol's phase was known");
 
   a_turn_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) turn_start |-> !turn_cell)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) turn_start |-> !turn_cell)
   else $error("turn restarted with a cell in its input");
 
   c_turn_wait :
@@ -121,7 +123,7 @@ module dln_pmap_sva #(
 
   // DROP REPORTS
   a_drop_after_swap :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) pmap_drop_sym |-> $past(fft_drop))
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) pmap_drop_sym |-> $past(fft_drop))
   else $error("drop reported without a buffer taken back");
 
   a_drop_single :

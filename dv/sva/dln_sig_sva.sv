@@ -133,30 +133,31 @@ module dln_sig_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) tbl_ack |=> !tbl_ack);
 
   // TRANSFORM REQUEST
-  // a software reset drops the request at the edge it acts on, so that cycle is left out
+  // Disable clauses take the software reset at its sampled value, so that both simulators leave out
+  // the cycle it acts in. One of them reads a plain clause after the clock edge, where that cycle is checked.
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-                   sig_fft_req && !fft_pre_done && !sw_rst |=> sig_fft_req);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
+                   sig_fft_req && !fft_pre_done |=> sig_fft_req);
   a_req_drops :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) fft_pre_done |=> !sig_fft_req);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) fft_pre_done |=> !sig_fft_req);
   a_req_needs_capture :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) sig_fft_req |-> pre_cap_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) sig_fft_req |-> pre_cap_ready);
 
   // CAPTURE BANKS
   a_bank_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sig_cap_en));
   a_bank_after_transform :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) |sig_cap_en |-> transform_done_q && pre_cap_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) |sig_cap_en |-> transform_done_q && pre_cap_ready);
 
   // RESULT
   a_release_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) sig_done |=> sig_cap_release);
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) sig_done |=> sig_cap_release);
   a_release_needs_done :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst) sig_cap_release |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) sig_cap_release |-> $past(
       sig_done
   ));
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
                    sig_done && capture_open_q && (ENGINE_SEEN || !engine_rule_q)
                    |-> done_age <= done_bound);
   a_size_ok_in_build :
