@@ -200,8 +200,11 @@ Top-level tests
    * - ``top_unmapped_size``
      - A strong decode of an unmapped size in tracking (DR-2)
    * - ``top_hw_reset``, ``top_sw_reset``, ``top_disable``
-     - Each reset alone in mid-traffic with an access in the first cycle
-       after it
+     - Each reset alone in mid-traffic, with an APB access and an input
+       sample in the first cycle after it ends: after ``rst_n`` rises (the
+       sample finds the core disabled and is not counted), after the software
+       reset's write, and after the write that sets ENABLE again. PRE_INDEX
+       is then checked against the preambles sent, counted from that sample
    * - ``top_mer_8k_*``, ``top_mer_32k_*``
      - Requirement 3(b): MER within 0.5 dB of the reference receiver at
        30 dB SNR on the flat, long-echo and twelve-tap channels, two seeds

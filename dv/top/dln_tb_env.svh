@@ -285,6 +285,7 @@ class dln_driver;
   longint t0;
   longint sends[$];
   int bursts;
+  int burst_end;
 
   function new(virtual dln_tb_if v, dln_rng r);
     vif = v;
@@ -292,14 +293,27 @@ class dln_driver;
     sent = 0;
     burst_prob = 1.0 / 60;
     bursts = 0;
+    burst_end = 0;
   endfunction
 
   function longint due(int k);
     return t0 + 7 * longint'(k);
   endfunction
 
+  // Cycle in which the next sample is sent, from cycle from on, unless a burst starts at it. The rule
+  // is that of run: due and not in a burst, and fewer than nine sends in the 63 cycles before.
+  function longint next_send(longint from);
+    longint c = (sent < burst_end) ? due(burst_end - 1) : due(sent);
+    if (c < from) c = from;
+    forever begin
+      int recent = 0;
+      foreach (sends[i]) if (sends[i] >= c - 63) recent++;
+      if (recent < 9) return c;
+      c++;
+    end
+  endfunction
+
   task run();
-    int burst_end = 0;
     int decided = -1;
     longint ready_at;
     longint cyc;
@@ -1237,6 +1251,7 @@ class dln_env;
   int weak_min, weak_max;
   int busy_min, busy_max;
   int stats_from;  // input sample from which the counters count, the last rst_n
+  int first_after;  // input sample in the first cycle after the last write_first
   // symbols whose tlast may have entered the output buffer that a software reset cleared; whether
   // CNT_SYM_OUT counted them is left open
   int sym_out_slack;
@@ -1461,8 +1476,26 @@ class dln_env;
     return 10.0 * $log10(sv / se);
   endfunction
 
-  task hw_reset(int cycles);
+  // With first_sample set, rst_n rises so that an input sample falls in the first cycle after it.
+  task hw_reset(int cycles, bit first_sample = 0);
+    longint target;
     apb.acquire();
+    if (first_sample) begin
+      forever begin
+        #1;
+        target = vif.cycle + cycles + 2;
+        if (drv.next_send(vif.cycle + 1) == target) break;
+        @(negedge vif.clk);
+      end
+      fork
+        begin
+          while (vif.cycle != target) @(negedge vif.clk);
+          #1;
+          tb_check(drv.sends.size() > 0 && drv.sends[$] == target,
+                   $sformatf("no input sample in cycle %0d, the first after rst_n rose", target));
+        end
+      join_none
+    end
     apb.in_reset = 1;
     @(negedge vif.clk);
     vif.rst_n = 0;
@@ -1483,6 +1516,37 @@ class dln_env;
     sym_out_slack = 0;
   endtask
 
+  // A register write timed so that an input sample falls in the first cycle after the write's access
+  // cycle, in which a STATE read also starts. first is that sample's index in the input.
+  task write_first(int addr, int unsigned data, output int unsigned state, output int first);
+    longint target;
+    int unsigned v;
+    bit err;
+    apb.acquire();
+    // the setup phase is one falling edge on, the access phase two, the first cycle after it three
+    forever begin
+      #1;
+      target = vif.cycle + 3;
+      if (drv.next_send(vif.cycle + 1) == target) break;
+      @(negedge vif.clk);
+    end
+    first_after = -1;
+    fork
+      begin
+        while (vif.cycle != target) @(negedge vif.clk);
+        #1;
+        if (drv.sends.size() > 0 && drv.sends[$] == target) first_after = drv.sent - 1;
+      end
+    join_none
+    apb.transfer(1, addr, data, 4'hF, v, err);
+    tb_check(!err, $sformatf("write 0x%04x: pslverr", addr));
+    apb.transfer(0, A_STATE, 0, 0, state, err, 1);
+    apb.busy = 0;
+    tb_check(!err, "STATE read in the first cycle after the write: pslverr");
+    first = first_after;
+    tb_check(first >= 0, $sformatf("no input sample in cycle %0d, the first after the write", target));
+  endtask
+
   task start();
     // The design starts from random values, so the reset is asserted with an edge after time 0.
     if ($time == 0) #1;
@@ -1497,16 +1561,26 @@ class dln_env;
     join_none
   endtask
 
-  task load_registers(dln_cfg cfg);
+  // With first_sample set, the enabling write has an input sample and a STATE read in the first cycle
+  // after it, and PRE_INDEX is checked from that sample on.
+  task load_registers(dln_cfg cfg, bit first_sample = 0);
     int prelen_at;
+    int first;
+    int unsigned state;
     fw.load_acq(cfg);
     prelen_at = drv.sent;
     fw.load_banked(cfg);
     apb.write(A_IRQ_ENABLE, irq_enable);
-    fw.enable(1);
-    mon.acq_restart(drv.sent, drv.sent, prelen_at + PRE_ARM_SAMPLES);
+    if (first_sample) begin
+      write_first(A_CTRL, 32'h1, state, first);
+      tb_check(state[2:0] == ST_SEARCH, $sformatf("STATE 0x%08x in the first cycle after ENABLE was set", state));
+    end else begin
+      fw.enable(1);
+      first = drv.sent;
+    end
+    mon.acq_restart(first, first, prelen_at + PRE_ARM_SAMPLES);
     mon.acq_word = 0;
-    mon.index_base = drv.sent;
+    mon.index_base = first;
     mon.fe_restart();
     mon.index_valid = 1;
     mon.last_pre_index = 0;

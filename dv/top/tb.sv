@@ -336,9 +336,9 @@ module tb;
     $display("hwreset: asserting rst_n at cycle %0d, input sample %0d", tif.cycle, env.drv.sent);
     env.sink.suspend = 1;
     env.mon.paused = 1;
-    env.hw_reset(6);
+    env.hw_reset(6, 1);
     env.sb.restart(1);
-    // first access in the cycle after the deassertion
+    // first access and an input sample in the cycle after the deassertion
     env.apb.acquire();
     env.apb.transfer(0, A_ID, 0, 0, v, err);
     env.apb.busy = 0;
@@ -350,12 +350,15 @@ module tb;
     env.apb.check(A_IRQ_STATUS, 0, 32'hFFFF_FFFF, "after reset");
     env.apb.check(A_CNT_LOCK_LOST, 0, 32'hFFFF_FFFF, "after reset");
     env.apb.check(A_PILOT, 0, 32'hFFFF_FFFF, "after reset");
+    // the sample in the first cycle after rst_n rose found the core disabled, so nothing counts it
+    env.apb.check(A_CNT_IN_OVF, 0, 32'hFFFF_FFFF, "after reset");
     env.mon.prev_state = 0;
     env.mon.prev_known = 0;
     env.mon.paused = 0;
     cells_before = env.sb.cells;
-    // tables are kept across rst_n, registers are not
-    env.load_registers(c);
+    // tables are kept across rst_n, registers are not; PRE_INDEX counts from the sample in the
+    // first cycle after ENABLE is set
+    env.load_registers(c, 1);
     env.wait_done();
     tb_check(env.sb.cells - cells_before >= env.min_cells, $sformatf("only %0d cells after the reset",
                                                                       env.sb.cells - cells_before));
@@ -367,7 +370,7 @@ module tb;
     dln_cfg list[$] = '{c};
     longint cells_before;
     int unsigned v, status_before;
-    bit err;
+    int first;
     env.setup(list, 1);
     env.lock_lost_max = 1;
     env.tx.add_idle(700);
@@ -377,23 +380,28 @@ module tb;
     wait_mid_traffic();
     env.apb.read(A_IRQ_STATUS, status_before);
     $display("%s: at cycle %0d, input sample %0d", disable_core ? "disable" : "swreset", tif.cycle, env.drv.sent);
-    env.apb.acquire();
-    env.apb.transfer(1, A_CTRL, disable_core ? 32'h0 : 32'h3, 4'hF, v, err);
+    // an input sample and a STATE read in the first cycle after the write
+    env.write_first(A_CTRL, disable_core ? 32'h0 : 32'h3, v, first);
     env.sb.restart(0);
-    env.mon.track_break(env.drv.sent);
+    env.mon.track_break(first);
     env.sym_out_slack += ((BUILD_LOG2 > 13) ? 1024 : 512) / c.cd_p2 + 1;
-    env.apb.transfer(0, A_STATE, 0, 0, v, err, 1);
-    env.apb.busy = 0;
-    tb_check(!err && v[2:0] == (disable_core ? ST_IDLE : ST_SEARCH) && v[4] == 0 && v[17:15] == 0, $sformatf(
+    tb_check(v[2:0] == (disable_core ? ST_IDLE : ST_SEARCH) && v[4] == 0 && v[17:15] == 0, $sformatf(
              "first access after %s: STATE 0x%08x", disable_core ? "clearing ENABLE" : "software reset", v));
     env.mon.prev_state = disable_core ? ST_IDLE : ST_SEARCH;
     env.mon.prev_known = 0;
-    env.mon.index_valid = 0;
     if (disable_core) begin
+      env.mon.index_valid = 0;
       repeat (3000) @(negedge clk);
       env.apb.check(A_STATE, 32'hFFF0_0B00 | ST_IDLE, 32'hFFFF_FFFF, "while disabled");
-      env.apb.write(A_CTRL, 32'h1);
+      env.write_first(A_CTRL, 32'h1, v, first);
+      tb_check(v[2:0] == ST_SEARCH, $sformatf("STATE 0x%08x in the first cycle after ENABLE was set", v));
+      env.mon.track_break(first);
     end
+    // PRE_INDEX counts from the sample in the first cycle after the reset, or after ENABLE is set
+    env.mon.acq_word = 0;
+    env.mon.index_base = first;
+    env.mon.fe_restart();
+    env.mon.index_valid = 1;
     env.apb.check(A_CTRL, 1, 32'hFFFF_FFFF, "after the reset");
     env.apb.check(A_PILOT, c.reg_pilot(), 32'hFFFF_FFFF, "after the reset");
     env.apb.check(A_INIT, 11 | (gi_count << 8), 32'hFFFF_FFFF, "after the reset");
