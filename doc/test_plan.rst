@@ -102,7 +102,12 @@ Unit tests
        under the miss hold and its discard, and symbols taken back before
        their readout (made unread, untagged once unless held) and after it
        (readout aborted without a drop), and every descriptor field but the
-       exponent carried from fill to work buffer
+       exponent carried from fill to work buffer. A software reset during a
+       transform and with the work buffer offered clears both, one with a
+       delay-line read in flight drops it, and a write in the first cycle
+       after the reset is read back at once; after ``rst_n`` the accesses
+       start in the first cycle too. Fill strobes after tracking has ended
+       write nothing
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
@@ -127,7 +132,9 @@ Unit tests
        design's own estimate and that estimate against the model within the
        stored resolution and with no mean offset; cubic interpolation at
        pilot periods of 48 and 64 with no usable phase, where evenly spaced
-       anchors have their next anchor more than 64 carriers on (DR-43)
+       anchors have their next anchor more than 64 carriers on (DR-43);
+       either reset in mid-symbol, with the next frame's first carrier
+       offered in the first cycle after the reset ends
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
@@ -148,9 +155,13 @@ Unit tests
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
        symbols abandoned after a late readout taken at full rate under a
-       stalled output (DR-14), and warm symbols taken at full rate under a
+       stalled output (DR-14) and with the output moving again at the late
+       report, and warm symbols taken at full rate under a
        stalled output with no output or drop, each ending its bank's use at
-       its last carrier, the one taken back at pmap instead (DR-29)
+       its last carrier, the one taken back at pmap instead (DR-29); either
+       reset in mid-stream, with the next frame's first beat offered in the
+       first cycle after the reset ends (a beat already offered stays offered
+       across the software reset and is cleared by ``rst_n``)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made

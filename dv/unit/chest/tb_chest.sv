@@ -1081,6 +1081,53 @@ module tb_chest;
     join
     drain("software reset and stall");
 
+    // either reset in mid-symbol, then a new frame from the first cycle after it ends
+    for (int hard = 0; hard < 2; hard++) begin
+      string what;
+      what = hard ? "asynchronous reset" : "software reset";
+      gap_pct = 0;
+      fork
+        send_frame(5, 1, 0, 0);
+      join_none
+      repeat ($urandom_range(4000, 1500)) @(negedge clk);
+      stop_drive = 1;
+      if (hard) rst_n = 1'b0;
+      else sw_rst = 1'b1;
+      @(negedge clk);
+      wait fork;
+      pm_valid = 1'b0;
+      expected_q.delete();
+      tap_q.delete();
+      cur_open = 0;
+      tap_open = 0;
+      phase_ok.delete();
+      if (hard) begin
+        repeat (3) begin
+          #1;
+          if (ch_valid || ch_tap_valid || pm_ready) begin
+            $error("%s: ch_valid %b ch_tap_valid %b pm_ready %b in reset", what, ch_valid, ch_tap_valid, pm_ready);
+            errors++;
+          end
+          @(negedge clk);
+        end
+      end
+      stop_drive = 0;
+      if (hard) rst_n = 1'b1;
+      else sw_rst = 1'b0;
+      // the driver reads pm_ready as soon as it offers a carrier, so the reset's release settles first
+      #1;
+      fork
+        send_frame(4, 1, 0, 10);
+      join_none
+      #1;
+      if (!pm_valid) begin
+        $error("%s: no carrier offered in the first cycle after it", what);
+        errors++;
+      end
+      wait fork;
+      drain($sformatf("%s, carrier in the first cycle after", what));
+    end
+
     // refused grid
     cfg[1].dx = 1;
     cfg[1].c = DLN_GRID_MAX + 10;

@@ -553,11 +553,71 @@ module tb_fdi;
     ready_pct = 100;
   endtask
 
+  // A reset in mid-stream, then the next frame's first beat offered in the first cycle after the reset
+  // ends. A software reset keeps a beat already offered, rst_n clears it.
+  task automatic reset_then_beat(bit hard);
+    beat_t held;
+    bit    keep;
+    string what = hard ? "asynchronous reset" : "software reset";
+    ready_pct = 80;
+    gap_pct   = 0;
+    fork
+      send_frame(4, 1, 0, 0, 1);
+    join_none
+    repeat ($urandom_range(6000, 2500)) @(negedge clk);
+    #1;
+    keep = !hard && m_axis_tvalid && !m_axis_tready;
+    if (keep) held = expected_q[0];
+    stop_drive = 1;
+    if (hard) rst_n = 1'b0;
+    else sw_rst = 1'b1;
+    expected_q.delete();
+    if (keep) expected_q.push_back(held);
+    expected_drops.delete();
+    expected_count_errs = 0;
+    expected_cfg_errs   = 0;
+    @(negedge clk);
+    wait fork;
+    ch_valid = 1'b0;
+    if (hard) begin
+      repeat (3) begin
+        #1;
+        if (m_axis_tvalid) begin
+          $error("%s: beat offered in reset", what);
+          errors++;
+        end
+        @(negedge clk);
+      end
+    end
+    #1;
+    seen_drops.delete();
+    seen_count_errs = 0;
+    seen_cfg_errs   = 0;
+    stop_drive = 0;
+    if (hard) rst_n = 1'b1;
+    else sw_rst = 1'b0;
+    // the driver reads ch_ready as soon as it offers a beat, so the reset's release settles first
+    #1;
+    fork
+      send_frame(3, 1, 0, 0, 1);
+    join_none
+    #1;
+    if (!ch_valid) begin
+      $error("%s: no beat offered in the first cycle after it", what);
+      errors++;
+    end
+    wait fork;
+    drain($sformatf("%s, beat in the first cycle after", what));
+    ready_pct = 100;
+  endtask
+
   // LATE READOUT
   // The output stalls while symbol 1 is written. A late readout of symbol 2
   // must drop 1 and 2 and take their beats at full rate with the output
   // still stalled; 0 and 3 come out whole once the output moves again.
-  task automatic abandon_symbols(bit indep);
+  // With moving set, the output moves again in the cycle of the late report, so the symbols are
+  // abandoned while symbol 0 streams out.
+  task automatic abandon_symbols(bit indep, bit moving = 0);
     int cd = 2 * DLN_ELASTIC_DEPTH - 100;
     int start;
     int took;
@@ -584,6 +644,7 @@ module tb_fdi;
         end
         pmap_late = 1'b1;
         pmap_late_sym = 12'd2;
+        if (moving) ready_hold_low = 0;
         @(negedge clk);
         pmap_late = 1'b0;
         start = cycle;
@@ -597,7 +658,7 @@ module tb_fdi;
         ready_hold_low = 0;
       end
     join
-    drain(indep ? "abandon, independent" : "abandon, exchange");
+    drain($sformatf("abandon, %s%s", indep ? "independent" : "exchange", moving ? ", output moving" : ""));
   endtask
 
   // WARM SYMBOLS
@@ -822,6 +883,8 @@ module tb_fdi;
     // late readouts, both modes
     abandon_symbols(1'b0);
     abandon_symbols(1'b1);
+    abandon_symbols(1'b0, 1'b1);
+    abandon_symbols(1'b1, 1'b1);
 
     // symbols before the first output frame, both modes
     warm_symbols(1'b0);
@@ -839,6 +902,9 @@ module tb_fdi;
       send_frame(3, 1, 0, 0, 1);
       drain("after software reset while streaming");
     end
+
+    // either reset in mid-stream, with a beat in the first cycle after it
+    for (int n = 0; n < 4; n++) reset_then_beat(n[0]);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("%0d symbols, %0d beats checked", symbols_seen, beats_seen);

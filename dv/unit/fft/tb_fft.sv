@@ -658,6 +658,14 @@ module tb_fft #(
     @(posedge clk);
     sync_tracking <= 1'b0;
     repeat (3) @(posedge clk);
+    // fill strobes after tracking has ended write nothing
+    for (int m = 0; m < 4; m++) begin
+      sync_fill_valid <= 1'b1;
+      sync_fill_addr  <= 15'(m);
+      sync_fill_data  <= 24'h0f0f0f;
+      @(posedge clk);
+    end
+    sync_fill_valid <= 1'b0;
     dl_read(7);
     dl_write(7, 24'h654321);
     // tracking resumes before the drain ends, then ends again
@@ -675,14 +683,16 @@ module tb_fft #(
     delay_line_test();
   endtask
 
-  // software reset in the middle of a transform, then a clean symbol
-  task automatic reset_in_traffic();
+  // software reset in the middle of a transform, or with the work buffer offered, then a clean symbol
+  task automatic reset_in_traffic(input bit offered);
+    longint cycles;
     sync_tracking <= 1'b1;
     dl_owned = 1'b0;
     repeat (2) @(posedge clk);
     load_case("random_2048");
     fill(2048, make_desc(11), 1'b1, '0);
-    repeat (300) @(posedge clk);
+    if (offered) wait_valid(cycles);
+    else repeat (300) @(posedge clk);
     sw_rst <= 1'b1;
     @(posedge clk);
     sw_rst <= 1'b0;
@@ -702,7 +712,8 @@ module tb_fft #(
     run_symbol("random", 9);
   endtask
 
-  // software reset after a delay-line read, with nothing else on the port
+  // software reset after a delay-line read, with nothing else on the port, then a write in the
+  // first cycle after it, read back at once
   task automatic reset_after_read();
     sync_tracking <= 1'b0;
     repeat (4) @(posedge clk);
@@ -714,6 +725,19 @@ module tb_fft #(
     sw_rst <= 1'b1;
     @(posedge clk);
     sw_rst <= 1'b0;
+    repeat (DL_LAT + 2) @(posedge clk);
+    dl_read(21);
+    sw_rst <= 1'b1;
+    @(posedge clk);
+    sw_rst      <= 1'b0;
+    gi_dl_en    <= 1'b1;
+    gi_dl_we    <= 1'b1;
+    gi_dl_addr  <= 16'd33;
+    gi_dl_wdata <= 24'h3c3c3c;
+    @(posedge clk);
+    gi_dl_we <= 1'b0;
+    @(posedge clk);
+    gi_dl_en <= 1'b0;
     repeat (DL_LAT + 2) @(posedge clk);
     sync_tracking <= 1'b1;
     dl_owned = 1'b0;
@@ -1059,7 +1083,9 @@ module tb_fft #(
     $display("- end of tracking");
     drain_test();
     $display("- software reset during a transform");
-    reset_in_traffic();
+    reset_in_traffic(1'b0);
+    $display("- software reset with the work buffer offered");
+    reset_in_traffic(1'b1);
     $display("- software reset after a delay-line read");
     reset_after_read();
     $display("- asynchronous reset during a readout");
