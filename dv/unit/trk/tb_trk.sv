@@ -1307,20 +1307,53 @@ module tb_trk;
     end
     run_search(10, 853, 30, 16, $urandom_range(32, 0) - 16, -1);
 
+    // software reset in mid-search: words and search state clear, the next search works
+    begin
+      build_symbol(12, 343, 3409, 90, 5, 0.0);
+      cfg_acq[32*DLN_A_TRK+:32] = 32'd32 | (32'd1 << 8);
+      feed_log2 = 12;
+      hold_limit = 5 << 12;
+      @(negedge clk);
+      sync_state   = DLN_ST_OFFSET;
+      feed_buffers = 1'b1;
+      repeat (2500) @(negedge clk);
+      sw_rst = 1'b1;
+      feed_buffers = 1'b0;
+      sync_state = DLN_ST_SYNC;
+      model_freq = '0;
+      model_rate = '0;
+      @(negedge clk);
+      sw_rst = 1'b0;
+      #1;
+      if (trk_search_active || trk_rd_en || trk_cp_en || trk_work_done) begin
+        fail("search outputs active after the software reset");
+      end
+      check_words("software reset in mid-search");
+      repeat (30) @(negedge clk);
+    end
+    run_search(10, 853, 30, 16, $urandom_range(32, 0) - 16, -1);
+
     // tracking loops and MER on pilot taps with known offsets
     loop_tests();
 
-    // software reset clears the words
+    // software reset clears the words, and estimates in the first cycle after it add to 0
     pulse_estimates(1, 1, 1, 1, 1);
     @(negedge clk);
     sw_rst = 1'b1;
     model_freq = '0;
     model_rate = '0;
-    @(negedge clk);
-    sw_rst = 1'b0;
-    @(negedge clk);
-    check_words("software reset");
-    pulse_estimates(1, 1, 1, 1, 1);
+    fork
+      begin
+        @(negedge clk);
+        sw_rst = 1'b0;
+        #1;
+        if (trk_freq_word !== '0 || trk_rate_word !== '0) begin
+          fail($sformatf("software reset: words %h and %h", trk_freq_word, trk_rate_word));
+        end
+        checks++;
+      end
+      pulse_estimates(1, 1, 1, 1, 1);
+    join
 
     if (bad_reads != 0) fail($sformatf("%0d cell reads outside an owned buffer", bad_reads));
     $display("word checks %0d, cell reads %0d, buffers %0d released, %0d taken back", checks,
