@@ -92,7 +92,10 @@ Unit tests
        ``backoff_write`` and ``backoff_write_down`` write SYNC.BACKOFF in
        mid-window in TRACK at 8K
        (0 to 48, 96 to 8): each window must land on the timing less its own
-       offset and carry that offset in its descriptor (DR-25)
+       offset and carry that offset in its descriptor (DR-25). Each scenario
+       starts with a software reset while the unit still works on the last
+       scenario's stream, ``timing_miss`` with ``rst_n`` instead, and the
+       stream starts again at once
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),

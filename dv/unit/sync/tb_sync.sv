@@ -1026,22 +1026,29 @@ module tb_sync;
     mh_takes = 0;
   endtask
 
+  bit hard_reset_next = 0;  // the next scenario starts with rst_n instead of the software reset
+
   task automatic run_scenario(input scenario_t s);
     longint stop_at;
     sc = s;
     $display("scenario %s", sc.name);
     build_timeline();
     configure();
+    // the unit is still acquiring or tracking in the last scenario's stream when either reset comes
     @(negedge clk);
-    sw_rst = 1'b1;
+    if (hard_reset_next) rst_n = 1'b0;
+    else sw_rst = 1'b1;
     stream_run = 0;
     reset_models();
     models_clear = 1;
     @(negedge clk);
     models_clear = 0;
     repeat (4) @(negedge clk);
-    check(sync_state == ST_IDLE && !sync_tracking, "not IDLE while in software reset");
+    check(sync_state == ST_IDLE && !sync_tracking, $sformatf("%s: not IDLE in reset",
+          hard_reset_next ? "rst_n" : "software reset"));
+    rst_n = 1'b1;
     sw_rst = 1'b0;
+    hard_reset_next = 0;
     stream_run = 1;
     stop_at = pre_start[sc.frames-1] - 10;
     if (sc.backoff_frame >= 0) begin
@@ -1240,6 +1247,7 @@ module tb_sync;
     s.frames     = 9;
     s.ending     = END_MISS;
     s.end_frame  = 7;
+    hard_reset_next = 1;
     run_scenario(s);
 
     // false detections on a data symbol in tracking, decoded weak or finding the
