@@ -92,7 +92,10 @@ Unit tests
        ``backoff_write`` and ``backoff_write_down`` write SYNC.BACKOFF in
        mid-window in TRACK at 8K
        (0 to 48, 96 to 8): each window must land on the timing less its own
-       offset and carry that offset in its descriptor (DR-25)
+       offset and carry that offset in its descriptor (DR-25). Each scenario
+       starts with a software reset while the unit still works on the last
+       scenario's stream, ``timing_miss`` with ``rst_n`` instead, and the
+       stream starts again at once
    * - ``unit_fft``
      - 64 to 32K points against NumPy (16K and 32K on full-scale and
        low-level random input, written at start-up by the vector script),
@@ -102,7 +105,12 @@ Unit tests
        under the miss hold and its discard, and symbols taken back before
        their readout (made unread, untagged once unless held) and after it
        (readout aborted without a drop), and every descriptor field but the
-       exponent carried from fill to work buffer
+       exponent carried from fill to work buffer. A software reset during a
+       transform and with the work buffer offered clears both, one with a
+       delay-line read in flight drops it, and a write in the first cycle
+       after the reset is read back at once; after ``rst_n`` the accesses
+       start in the first cycle too. Fill strobes after tracking has ended
+       write nothing
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
@@ -127,7 +135,9 @@ Unit tests
        design's own estimate and that estimate against the model within the
        stored resolution and with no mean offset; cubic interpolation at
        pilot periods of 48 and 64 with no usable phase, where evenly spaced
-       anchors have their next anchor more than 64 carriers on (DR-43)
+       anchors have their next anchor more than 64 carriers on (DR-43);
+       either reset in mid-symbol, with the next frame's first carrier
+       offered in the first cycle after the reset ends
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
@@ -143,14 +153,20 @@ Unit tests
        DR-33); CP lists with no usable pair (DR-26); the guard fraction's
        clock term in either order of its estimates (DR-34); closed loops in
        real symbol periods at 1K, 2K with a carrier ramp, and 32K at 45 ppm
-       (DR-6)
+       (DR-6). Either reset in mid-search clears the words and the search,
+       and the next search works; estimates in the first cycle after a
+       software reset add to words of 0
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
        symbols abandoned after a late readout taken at full rate under a
-       stalled output (DR-14), and warm symbols taken at full rate under a
+       stalled output (DR-14) and with the output moving again at the late
+       report, and warm symbols taken at full rate under a
        stalled output with no output or drop, each ending its bank's use at
-       its last carrier, the one taken back at pmap instead (DR-29)
+       its last carrier, the one taken back at pmap instead (DR-29); either
+       reset in mid-stream, with the next frame's first beat offered in the
+       first cycle after the reset ends (a beat already offered stays offered
+       across the software reset and is cleared by ``rst_n``)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made
@@ -200,8 +216,11 @@ Top-level tests
    * - ``top_unmapped_size``
      - A strong decode of an unmapped size in tracking (DR-2)
    * - ``top_hw_reset``, ``top_sw_reset``, ``top_disable``
-     - Each reset alone in mid-traffic with an access in the first cycle
-       after it
+     - Each reset alone in mid-traffic, with an APB access and an input
+       sample in the first cycle after it ends: after ``rst_n`` rises (the
+       sample finds the core disabled and is not counted), after the software
+       reset's write, and after the write that sets ENABLE again. PRE_INDEX
+       is then checked against the preambles sent, counted from that sample
    * - ``top_mer_8k_*``, ``top_mer_32k_*``
      - Requirement 3(b): MER within 0.5 dB of the reference receiver at
        30 dB SNR on the flat, long-echo and twelve-tap channels, two seeds
@@ -1199,6 +1218,25 @@ when it reaches a line, a branch or a cover point that the set misses. No
 line or branch is excluded today; an exclusion would go into a list given to
 ``dv/py/coverage_report.py`` with its reason. The uncovered lines and
 branches are listed in ``holes.txt`` beside the counts.
+
+Checkers across resets
+----------------------
+
+Every property of the bound checkers is disabled while ``rst_n`` is low. A
+property whose state the software reset clears is also disabled by it, and
+its clause takes the reset's sampled value (``$sampled(sw_rst)``), so the
+cycle the reset acts in is left out and the first cycle after it is checked.
+The simulator reads a plain ``disable iff`` at the value after the clock
+edge, where Verilator reads the sampled value. At the top level ``sw_rst``
+changes on the clock edge, so a plain clause left the reset's own cycle
+checked in the simulator alone, and a property that began in that cycle and
+ended after it could fail there. The guard correlator's clear is taken the same
+way. A property that looks back into the reset's cycle from the cycle after
+it, as ``a_pre_active_until_done`` does, leaves that cycle out by its own
+term. The properties disabled by ``rst_n`` alone hold across the software
+reset and are checked in its cycle too, among them the output beat that
+stays offered (``a_beat_stable``) and the reset's own effects
+(``sync_state_idle``, ``a_index_restart``, ``a_sw_rst_words``).
 
 Runs outside CI
 ---------------
