@@ -205,6 +205,7 @@ module dln_top #(
   wire                    ch_first;
   wire                    ch_last;
   wire                    ch_abort;
+  wire                    ch_empty;
   wire [DLN_DESC_STREAM_W-1:0] ch_desc;
   wire                    ch_tap_valid;
   wire [            14:0] ch_tap_carrier;
@@ -639,6 +640,7 @@ module dln_top #(
       .ch_first      (ch_first),
       .ch_last       (ch_last),
       .ch_abort      (ch_abort),
+      .ch_empty      (ch_empty),
       .ch_desc       (ch_desc),
       .ch_tap_valid  (ch_tap_valid),
       .ch_tap_carrier(ch_tap_carrier),
@@ -715,6 +717,7 @@ module dln_top #(
       .ch_first       (ch_first),
       .ch_last        (ch_last),
       .ch_abort       (ch_abort),
+      .ch_empty       (ch_empty),
       .ch_desc        (ch_desc),
       .sync_stop      (sync_stop),
       .pmap_late      (pmap_late),

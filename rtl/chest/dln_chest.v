@@ -28,6 +28,7 @@ module dln_chest #(
     output wire             ch_first,
     output wire             ch_last,
     output wire             ch_abort,
+    output wire             ch_empty,
     output wire [     31:0] ch_desc,
     output reg              ch_tap_valid,
     output reg  [     14:0] ch_tap_carrier,
@@ -373,6 +374,7 @@ module dln_chest #(
       .ch_first     (ch_first),
       .ch_last      (ch_last),
       .ch_abort     (ch_abort),
+      .ch_empty     (ch_empty),
       .ch_desc      (ch_desc)
   );
 

@@ -27,6 +27,7 @@ module dln_chest_eq (
     output reg         ch_first,
     output reg         ch_last,
     output reg         ch_abort,
+    output reg         ch_empty,
     output reg  [31:0] ch_desc
 );
 
@@ -247,6 +248,7 @@ module dln_chest_eq (
   reg  out_emit_pend;
   reg  out_emit_last;
   reg  out_emit_abort;
+  reg  out_emit_empty;
   reg  out_take_pend;
 
   always @(*) begin
@@ -254,6 +256,7 @@ module dln_chest_eq (
     out_emit_pend  = 1'b0;
     out_emit_last  = 1'b0;
     out_emit_abort = 1'b0;
+    out_emit_empty = 1'b0;
     out_take_pend  = 1'b0;
     if (out_pend_final_q) begin
       out_accept    = 1'b0;
@@ -268,20 +271,20 @@ module dln_chest_eq (
         out_emit_pend = out_pend_valid_q && out_free;
         out_take_pend = out_accept;
       end else if (out_end) begin
-        out_accept    = !out_pend_valid_q || out_free;
-        out_emit_pend = out_pend_valid_q && out_free;
-        out_emit_last = 1'b1;
+        out_accept     = out_free;
+        out_emit_pend  = out_pend_valid_q && out_free;
+        out_emit_last  = 1'b1;
+        out_emit_empty = !out_pend_valid_q && out_free;
       end
     end
   end
 
   assign adv = phase && out_accept;
-  wire out_load = phase && (out_emit_pend || out_emit_abort);
-  wire out_closes = out_load && (out_emit_abort || out_emit_last);
-  // a symbol with no data cells closes without a beat
-  wire out_empty_end = adv && eq_valid_s6 && !out_abort && !out_data && out_end &&
-      !out_pend_valid_q;
-  assign sym_pop = out_closes || out_empty_end;
+  // A symbol with no data cell closes with an abort beat marked empty, so
+  // that fdi sees it end.
+  wire out_load = phase && (out_emit_pend || out_emit_abort || out_emit_empty);
+  wire out_closes = out_load && (out_emit_abort || out_emit_last || out_emit_empty);
+  assign sym_pop = out_closes;
 
   // PIPELINE
   always @(posedge clk or negedge rst_n) begin
@@ -423,12 +426,13 @@ module dln_chest_eq (
       out_pend_first_q <= out_first;
     end
     if (out_load) begin
-      ch_i     <= out_emit_abort ? 12'd0 : out_pend_i_q;
-      ch_q     <= out_emit_abort ? 12'd0 : out_pend_q_q;
-      ch_csi   <= out_emit_abort ? 8'd0 : out_pend_csi_q;
-      ch_first <= out_emit_abort ? 1'b0 : out_pend_first_q;
-      ch_last  <= out_emit_abort || out_emit_last;
-      ch_abort <= out_emit_abort;
+      ch_i     <= (out_emit_abort || out_emit_empty) ? 12'd0 : out_pend_i_q;
+      ch_q     <= (out_emit_abort || out_emit_empty) ? 12'd0 : out_pend_q_q;
+      ch_csi   <= (out_emit_abort || out_emit_empty) ? 8'd0 : out_pend_csi_q;
+      ch_first <= (out_emit_abort || out_emit_empty) ? 1'b0 : out_pend_first_q;
+      ch_last  <= out_emit_abort || out_emit_last || out_emit_empty;
+      ch_abort <= out_emit_abort || out_emit_empty;
+      ch_empty <= out_emit_empty;
       ch_desc  <= sym_desc;
     end
   end

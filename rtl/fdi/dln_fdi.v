@@ -19,6 +19,7 @@ module dln_fdi #(
     input  wire             ch_first,
     input  wire             ch_last,
     input  wire             ch_abort,
+    input  wire             ch_empty,
     input  wire [     31:0] ch_desc,
     input  wire             sync_stop,
     input  wire             pmap_late,
@@ -49,7 +50,7 @@ module dln_fdi #(
   localparam integer ELASTIC_MAX = (ELASTIC_SMALL != 0) ? ELASTIC_SMALL : DLN_ELASTIC_DEPTH;
   localparam integer ADDR_W = $clog2(CELLS_MAX);
   localparam integer LEVEL_W = $clog2(ELASTIC_MAX) + 1;
-  localparam integer BEAT_W = 3 + DLN_DESC_STREAM_W + CELL_W;
+  localparam integer BEAT_W = 4 + DLN_DESC_STREAM_W + CELL_W;
   localparam [3:0] NR_MIN = NR_LOW[3:0];  // the field tops out at 15
   localparam [14:0] CMAX_CELLS = CELLS_MAX[14:0];
   localparam [LEVEL_W-1:0] ELASTIC_FULL = ELASTIC_MAX[LEVEL_W-1:0];
@@ -72,8 +73,10 @@ module dln_fdi #(
   wire                         head_valid;
   wire                         head_pop;
   wire [           BEAT_W-1:0] head_beat;
-  wire                         head_abort = head_beat[BEAT_W-1];
-  wire                         head_last = head_beat[BEAT_W-2];
+  // chest ends a symbol with no data cell with an abort beat marked empty
+  wire                         head_empty = head_beat[BEAT_W-1];
+  wire                         head_abort = head_beat[BEAT_W-2];
+  wire                         head_last = head_beat[BEAT_W-3];
   wire [DLN_DESC_STREAM_W-1:0] head_desc = head_beat[CELL_W+:DLN_DESC_STREAM_W];
   wire [           CELL_W-1:0] head_cell = head_beat[CELL_W-1:0];
   wire                         head_warm = head_desc[DLN_DESC_DISCARD] && head_desc[DLN_DESC_WARM];
@@ -92,7 +95,7 @@ module dln_fdi #(
       .clr       (sw_rst),
       .in_valid  (ch_valid && !sw_rst),
       .in_ready  (in_ready),
-      .in_data   ({ch_abort, ch_last, ch_first, ch_desc, ch_csi, ch_q, ch_i}),
+      .in_data   ({ch_empty, ch_abort, ch_last, ch_first, ch_desc, ch_csi, ch_q, ch_i}),
       .out_valid (head_valid),
       .out_ready (head_pop),
       .out_data  (head_beat),
@@ -299,8 +302,11 @@ module dln_fdi #(
   wire abandon_end = abandon_pop && (head_last || head_abort) &&
       (head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] == abandon_sym_q);
   wire abandon_counted = (fdi_state_q == ST_DISCARD) || ((fdi_state_q == ST_PASS) && pass_discard_q);
-  wire abandon_drop = abandon_pop && head_last && !head_abort && !abandon_counted && !head_warm;
-  wire own_drop = wr_excess || wr_short || abandon_drop;
+  wire abandon_drop = abandon_pop && head_last && (!head_abort || head_empty) && !abandon_counted &&
+      !head_warm;
+  wire empty_end = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid &&
+      head_empty;
+  wire own_drop = wr_excess || wr_short || abandon_drop || empty_end;
 
   assign gen_even_pop = step_go && (pass_src_q == SRC_EVEN);
   assign gen_odd_pop  = step_go && (pass_src_q == SRC_ODD);
@@ -331,15 +337,17 @@ module dln_fdi #(
 
   wire discard_pop = (fdi_state_q == ST_DISCARD) && head_valid;
   wire decide_skip = (fdi_state_q == ST_DECIDE) && abandon_q;
-  wire abort_only = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid && head_abort;
+  wire abort_only = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid && head_abort &&
+      !head_empty;
   wire bad_start = (fdi_state_q == ST_DECIDE) && !abandon_q && new_bad_q;
 
-  // A symbol's settings are latched once it is written whole, dropped here,
-  // refused or abandoned; a symbol that pmap aborted ends with pmap's drop
+  // A symbol ends here once it is written whole, dropped here, refused, found
+  // empty or abandoned; a symbol that pmap aborted ends with pmap's drop
   // instead.
-  wire abandon_last = abandon_pop && head_last && !head_abort && !head_warm;
-  wire warm_last = head_pop && head_warm && head_last && !head_abort;
-  assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start || abandon_last || warm_last;
+  wire abandon_last = abandon_pop && head_last && (!head_abort || head_empty) && !head_warm;
+  wire warm_last = head_pop && head_warm && head_last && (!head_abort || head_empty);
+  assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start || empty_end || abandon_last ||
+      warm_last;
   assign fdi_end_bank = (abandon_last || warm_last) ? head_desc[DLN_DESC_BANK] : new_bank_q;
 
   // WARM SYMBOLS
@@ -348,8 +356,8 @@ module dln_fdi #(
   wire warm_pop = head_valid && head_warm && !abandon_q &&
       ((fdi_state_q == ST_IDLE) || ((fdi_state_q == ST_STORED) && !old_flush));
 
-  assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only || abandon_pop ||
-      warm_pop;
+  assign head_pop = step_wr || wr_abort || wr_excess || discard_pop || abort_only || empty_end ||
+      abandon_pop || warm_pop;
 
 
   // GENERATOR START
@@ -357,7 +365,7 @@ module dln_fdi #(
   // With dependent sequences H1 is the inverse of H0, so an odd symbol is
   // stored through H0 and read linearly, and the odd taps go unused.
   wire start_read = (fdi_state_q == ST_STORED) && old_flush && !old_take;
-  wire decide_go = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && !abort_only;
+  wire decide_go = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && !abort_only && !empty_end;
   wire start_exchange = decide_go && old_stored_q && exchange_ok;
   wire start_flush = decide_go && old_stored_q && !exchange_ok;
   wire start_write = decide_go && !old_stored_q;
@@ -508,6 +516,11 @@ module dln_fdi #(
             fdi_state_q <= ST_DISCARD;
           end else if (abort_only) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
+          end else if (empty_end) begin
+            fdi_drop_sym   <= 1'b1;
+            fdi_drop_cells <= {1'b0, new_cells_q};
+            fdi_count_err  <= 1'b1;
+            fdi_state_q    <= old_stored_q ? ST_STORED : ST_IDLE;
           end else begin
             fdi_state_q <= ST_PASS;
           end

@@ -91,6 +91,7 @@ module dln_fdi_formal (
       .ch_first       (src_cell == 7'd0),
       .ch_last        (src_cell == 7'd63),
       .ch_abort       (1'b0),
+      .ch_empty       (1'b0),
       .ch_desc        (src_desc),
       .sync_stop      (1'b0),
       .pmap_late      (1'b0),

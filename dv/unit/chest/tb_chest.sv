@@ -37,6 +37,7 @@ module tb_chest;
   wire                   ch_first;
   wire                   ch_last;
   wire                   ch_abort;
+  wire                   ch_empty;
   wire  [DLN_DESC_STREAM_W-1:0] ch_desc;
   wire                   ch_tap_valid;
   wire  [          14:0] ch_tap_carrier;
@@ -75,6 +76,7 @@ module tb_chest;
       .ch_first      (ch_first),
       .ch_last       (ch_last),
       .ch_abort      (ch_abort),
+      .ch_empty      (ch_empty),
       .ch_desc       (ch_desc),
       .ch_tap_valid  (ch_tap_valid),
       .ch_tap_carrier(ch_tap_carrier),
@@ -538,6 +540,8 @@ module tb_chest;
     cells_checked++;
   endtask
 
+  int empty_seen = 0;
+
   task automatic check_cell();
     cell_exp_t e;
     real mi, mq, ri, rq, d, tol;
@@ -559,6 +563,18 @@ module tb_chest;
     if (ch_desc[11:0] != cur.sym.l[11:0]) begin
       $error("descriptor of symbol %0d on a cell of symbol %0d", ch_desc[11:0], cur.sym.l);
       errors++;
+    end
+    // a symbol with no data cell ends with one abort beat marked empty
+    if (ch_empty) begin
+      if (cur.sym.abort || cur.cells.size() != 0 || !ch_abort || !ch_last) begin
+        $error("symbol %0d: empty beat on a symbol of %0d data cells (abort %b)", cur.sym.l,
+               cur.cells.size(), cur.sym.abort);
+        errors++;
+      end
+      empty_seen++;
+      cur_open = 0;
+      symbols_seen++;
+      return;
     end
     if (ch_abort) begin
       if (!cur.sym.abort || !ch_last) begin
@@ -1139,6 +1155,21 @@ module tb_chest;
     wide_period_tests();
     notch_tests();
     dropped_p2_tests();
+
+    // A P2 spacing of 1 leaves a P2 symbol no data cell, so it ends with the
+    // empty beat alone; the data symbols after it come out as usual.
+    noise_sigma = 0.0;
+    cfg[0].cubic = 0;
+    cfg[0].dp2 = 1;
+    cfg_sym0 = pack_cfg(cfg[0]);
+    reinit_next = 1;
+    empty_seen = 0;
+    send_frame(4, 2, 0, 0);
+    drain("P2 symbols with no data cell");
+    if (empty_seen != 2) begin
+      $error("%0d empty beats for 2 P2 symbols with no data cell", empty_seen);
+      errors++;
+    end
 
     // P2 spacing of 0 and no continual pilots: a gap wider than the queue
     noise_sigma = 0.0;

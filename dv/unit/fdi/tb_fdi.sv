@@ -26,6 +26,7 @@ module tb_fdi;
   logic                  ch_first = 1'b0;
   logic                  ch_last = 1'b0;
   logic                  ch_abort = 1'b0;
+  logic                  ch_empty = 1'b0;
   logic [DLN_DESC_STREAM_W-1:0] ch_desc = '0;
   logic                  sync_stop = 1'b0;
   logic                  pmap_late = 1'b0;
@@ -63,6 +64,7 @@ module tb_fdi;
       .ch_first       (ch_first),
       .ch_last        (ch_last),
       .ch_abort       (ch_abort),
+      .ch_empty       (ch_empty),
       .ch_desc        (ch_desc),
       .sync_stop      (sync_stop),
       .pmap_late      (pmap_late),
@@ -251,6 +253,8 @@ module tb_fdi;
   localparam integer WARM = 7;  // read out for the loops only, never output nor counted
   localparam integer WARM_ABORT = 8;  // the same, taken back during its readout
   localparam integer TAKEN = 9;  // whole on the stream, taken back by sync before its output
+  localparam integer NODATA = 10;  // no data cell, only chest's empty beat: a count mismatch
+  localparam integer NODATA_LATE = 11;  // the same, dropped after a late readout
   int    ends_seen = 0;
 
   // SINK
@@ -357,6 +361,8 @@ module tb_fdi;
       ABORT:   n = $urandom_range(cd, 0);
       WARM_ABORT: n = $urandom_range(cd, 0);
       EMPTY:   n = 0;
+      NODATA:  n = 0;
+      NODATA_LATE: n = 0;
       default: n = cd;
     endcase
     for (int p = 0; p < n; p++) cells.push_back($urandom);
@@ -372,7 +378,7 @@ module tb_fdi;
       end
     end else if (kind == BADCFG) begin
       expected_cfg_errs++;
-    end else if (kind == ABANDON) begin
+    end else if (kind == ABANDON || kind == NODATA_LATE) begin
       expected_drops.push_back(cd);
     end else if (kind == WARM || kind == WARM_ABORT || kind == TAKEN) begin
       // nothing leaves and nothing is counted
@@ -392,6 +398,11 @@ module tb_fdi;
     end
     if (kind == WARM_ABORT && !stop_drive) begin
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
+    end
+    if ((kind == NODATA || kind == NODATA_LATE) && !stop_drive) begin
+      ch_empty = 1'b1;
+      put_beat(1'b1, 1'b1, 1'b0, desc, 32'd0);
+      ch_empty = 1'b0;
     end
   endtask
 
@@ -600,6 +611,57 @@ module tb_fdi;
     drain(indep ? "abandon, independent" : "abandon, exchange");
   endtask
 
+  // LATE SYMBOL WITH NO DATA CELL
+  // As above, but symbol 2 has no data cell, so its stream is chest's empty
+  // beat alone. The beats are taken at full rate up to that beat, which ends
+  // symbol 2 with its drop, and symbol 3 comes out whole.
+  task automatic abandon_no_data(bit indep);
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int start;
+    int ends_before;
+    new_banks(10, indep);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    fork
+      begin
+        send_symbol(0, 0, 1, 0, 0, GOOD);
+        send_symbol(1, 0, 0, 0, 0, ABANDON);
+        send_symbol(2, 0, 0, 0, 0, NODATA_LATE);
+        send_symbol(3, 0, 0, 1, 0, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid) begin
+          $error("no-data abandon: the stream is not stalled in symbol 1 (last %0d)", last_sent);
+          errors++;
+        end
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd2;
+        @(negedge clk);
+        pmap_late = 1'b0;
+        start = cycle;
+        while (last_sent < 2 && cycle - start < 8 * cd) @(negedge clk);
+        if (last_sent < 2 || cycle - start > 2 * cd + 50) begin
+          $error("no-data abandon: symbols 1 and 2 taken in %0d cycles (last %0d)", cycle - start, last_sent);
+          errors++;
+        end
+        repeat (200) @(negedge clk);
+        ready_hold_low = 0;
+      end
+    join
+    drain(indep ? "no-data abandon, independent" : "no-data abandon, exchange");
+    if (ends_seen != ends_before + 4) begin
+      $error("no-data abandon: %0d symbol ends, expected 4", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   // WARM SYMBOLS
   // With the output stalled, the symbols before the first output frame are
   // taken at one beat a cycle and count nothing, one of them also through a
@@ -743,6 +805,23 @@ module tb_fdi;
       errors++;
     end
 
+    // a symbol with no data cell, and a warm one, each ended by the empty beat
+    new_banks(10, 0);
+    begin
+      int ends_before;
+      ends_before = ends_seen;
+      send_symbol(0, 0, 1, 0, 0, GOOD);
+      send_symbol(1, 0, 0, 0, 0, GOOD);
+      send_symbol(2, 0, 0, 0, 0, NODATA);
+      send_symbol(3, 0, 0, 0, 0, GOOD);
+      send_symbol(4, 0, 0, 1, 0, GOOD);
+      drain("symbol with no data cell");
+      if (ends_seen != ends_before + 5) begin
+        $error("no data cell: %0d symbol ends, expected 5", ends_seen - ends_before);
+        errors++;
+      end
+    end
+
     // parity repeats: a symbol aborted before its first cell, then a gap in l
     new_banks(10, 0);
     send_symbol(0, 0, 1, 0, 0, GOOD);
@@ -822,6 +901,8 @@ module tb_fdi;
     // late readouts, both modes
     abandon_symbols(1'b0);
     abandon_symbols(1'b1);
+    abandon_no_data(1'b0);
+    abandon_no_data(1'b1);
 
     // symbols before the first output frame, both modes
     warm_symbols(1'b0);
