@@ -680,3 +680,37 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        corners give no peak); ``top_mer_32k_flat_s1``,
        ``top_rate_32k_drained``, ``top_mer_32k_twelve_s1``,
        ``top_guard_32k_long`` (``make test-long``)
+   * - DR-48
+     - 1K, tracking, CARRIERS.C written as 0 for two frames and then set back
+       (``top_cfg_empty``). pmap reads no carrier, so nothing reaches chest
+       or fdi, and the symbol ends with no beat and no drop. Its bank counts
+       as in use until a software reset, every later adoption into it waits,
+       and the held symbols of every later frame are dropped at the next
+       fill: 70 symbols dropped and no cell of the good frames output.
+     - critical
+     - A symbol with no active carrier, or whose own programmed cell count
+       (CELLS.DATA or CELLS.P2) is 0, is refused at pmap's configuration
+       check with CFG_ERR bit 0, and its bank's use ends there like that of
+       any refused symbol. The specification's Errors section states the
+       rule.
+     - ``top_cfg_empty`` (two frames with no carrier and two with no data
+       cell programmed give CFG_ERR 0x01, no cell and no drop, and every
+       symbol of the good frames after them is output right);
+       ``unit_pmap`` (both cases for data and P2 symbols)
+   * - DR-49
+     - A symbol whose carriers hold no data cell although CELLS is 1 or more
+       (two carriers, both edge pilots, in ``top_cfg_empty``). chest closed
+       it without a beat, so fdi saw nothing: no mismatch was counted, its
+       bank stayed in use, and a late readout of such a symbol left fdi
+       discarding every beat up to a later symbol with the same index.
+     - major
+     - chest ends a symbol with no data cell with one abort beat marked
+       empty. fdi counts it as a count mismatch (MISMATCH, CNT_MISMATCH and
+       the drop counters by its programmed count) and ends its bank's use;
+       after a late readout it ends the discard there and counts the
+       abandoned symbol; a warm one ends its use and counts nothing.
+     - ``top_cfg_empty`` (two frames of such symbols: 12 mismatches and
+       drops of 8,214 cells, exactly the model's); ``unit_fdi`` (a symbol
+       with no data cell in a frame, and one abandoned after a late readout
+       under a stalled output, in both modes); ``unit_chest`` (P2 symbols
+       with a P2 spacing of 1)

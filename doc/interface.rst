@@ -1541,8 +1541,10 @@ A warm symbol (Symbols before the output) that is abandoned, or that is
 still in the de-interleaver's input when a later symbol is abandoned, is
 taken and discarded in the same way but sets no flag and counts nothing. A
 symbol is checked only while its own readout runs, so a stall that ends
-before the check holds drops nothing. A symbol whose programmed cell count
-(CELLS) is 0 is never abandoned.
+before the check holds drops nothing. A symbol programmed with no cell never
+reaches its readout (Errors). An abandoned symbol whose carriers hold no
+data cell is dropped and counted like any other, and the de-interleaver
+stops discarding at the end of its readout.
 
 APB4
 ----
@@ -1887,11 +1889,12 @@ window, or for a held symbol from the verdict that releases it, until it
 ends. A symbol ends on every path out of the symbol path:
 
 - the de-interleaver takes its last cell into the cell buffer, or for a warm
-  symbol its last carrier;
+  symbol its last carrier, or for a symbol whose carriers hold no data cell
+  the end of its readout;
 - it is dropped or abandoned (Errors; counted in CNT_DROP_SYM unless warm);
 - it is taken back (Preambles off the expected start) or, being warm, its
   readout is taken back by the next fill;
-- its configuration is refused;
+- its configuration is refused, also for no carrier or no programmed cell;
 - it is discarded unread.
 
 A window that will never be read counts in no bank: the windows of the
@@ -1971,11 +1974,17 @@ Errors
        CNT_DECODE_ERR
    * - Configuration beyond a build limit
      - The symbol path does not start; CFG_ERR with its cause
+   * - A symbol with no active carrier (CARRIERS.C of 0), or with a
+       programmed cell count of 0 for its kind (CELLS.DATA for a data
+       symbol, CELLS.P2 for a P2 symbol)
+     - That symbol is refused before its readout, gives no cell and is not
+       counted as a drop; CFG_ERR bit 0 (cells)
    * - CP list with no two neighbours within ``N / 32`` carriers, with
        TRK.SEARCH_ENABLE set
      - No search result; tracking ends with LOCK_CAUSE 5; CFG_ERR bit 6,
        LOCK_LOST, CNT_LOCK_LOST
-   * - A symbol's data-cell count differs from CELLS
+   * - A symbol's data-cell count differs from CELLS, also one whose
+       carriers hold no data cell
      - That symbol is dropped whole, the symbols before and after it are
        output complete; MISMATCH, CNT_MISMATCH, OUT_DROP, CNT_DROP_SYM,
        CNT_DROP_CELL
@@ -1994,6 +2003,13 @@ the build's ``C_max`` (28,672 large, 6,912 small), when ``C / Dx + 1`` exceeds
 the grid store (4,864 large, 2,560 small), when a table length exceeds its
 list, when ``Dx`` or ``Dy`` is 0 or ``Dx * Dy`` exceeds 64, or when ``Nr`` is
 not 10 to 15 or a permutation entry is ``Nr - 1`` or more.
+
+A symbol with no carrier or no programmed cell could hold no data cell, so
+it is refused like a configuration beyond a build limit, and its bank's use
+ends there. Each symbol is checked against the cell count of its own kind. A
+symbol whose carriers hold no data cell although its cell count is 1 or more
+(two carriers, both edge pilots, for example) is a count mismatch. It still
+ends at the de-interleaver, which counts its drop.
 
 Requests that meet
 ------------------

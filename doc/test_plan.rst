@@ -109,7 +109,8 @@ Unit tests
        check at the fill sample the specification gives (DR-14), the
        mark on the first symbol streamed after a P2 symbol dropped unread,
        and warm symbols read out whole, taken back or mismatched without a
-       drop or a count error. Every streamed cell is checked against the
+       drop or a count error; no carrier, or no cell programmed for the
+       symbol's kind, refused with CFG_ERR bit 0 (DR-48). Every streamed cell is checked against the
        readout turn computed in real arithmetic from its bin and the
        descriptor's window offset (within 2 LSB), with random offsets and
        sizes and a directed run at 1K, 8K (K0 = 688) and 32K whose offset
@@ -127,7 +128,8 @@ Unit tests
        design's own estimate and that estimate against the model within the
        stored resolution and with no mean offset; cubic interpolation at
        pilot periods of 48 and 64 with no usable phase, where evenly spaced
-       anchors have their next anchor more than 64 carriers on (DR-43)
+       anchors have their next anchor more than 64 carriers on (DR-43);
+       P2 symbols with no data cell, each ended by one empty beat (DR-49)
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
@@ -150,7 +152,9 @@ Unit tests
        symbols abandoned after a late readout taken at full rate under a
        stalled output (DR-14), and warm symbols taken at full rate under a
        stalled output with no output or drop, each ending its bank's use at
-       its last carrier, the one taken back at pmap instead (DR-29)
+       its last carrier, the one taken back at pmap instead (DR-29); a
+       symbol with no data cell, counted as a mismatch, and one abandoned
+       after a late readout, whose empty beat ends the discard (DR-49)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made
@@ -192,6 +196,14 @@ Top-level tests
      - Drops of whole symbols under long backpressure (DR-7), counters
    * - ``top_count_extra``, ``top_count_short``
      - A symbol with one data cell too many or too few (DR-3)
+   * - ``top_cfg_empty``
+     - 1K, tracking, three pairs of frames with banked values that leave a
+       symbol no data cell, each pair followed by the good values: no
+       carrier and no data cell programmed are refused with CFG_ERR bit 0
+       and give no cell and no drop, and two carriers that are both pilots
+       give a count mismatch of every symbol, counted exactly. No cell of
+       these frames may be output, and every symbol of the good frames
+       after them is output right (DR-48, DR-49)
    * - ``top_bank_switch``
      - A register change at a frame boundary with the last symbol in flight
        (DR-1)

@@ -264,6 +264,90 @@ module tb;
     tb_check(env.sb.symbols > 0 && env.tx.syms[env.sb.last_seq].cfg == b, "no symbol of the second register set output");
   endtask
 
+  // Symbols that can hold no data cell, in tracking: two frames with no carrier (CARRIERS.C = 0) and two with
+  // no data cell programmed (CELLS.DATA = 0) are configuration errors, refused with CFG_ERR bit 0 and no cell;
+  // two frames with two carriers, both pilots, are count mismatches of every symbol, dropped whole. The good
+  // register set is written back after each pair and must be output right from the next frame on.
+  task automatic t_cfg_empty();
+    dln_cfg a = flat_cfg(10);
+    dln_cfg list[$] = '{a};
+    int first_bad = 7;
+    int unsigned bad_carriers[3], bad_cells[3];
+    int phase_frame[3];
+    int total, mis_syms = 0, mis_cells = 0, data_refused = 0, not_out = 0;
+    int unsigned cfg_err, irq_st, c_dsym, c_dcell, c_mis;
+    a.nsym = 6;
+    env.setup(list, 1);
+    bad_carriers = '{a.reg_carriers() & 32'h7FFF, (a.reg_carriers() & 32'h7FFF) | (2 << 16), a.reg_carriers()};
+    bad_cells = '{a.reg_cells(), a.reg_cells(), a.reg_cells() & 32'h7FFF0000};
+    for (int i = 0; i < 3; i++) phase_frame[i] = first_bad + 4 * i;
+    total = phase_frame[2] + 5;
+    env.tx.add_idle(700);
+    add_frames(a, total);
+    env.tx.add_frame(a, -1, 1);
+    foreach (env.tx.syms[i]) begin
+      dln_sym s = env.tx.syms[i];
+      for (int ph = 0; ph < 3; ph++) begin
+        if (s.frame != phase_frame[ph] && s.frame != phase_frame[ph] + 1) continue;
+        if (ph == 2 && s.p2) continue;
+        s.forbid = 1;
+        if (ph == 1) begin
+          mis_syms++;
+          mis_cells += s.cd_prog;
+        end
+        if (ph == 2) data_refused++;
+      end
+    end
+    // the output starts again at the P2 symbol of the first good frame after each pair
+    env.sb.restart_frame.push_back(phase_frame[0] + 2);
+    env.sb.restart_frame.push_back(phase_frame[1] + 2);
+    env.sb.accounting = 0;
+    env.allow_drops = 1;
+    env.cfg_err_allow = 32'h01;
+    env.mismatch_min = mis_syms;
+    env.mismatch_max = mis_syms;
+    $display("cfg_empty: bad register sets from frames %0d, %0d and %0d, two frames each; %0d mismatched symbols of %0d cells",
+             phase_frame[0], phase_frame[1], phase_frame[2], mis_syms, mis_cells);
+    run_plan();
+    fork
+      for (int ph = 0; ph < 3; ph++) begin
+        while (!(env.drv.sent >= frame_end_rx(phase_frame[ph] - 1) + 20)) @(negedge clk);
+        env.fw.wr(A_CARRIERS, bad_carriers[ph]);
+        env.fw.wr(A_CELLS, bad_cells[ph]);
+        $display("cfg_empty: CARRIERS 0x%08x CELLS 0x%08x written at input sample %0d", bad_carriers[ph], bad_cells[ph],
+                 env.drv.sent);
+        while (!(env.drv.sent >= frame_end_rx(phase_frame[ph] + 1) + 20)) @(negedge clk);
+        env.fw.load_banked(a);
+        $display("cfg_empty: good register set written at input sample %0d", env.drv.sent);
+      end
+    join_none
+    env.wait_done();
+
+    env.apb.read(A_CFG_ERR, cfg_err);
+    env.apb.read(A_IRQ_STATUS, irq_st);
+    env.apb.read(A_CNT_DROP_SYM, c_dsym);
+    env.apb.read(A_CNT_DROP_CELL, c_dcell);
+    env.apb.read(A_CNT_MISMATCH, c_mis);
+    $display("cfg_empty: CFG_ERR 0x%02x IRQ_STATUS 0x%03x CNT_MISMATCH %0d CNT_DROP_SYM %0d CNT_DROP_CELL %0d",
+             cfg_err, irq_st, c_mis, c_dsym, c_dcell);
+    tb_check(cfg_err == 32'h01 && irq_st[IRQ_CFG_ERR], $sformatf(
+             "cfg_empty: CFG_ERR 0x%02x, IRQ_STATUS 0x%03x, expected CFG_ERR bit 0 (cells) with its interrupt", cfg_err,
+             irq_st));
+    tb_check(irq_st[IRQ_OUT_DROP] && c_dsym == mis_syms && c_dcell == mis_cells, $sformatf(
+             "cfg_empty: CNT_DROP_SYM %0d CNT_DROP_CELL %0d, expected the %0d mismatched symbols of %0d cells", c_dsym,
+             c_dcell, mis_syms, mis_cells));
+    // every symbol of the good frames from the frame before the first bad pair is output whole
+    foreach (env.tx.syms[i]) begin
+      dln_sym s = env.tx.syms[i];
+      if (s.frame < phase_frame[0] - 1 || s.frame >= total || s.forbid) continue;
+      if (!env.sb.done_sent.exists(i)) begin
+        not_out++;
+        if (not_out <= 5) $display("cfg_empty: symbol frame %0d l %0d not output", s.frame, s.l);
+      end
+    end
+    tb_check(not_out == 0, $sformatf("cfg_empty: %0d symbols of good frames not output", not_out));
+  endtask
+
   // a preamble changes the FFT size from 1K to 2K in tracking
   task automatic t_sizechange();
     dln_cfg a = flat_cfg(10);
@@ -541,6 +625,7 @@ module tb;
           "mismatch_extra": t_mismatch(1);
           "mismatch_short": t_mismatch(-1);
           "regchange": t_regchange();
+          "cfg_empty": t_cfg_empty();
           "sizechange": t_sizechange();
           "dr2": t_dr2();
           "hwreset": t_hwreset();

@@ -245,7 +245,9 @@ module dln_pmap_sym #(
       .check_table (check_table)
   );
 
-  wire check_any = check_cells || check_pilot || check_grid || check_table;
+  // A symbol with no carrier or no programmed cell can give fdi no beat to end on.
+  wire check_empty = (sym_c_q == 15'd0) || (sym_cells_q == 15'd0);
+  wire check_any = check_cells || check_empty || check_pilot || check_grid || check_table;
 
   // ISSUE DECISION
   // FIFO room for every carrier in flight, so the stream keeps one carrier
@@ -473,7 +475,7 @@ module dln_pmap_sym #(
         ST_CHECK: begin
           if (check_any) begin
             cfg_err                     <= 1'b1;
-            cfg_cause[DLN_CFGERR_CELLS] <= check_cells;
+            cfg_cause[DLN_CFGERR_CELLS] <= check_cells || check_empty;
             cfg_cause[DLN_CFGERR_GRID]  <= check_grid;
             cfg_cause[DLN_CFGERR_TABLE] <= check_table;
             cfg_cause[DLN_CFGERR_PILOT] <= check_pilot;
@@ -521,9 +523,6 @@ module dln_pmap_sym #(
             if (abort_pending_q) begin
               abort_pending_q <= 1'b0;
               sym_state_q     <= ST_ABORT;
-            end else if (sym_c_q == 15'd0) begin
-              count_err   <= (sym_cells_q != 15'd0) && !sym_warm;
-              sym_state_q <= ST_DRAIN;
             end else begin
               sym_state_q <= ST_RUN;
             end
@@ -601,10 +600,7 @@ module dln_pmap_sym #(
   // READOUT AND STREAM
   // Only a symbol past its checks, whose readout feeds the stream, can be
   // found late.
-  // A symbol programmed with no cell gives fdi nothing to end an abandon on,
-  // so it is never flagged.
-  wire late_check = (sym_cells_q != 15'd0) &&
-      ((sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN) || (sym_state_q == ST_RUN));
+  wire late_check = (sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN) || (sym_state_q == ST_RUN);
 
   dln_pmap_read #(
       .PIPE_LEN(PIPE_LEN),

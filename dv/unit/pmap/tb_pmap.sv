@@ -329,9 +329,10 @@ module tb_pmap;
   endfunction
 
   // configuration causes from the specification's limits
-  function automatic logic [5:0] model_cause(input sym_cfg_t c);
+  function automatic logic [5:0] model_cause(input sym_cfg_t c, input bit p2);
     logic [5:0] cause = '0;
-    cause[DLN_CFGERR_CELLS] = (c.cells_data > DLN_CMAX) || (c.cells_p2 > DLN_CMAX);
+    cause[DLN_CFGERR_CELLS] = (c.cells_data > DLN_CMAX) || (c.cells_p2 > DLN_CMAX) || (c.c == 0) ||
+        ((p2 ? c.cells_p2 : c.cells_data) == 0);
     cause[DLN_CFGERR_PILOT] = (c.dx == 0) || (c.dy == 0) || (c.dx * c.dy > 64);
     cause[DLN_CFGERR_GRID]  = (c.dx != 0) && (c.c / c.dx + 1 > DLN_GRID_MAX);
     cause[DLN_CFGERR_TABLE] = (c.cp_len > DLN_CP_MAX) || (c.tr_len > DLN_TR_MAX);
@@ -392,8 +393,8 @@ module tb_pmap;
     c.pn_len = $urandom_range(16, 1);
     c.pn_taps = $urandom_range(16'hFFFF, 1) & lfsr_mask(c.pn_len);
     c.pn_init = $urandom_range(16'hFFFF, 1);
-    c.cells_data = 0;
-    c.cells_p2 = 0;
+    c.cells_data = 1;
+    c.cells_p2 = 1;
     return c;
   endfunction
 
@@ -654,7 +655,9 @@ module tb_pmap;
       c.cells_data = p2 ? $urandom_range(DLN_CMAX, 0) : count;
       c.cells_p2   = p2 ? count : $urandom_range(DLN_CMAX, 0);
     end
-    cause = model_cause(c);
+    cause = model_cause(c, p2);
+    // a symbol with no carrier or no data cell is refused like any other configuration error
+    if (kind != K_DISCARD && cause != 0) kind = K_CFGERR;
     if (kind == K_CFGERR && cause == 0) fail("test configuration has no error");
 
     bank = $urandom_range(1, 0);
@@ -1193,10 +1196,17 @@ module tb_pmap;
       run_symbol(2, 1'b0, K_CFGERR);
       cfg = keep;
       run_symbol(2, 1'b0, K_NORMAL);
-      // no active carriers: nothing streams, the count still checks
+      // no active carriers, or no cell programmed for the symbol's kind: refused
       cfg.c = 0;
-      run_symbol(3, 1'b0, K_NORMAL);
-      run_symbol(4, 1'b0, K_MISMATCH);
+      run_symbol(3, 1'b0, K_CFGERR);
+      run_symbol(4, 1'b1, K_CFGERR);
+      cfg = keep;
+      cfg.cells_data = 0;
+      cfg.cells_p2 = 1;
+      run_symbol(5, 1'b0, K_CFGERR);
+      cfg.cells_data = 1;
+      cfg.cells_p2 = 0;
+      run_symbol(0, 1'b1, K_CFGERR);
       cfg = keep;
     end
 
