@@ -714,3 +714,21 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        with no data cell in a frame, and one abandoned after a late readout
        under a stalled output, in both modes); ``unit_chest`` (P2 symbols
        with a P2 spacing of 1)
+   * - DR-50
+     - 1K, GI 1/128, the CR-4 case with the output stalled from about 1,300
+       samples after the early preamble's start until LOCK is seen again
+       (``top_case_cr4_stall_1k``). The exchange that writes the first
+       window behind the preamble stops with its last cells unwritten when
+       the elastic buffer fills, after that window's readout has ended. The
+       report's take-back of it is in force, but fdi checks it only for a
+       symbol stored whole. The take-back ends when tracking starts again,
+       the write then completes, and the window, made of preamble samples on
+       the old timing, is output (frame 6 l 3).
+     - major
+     - fdi marks the symbol it is writing when a take-back names it, and
+       drops it at the end of the write, however long the stall. A symbol
+       whose whole data fits in the beats between the transform and fdi
+       could still wait there past the end of its take-back.
+     - ``top_case_cr4_stall_1k`` (fails before the fix); ``unit_fdi`` (a
+       take-back that ends while the write is stalled, fails before the
+       fix); ``top_case_cr4_1k``, ``top_case_cr4_8k``

@@ -154,7 +154,8 @@ Unit tests
        stalled output with no output or drop, each ending its bank's use at
        its last carrier, the one taken back at pmap instead (DR-29); a
        symbol with no data cell, counted as a mismatch, and one abandoned
-       after a late readout, whose empty beat ends the discard (DR-49)
+       after a late readout, whose empty beat ends the discard (DR-49); a
+       take-back that ends while its symbol's write is stalled (DR-50)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made
@@ -1070,6 +1071,13 @@ preambles and the bursts sent.
        without failing: at 1K the one ending 933 samples after the preamble,
        whose successor ends 1,965 samples after it. Every other must not,
        and the frame behind the preamble outputs nothing (CR-4)
+   * - ``top_case_cr4_stall_1k``
+     - The 1K case of ``top_case_cr4_1k`` with ``tready`` low from the cell
+       of the frame's second data symbol at which the elastic buffer fills
+       a few cells before the end of the exchange that writes the first
+       window behind the preamble, until LOCK is seen again after the
+       re-acquisition. That window's output has not begun at the report, so
+       it must not be output either (DR-50)
    * - ``top_case_dr26``
      - 8K, a CP list of 20 entries 340 carriers apart (no two within
        ``N / 32``), and the carrier moved by one carrier of 8K at the fifth

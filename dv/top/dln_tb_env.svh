@@ -748,6 +748,7 @@ class dln_sink;
   bit prev_last;
   longint last_beat_cycle;
   bit suspend;  // while rst_n is low
+  bit hold;  // tready low while a test sets it
   int tlast_taken;  // since the last rst_n, for CNT_SYM_OUT
 
   function new(virtual dln_tb_if v, dln_rng r, dln_sb s);
@@ -761,9 +762,11 @@ class dln_sink;
     prev_pending = 0;
     last_beat_cycle = 0;
     suspend = 0;
+    hold = 0;
   endfunction
 
   function bit next_ready();
+    if (hold) return 0;
     case (mode)
       0: return 1;
       1: return rng.uniform() < p_ready;

@@ -675,6 +675,7 @@ module tb;
           "case_dr23": t_case_dr23();
           "case_cr4_1k": t_case_cr4(10);
           "case_cr4_8k": t_case_cr4(13);
+          "case_cr4_stall_1k": t_case_cr4(10, 1);
           "case_dr24_32k_p45": t_case_dr24(15, 450);
           "case_dr24_32k_m50": t_case_dr24(15, -500);
           "case_dr24_16k_p45": t_case_dr24(14, 450);

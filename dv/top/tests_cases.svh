@@ -203,17 +203,33 @@ function automatic bit case_may_escape(dln_sym s, int p, int lead);
   return 0;
 endfunction
 
+// Output stall of the CR-4 case: tready falls while a symbol is output, late enough that the elastic buffer
+// fills only near the end of the exchange that writes the symbol two after it into the cell buffer, and
+// rises once LOCK is seen again. That symbol, read out whole before the report, then completes its write
+// after tracking has started again.
+task automatic case_cr4_stall(int v_seq, int q_from);
+  while (!(env.sb.in_sym && env.sb.cur != null && env.sb.cur.seq == v_seq && env.sb.q >= q_from)) @(negedge clk);
+  env.sink.hold = 1;
+  $display("CR-4 stall: tready low from cycle %0d, input sample %0d", tif.cycle, env.drv.sent);
+  while (env.mon.track_end_sent.size() == 0) @(negedge clk);
+  while (!env.mon.prev_lock) @(negedge clk);
+  env.sink.hold = 0;
+  $display("CR-4 stall: tready high from cycle %0d, input sample %0d", tif.cycle, env.drv.sent);
+endtask
+
 // Tracking, then the preamble of one frame 3,000 samples early: the stream loses the 3,000 samples before
 // it, so the windows that the old timing places behind its start hold preamble samples. Tracking ends at its
 // strong decode (a timing miss) and acquisition starts again. Of the windows behind the preamble only those
 // that the specification lets escape may reach the output, and they are compared without failing; the frame
-// behind the preamble outputs nothing, and nothing is counted as a drop.
-task automatic t_case_cr4(int lg);
+// behind the preamble outputs nothing, and nothing is counted as a drop. With stall set the output stalls
+// from before the report until the lock after it (case_cr4_stall).
+task automatic t_case_cr4(int lg, bit stall = 0);
   dln_cfg c = flat_cfg(lg);
   dln_cfg list[$] = '{c};
   int early_frame = 7;
   int total = early_frame + 9;
   int p, old_start, lead, escape_open = 0, escape_shut = 0, escaped = 0, behind_out = 0;
+  int v_seq = -1, q_from = 0, tail = 6;
   int unsigned cause, drops;
   real kept_re[$], kept_im[$];
   c.gi_frac = 32;
@@ -261,13 +277,42 @@ task automatic t_case_cr4(int lg);
   env.sb.accounting = 0;
   env.sb.restart_frame.push_back(early_frame);
   env.check_words = 0;
+  if (stall) begin
+    // Stalled from cell q_from of the data symbol l = nsym - 5, the elastic buffer of 1,024 cells fills with
+    // the rest of it and the first cells of l = nsym - 4, so the exchange that writes l = nsym - 3, the first
+    // window behind the preamble, stops with about its last tail cells unwritten. Its output cannot begin
+    // before the report, so it is taken back.
+    void'($value$plusargs("STALL_TAIL=%d", tail));
+    foreach (env.tx.syms[i]) begin
+      dln_sym s = env.tx.syms[i];
+      if (s.frame != early_frame - 1) continue;
+      if (s.l == c.nsym - 5) begin
+        v_seq = i;
+        q_from = 2 * s.cd - 1024 - tail;
+      end
+      if (s.l == c.nsym - 3 && s.suspect) begin
+        s.suspect = 0;
+        s.forbid = 1;
+        escape_open--;
+        escape_shut++;
+      end
+    end
+    tb_check(v_seq >= 0 && q_from > 0 && q_from < env.tx.syms[v_seq].cd,
+             $sformatf("CR-4 stall: no stall point (cell %0d)", q_from));
+    $display("CR-4 stall: from cell %0d of frame %0d l %0d, %0d cells a symbol; %0d may escape, %0d must not",
+             q_from, early_frame - 1, c.nsym - 5, env.tx.syms[v_seq].cd, escape_open, escape_shut);
+    env.sb.max_lag_extra = 400000;
+  end
   run_plan();
+  if (stall) fork
+    case_cr4_stall(v_seq, q_from);
+  join_none
   env.wait_done();
 
   env.apb.read(A_LOCK_CAUSE, cause);
   env.apb.read(A_CNT_DROP_SYM, drops);
   tb_check(cause[2:0] == 1, $sformatf("CR-4: LOCK_CAUSE %0d, expected 1 (timing miss)", cause[2:0]));
-  tb_check(drops == 0, $sformatf("CR-4: CNT_DROP_SYM %0d with tready high", drops));
+  tb_check(drops == 0, $sformatf("CR-4: CNT_DROP_SYM %0d, expected none", drops));
   tb_check(env.mon.track_end_sent.size() > 0 && env.mon.track_end_sent[0] >= p,
            "CR-4: tracking did not end at the early preamble");
   foreach (env.tx.syms[i]) begin

@@ -325,12 +325,24 @@ module dln_fdi #(
   reg old_take;
   integer take_k;
 
+  // A symbol taken back while its write pass runs is marked, because an output
+  // stall can hold the pass until after the take-back has ended.
+  reg new_take;
+  reg new_taken_q;
+  wire new_writing = (fdi_state_q == ST_PASS) && (pass_wr_q || pass_new_ok_q);
+  wire new_drop_taken = new_taken_q || (new_writing && new_take);
+
   always @(*) begin
     old_take = 1'b0;
+    new_take = 1'b0;
     for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
       if (sync_take_valid[take_k] && old_stored_q &&
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {old_bank_q, old_symidx_q})) begin
         old_take = 1'b1;
+      end
+      if (sync_take_valid[take_k] &&
+          (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {new_bank_q, new_symidx_q})) begin
+        new_take = 1'b1;
       end
     end
   end
@@ -417,6 +429,7 @@ module dln_fdi #(
       drop_wait_cells_q <= 16'd0;
       abandon_q         <= 1'b0;
       abandon_sym_q     <= {DLN_SYMIDX_W{1'b0}};
+      new_taken_q       <= 1'b0;
     end else if (sw_rst) begin
       fdi_state_q      <= ST_IDLE;
       fdi_phase_q      <= 1'b0;
@@ -433,6 +446,7 @@ module dln_fdi #(
       fdi_cfg_err      <= 1'b0;
       drop_wait_q      <= 1'b0;
       abandon_q        <= 1'b0;
+      new_taken_q      <= 1'b0;
     end else begin
       fdi_phase_q   <= !fdi_phase_q;
       fdi_drop_sym  <= 1'b0;
@@ -502,6 +516,7 @@ module dln_fdi #(
         end
 
         ST_LATCH: begin
+          new_taken_q <= 1'b0;
           fdi_state_q <= ST_DECIDE;
         end
 
@@ -550,15 +565,18 @@ module dln_fdi #(
               fdi_count_err  <= 1'b1;
             end
           end else if (pass_end) begin
-            old_stored_q   <= pass_new_ok_q;
+            old_stored_q   <= pass_new_ok_q && !new_drop_taken;
             pass_rd_q      <= 1'b0;
             pass_new_ok_q  <= 1'b0;
             pass_discard_q <= 1'b0;
             if (pass_discard_q) begin
               fdi_state_q <= ST_DISCARD;
             end else begin
-              fdi_state_q <= pass_new_ok_q ? ST_STORED : ST_IDLE;
+              fdi_state_q <= (pass_new_ok_q && !new_drop_taken) ? ST_STORED : ST_IDLE;
             end
+          end
+          if (new_writing && new_take) begin
+            new_taken_q <= 1'b1;
           end
         end
 

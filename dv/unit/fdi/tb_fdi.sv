@@ -752,6 +752,49 @@ module tb_fdi;
     end
   endtask
 
+  // TAKE-BACK OF A SYMBOL BEING WRITTEN
+  // The output stalls while symbol 1 is written in the exchange with symbol 0.
+  // A take-back of symbol 1 that ends before the write does must still drop it
+  // when its write ends; symbol 0 and symbol 2 come out whole.
+  task automatic take_back_stalled();
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int ends_before;
+    new_banks(10, 0);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    fork
+      begin
+        send_symbol(0, 0, 1, 0, 0, GOOD);
+        send_symbol(1, 0, 0, 0, 0, TAKEN);
+        send_symbol(2, 0, 0, 1, 0, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid) begin
+          $error("stalled take-back: the stream is not stalled in symbol 1 (last %0d)", last_sent);
+          errors++;
+        end
+        sync_take_id    = {1'b0, 12'd1, 26'd0};
+        sync_take_valid = 3'b100;
+        repeat (4) @(negedge clk);
+        sync_take_valid = 3'b000;
+        repeat (200) @(negedge clk);
+        ready_hold_low = 0;
+      end
+    join
+    drain("take-back during a stalled write");
+    if (ends_seen != ends_before + 3) begin
+      $error("stalled take-back: %0d symbol ends, expected 3", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   initial begin
     int nseg;
     if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
@@ -909,6 +952,7 @@ module tb_fdi;
     warm_symbols(1'b1);
     take_back(1'b0);
     take_back(1'b1);
+    take_back_stalled();
 
     // software reset while a beat waits
     new_banks(10, 0);
