@@ -117,7 +117,8 @@ Unit tests
        check at the fill sample the specification gives (DR-14), the
        mark on the first symbol streamed after a P2 symbol dropped unread,
        and warm symbols read out whole, taken back or mismatched without a
-       drop or a count error. Every streamed cell is checked against the
+       drop or a count error; no carrier, or no cell programmed for the
+       symbol's kind, refused with CFG_ERR bit 0 (DR-48). Every streamed cell is checked against the
        readout turn computed in real arithmetic from its bin and the
        descriptor's window offset (within 2 LSB), with random offsets and
        sizes and a directed run at 1K, 8K (K0 = 688) and 32K whose offset
@@ -137,7 +138,8 @@ Unit tests
        pilot periods of 48 and 64 with no usable phase, where evenly spaced
        anchors have their next anchor more than 64 carriers on (DR-43);
        either reset in mid-symbol, with the next frame's first carrier
-       offered in the first cycle after the reset ends
+       offered in the first cycle after the reset ends; P2 symbols with no
+       data cell, each ended by one empty beat (DR-49)
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
@@ -166,7 +168,10 @@ Unit tests
        its last carrier, the one taken back at pmap instead (DR-29); either
        reset in mid-stream, with the next frame's first beat offered in the
        first cycle after the reset ends (a beat already offered stays offered
-       across the software reset and is cleared by ``rst_n``)
+       across the software reset and is cleared by ``rst_n``); a symbol with
+       no data cell, counted as a mismatch, and one abandoned after a late
+       readout, whose empty beat ends the discard (DR-49); a take-back that
+       ends while its symbol's write is stalled (DR-50)
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made
@@ -208,6 +213,14 @@ Top-level tests
      - Drops of whole symbols under long backpressure (DR-7), counters
    * - ``top_count_extra``, ``top_count_short``
      - A symbol with one data cell too many or too few (DR-3)
+   * - ``top_cfg_empty``
+     - 1K, tracking, three pairs of frames with banked values that leave a
+       symbol no data cell, each pair followed by the good values: no
+       carrier and no data cell programmed are refused with CFG_ERR bit 0
+       and give no cell and no drop, and two carriers that are both pilots
+       give a count mismatch of every symbol, counted exactly. No cell of
+       these frames may be output, and every symbol of the good frames
+       after them is output right (DR-48, DR-49)
    * - ``top_bank_switch``
      - A register change at a frame boundary with the last symbol in flight
        (DR-1)
@@ -1077,6 +1090,13 @@ preambles and the bursts sent.
        without failing: at 1K the one ending 933 samples after the preamble,
        whose successor ends 1,965 samples after it. Every other must not,
        and the frame behind the preamble outputs nothing (CR-4)
+   * - ``top_case_cr4_stall_1k``
+     - The 1K case of ``top_case_cr4_1k`` with ``tready`` low from the cell
+       of the frame's second data symbol at which the elastic buffer fills
+       a few cells before the end of the exchange that writes the first
+       window behind the preamble, until LOCK is seen again after the
+       re-acquisition. That window's output has not begun at the report, so
+       it must not be output either (DR-50)
    * - ``top_case_dr26``
      - 8K, a CP list of 20 entries 340 carriers apart (no two within
        ``N / 32``), and the carrier moved by one carrier of 8K at the fifth
