@@ -312,8 +312,9 @@ The checks and the specification's rules behind them:
    * - CSI within the bound of Cell output, ``floor(C - 2*d*sqrt(C) - d^2)``
        to ``floor(C + 2*d*sqrt(C) + d^2)`` with ``C`` from the reference
        receiver's estimate and ``d = 0.076 * sqrt(M)``
-     - Cell output
-     - As stated
+     - Cell output, with ``H`` from the front end's output
+     - As stated once the loops have settled, stricter before (the DR-24
+       cases below)
    * - Core MER over the compared cells at most 1.5 dB below the reference
        receiver's
      - Within 0.5 dB at 30 dB SNR once settled, that is after 60 pairs
@@ -414,19 +415,32 @@ bring the MER with the true channel down to about 20 dB at 30 dB SNR, so the
 core and the reference receiver is unchanged.
 
 The reference receiver takes one of two inputs. The 3(b) runs, with the
-loops off or on, and the other runs without an integer carrier offset give it
-the channel's output before the offsets, with the same noise draw as the
-core's input. The random runs, the runs built on the loop tests' frame
-(``top_loop_*``, ``top_warm_frames*``, ``top_chest_*``, ``top_stall_dr14*``
-and several ``top_case_*``), the guard-fraction cases and the runs at an
-integer carrier offset (the extended-carrier runs) give it the core's own
-12-bit input with the carrier and clock offsets removed in real arithmetic.
-An integer offset moves every noise sample to other bins than the reference's
-own draw would put it in, so on a held grid carrier the two estimates then
-differ by the noise of one pilot, which the CSI bound of Cell output does not
-hold. Taking the 12-bit input also gives the reference receiver every sample
-that the input clips: at 2K with a short PRBS the P2 pilots can add up to a
-peak above full scale, and the core cannot take that error back.
+loops off or on, and the other runs with neither an integer carrier offset nor
+a clock offset give it the channel's output before the offsets, with the same
+noise draw as the core's input. The random runs, the runs built on the loop
+tests' frame (``top_loop_*``, ``top_warm_frames*``, ``top_chest_*``,
+``top_stall_dr14*`` and several ``top_case_*``), the guard-fraction cases, the
+runs at an integer carrier offset (the extended-carrier runs) and every plan
+with a clock offset (``top_round_32k``, ``top_round_loops_32k``) give it the
+core's own 12-bit input with the carrier and clock offsets removed in real
+arithmetic. The CSI bound of Cell output holds the estimate against one taken
+from the same received signal, and the two inputs differ in their noise
+otherwise:
+
+- An integer offset moves every noise sample to other bins than the
+  reference's own draw would put it in.
+- With a clock offset the shared draw is added to the core's input after the
+  resampling and to the reference's before it, so the two noise sequences slip
+  apart by the offset times the sample count, 127 samples by the end of the
+  32K plan at 20 ppm. At 32K the P2 pilots of the two then differ by 0.027 of
+  the mean ``|H|`` (RMS) in every frame, the noise of a pilot, against 0.0055
+  when the reference receiver takes the core's input.
+
+In both cases the estimates of a held grid carrier differ by the noise of a
+pilot, which the CSI bound does not hold. Taking the 12-bit input also gives
+the reference receiver every sample that the input clips: at 2K with a short
+PRBS the P2 pilots can add up to a peak above full scale, and the core cannot
+take that error back.
 
 The MER tests use a guard of 256 samples (1/32 at 8K, 1/128 at 32K), longer
 than both profiles, Dx = 3 at 8K, and Dx = 6 at 32K, the smallest spacing
@@ -1105,7 +1119,26 @@ preambles and the bursts sent.
        +45 ppm the lock came at the second symbol peak after the third
        preamble from the anchor, and the estimate was 39.6 ppm. No register
        sets the estimate. The 32K pull-in from 0 is covered by ``unit_trk``
-       (warm pairs at 32K with 1.49 samples of drift a symbol)
+       (warm pairs at 32K with 1.49 samples of drift a symbol).
+
+       The reference receiver takes the input with the channel's offsets
+       removed exactly, while Cell output takes ``H`` from the DFT of the
+       front end's output, which carries the residual that the loops still
+       have. Until they settle, that residual turns the held pilots against
+       the current symbol, and a frequency error leaks each carrier into its
+       neighbours. Both reach the core's cells and CSI but not the reference
+       receiver's. At 16K the first warm pairs move only the rate word
+       (their quarter ratio is high), and the frequency path, one pair a
+       frame, then overshoots. In frames 18 to 20, the second to fourth
+       output frames, FREQ_WORD is still 0.0073 carrier off and RATE_WORD 0.3
+       to 0.8 ppm. In a probe that is not part of the bench, with those
+       residuals put into the reference receiver's input in real arithmetic,
+       the values that fail fell inside their bounds. The CSI at carrier
+       11496 was 248 against 241 (allowed 217 to 255), and the cell at
+       carrier 13272 lay 0.041 from the reference receiver's, against a
+       tolerance of 0.291. The checks between the first output frame and the
+       settling point are therefore stricter than the specification, and we
+       keep them
    * - ``top_backoff_write_8k``, ``top_backoff_write_2k``
      - 8K with GI 1/32 and 2K with GI 1/8, the twelve-tap channel, twelve
        symbols a frame, the loops on with the recommended gains and warm

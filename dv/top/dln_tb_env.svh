@@ -1379,7 +1379,11 @@ class dln_env;
     end
 
     // The reference input is the core's own 12-bit input with the offsets removed, so that both see the same
-    // noise, and a peak that the input clips is clipped for both.
+    // noise, and a peak that the input clips is clipped for both. With a clock offset the shared draw above
+    // lands on the core's input after the resampling and on the reference's before it, so the two noise
+    // sequences slip apart (127 samples by the end of the 32K plan at 20 ppm). Such a plan always takes the
+    // core's input.
+    if (ppm != 0.0) ref_from_input = 1;
     if (ref_from_input) begin
       real x_re[], x_im[], clean_re[], clean_im[];
       int valid;
