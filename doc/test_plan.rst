@@ -433,8 +433,8 @@ otherwise:
   resampling and to the reference's before it, so the two noise sequences slip
   apart by the offset times the sample count, 127 samples by the end of the
   32K plan at 20 ppm. At 32K the P2 pilots of the two then differ by 0.027 of
-  the mean ``|H|`` (RMS) in every frame, the noise of a pilot, against 0.0055
-  when the reference receiver takes the core's input.
+  the mean ``|H|`` (RMS) in every frame, about the noise of a pilot, against
+  0.0055 when the reference receiver takes the core's input.
 
 In both cases the estimates of a held grid carrier differ by the noise of a
 pilot, which the CSI bound does not hold. Taking the 12-bit input also gives
