@@ -680,3 +680,26 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        corners give no peak); ``top_mer_32k_flat_s1``,
        ``top_rate_32k_drained``, ``top_mer_32k_twelve_s1``,
        ``top_guard_32k_long`` (``make test-long``)
+   * - DR-45
+     - 32K, Dx 12, Dy 4, cubic interpolation, time filter, flat channel,
+       loops on (``top_turn_32k_dx12_dy4_cubic_filter_b0_flat``). The loop
+       gains were arithmetic right shifts, which truncate towards minus
+       infinity, so each step of the frequency integral (Kif = 6) came out
+       half a unit low on average. The loop settled where the frequency error
+       made up for it, about 2^5 word units, and the cells turned by 0.0012
+       rad a symbol (1.9e-4 carrier at 32K, four times less at 8K). The time
+       filter lags such a turn, so from each P2 symbol to the last symbol of
+       the frame the estimate fell up to 0.009 rad behind the cells (-41 dB),
+       and 8 of the 72 symbols after the settling point missed the
+       per-symbol bound, all late in their frames (worst 29.42 against
+       29.92 dB).
+     - major
+     - Every loop gain (both frequency paths, both rate paths and the common
+       phase) shifts with rounding to nearest and ties to even, so no
+       standing offset is left. The specification states the rounding.
+     - ``unit_trk`` (an 8K loop settled from 0.01 carrier keeps its mean
+       frequency error within 8 word units, a quarter of the truncation's
+       standing error; 0.5 units after the fix, 17.8 before);
+       ``top_turn_32k_dx12_dy4_cubic_filter_b0_flat`` (``make test-long``,
+       worst symbol 0.34 dB under the reference receiver, no symbol outside
+       the bound)

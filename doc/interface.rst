@@ -1098,8 +1098,11 @@ Filters
 With TRK.LOOP_ENABLE set, every pair that is not skipped, and not held back
 by its quarter ratio (below), updates the words once, within 2,000 cycles of
 the pair's last pilot. A shift field of 0 turns
-its path off, and a value ``x`` from 1 to 15 gives the gain ``2^-x``, an
-arithmetic shift right of the error:
+its path off, and a value ``x`` from 1 to 15 gives the gain ``2^-x``, a
+shift right of the error rounded to nearest with ties to even (written
+``>>`` below). A shift that truncated would take half a unit off every step,
+and the frequency integral would then settle about ``2^(Kif-1)`` word units
+off the carrier (DR-45):
 
 - frequency: ``FREQ_WORD += e_f >> Kpf`` and ``I_f += e_f >> Kif``
   (TRK[15:12] = Kpf, TRK[19:16] = Kif);

@@ -143,7 +143,9 @@ Unit tests
        DR-33); CP lists with no usable pair (DR-26); the guard fraction's
        clock term in either order of its estimates (DR-34); closed loops in
        real symbol periods at 1K, 2K with a carrier ramp, and 32K at 45 ppm
-       (DR-6)
+       (DR-6); an 8K loop settled from a small offset whose mean frequency
+       error stays within a quarter of the standing error that truncating
+       gains would leave (DR-45)
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,

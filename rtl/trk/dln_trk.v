@@ -247,19 +247,49 @@ module dln_trk #(
   wire signed [31:0] error_freq = {{16{eval_theta[15]}}, eval_theta} <<< error_shift;
   wire signed [25:0] error_rate = -({{8{eval_slope[17]}}, eval_slope} <<< error_shift);
 
+  // Each gain rounds to nearest with ties to even. A shift that truncated
+  // towards minus infinity would take half a step off every update, and the
+  // frequency integral would settle where the error makes up for it, about
+  // 2^(Kif-1) word units of carrier offset left standing.
   function automatic signed [31:0] gain32;
     input signed [31:0] value;
     input [3:0] shift;
+    reg signed [32:0] wide;
     begin
-      gain32 = (shift == 4'd0) ? 32'sd0 : (value >>> shift);
+      wide = {value[31], value};
+      if (shift != 4'd0) begin
+        wide = wide + ($signed(33'sd1) <<< (shift - 4'd1)) - 33'sd1 + $signed({32'd0, wide[{2'b00, shift}]});
+      end
+      wide = wide >>> shift;
+      gain32 = (shift == 4'd0) ? 32'sd0 : wide[31:0];
     end
   endfunction
 
   function automatic signed [25:0] gain26;
     input signed [25:0] value;
     input [3:0] shift;
+    reg signed [26:0] wide;
     begin
-      gain26 = (shift == 4'd0) ? 26'sd0 : (value >>> shift);
+      wide = {value[25], value};
+      if (shift != 4'd0) begin
+        wide = wide + ($signed(27'sd1) <<< (shift - 4'd1)) - 27'sd1 + $signed({26'd0, wide[{1'b0, shift}]});
+      end
+      wide = wide >>> shift;
+      gain26 = (shift == 4'd0) ? 26'sd0 : wide[25:0];
+    end
+  endfunction
+
+  function automatic signed [15:0] gain16;
+    input signed [15:0] value;
+    input [3:0] shift;
+    reg signed [16:0] wide;
+    begin
+      wide = {value[15], value};
+      if (shift != 4'd0) begin
+        wide = wide + ($signed(17'sd1) <<< (shift - 4'd1)) - 17'sd1 + $signed({16'd0, wide[{1'b0, shift}]});
+      end
+      wide = wide >>> shift;
+      gain16 = (shift == 4'd0) ? 16'sd0 : wide[15:0];
     end
   endfunction
 
@@ -344,7 +374,7 @@ module dln_trk #(
       freq_int_step_q <= gain32(error_freq, gain_freq_i);
       rate_prop_q     <= gain26(error_rate, gain_rate_p);
       rate_int_step_q <= gain26(error_rate, gain_rate_i);
-      phase_step_q    <= (gain_phase == 4'd0) ? 16'sd0 : (eval_theta >>> gain_phase);
+      phase_step_q    <= gain16(eval_theta, gain_phase);
     end
   end
 

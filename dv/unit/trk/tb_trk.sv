@@ -844,13 +844,14 @@ module tb_trk;
   // start one symbol period of 7 (N + G) cycles apart, because the frequency integral moves the word every cycle
   task automatic closed_loop(input int log2n, input int guard, input int c, input int loops,
                              input real offset, input real ppm, input real drift, input int frames,
-                             input real noise_sd, output real freq_err, output real rate_err);
+                             input real noise_sd, output real freq_err, output real rate_err,
+                             output real freq_mean);
     int n = 1 << log2n;
     real carrier = TWO32 / real'(n);
     logic [31:0] fw[$];
     logic [23:0] rw[$];
     logic [15:0] pw[$];
-    real ferr_sum = 0.0, rerr_sum = 0.0;
+    real ferr_sum = 0.0, rerr_sum = 0.0, fmean_sum = 0.0;
     int tail = 0;
     int number = 0;
     int pairs = 0;
@@ -892,6 +893,7 @@ module tb_trk;
         // settled 60 pairs after the start, as the specification gives
         if (l > 1 && pairs > 60) begin
           ferr_sum += (real'($signed(trk_freq_word)) / carrier - offset) ** 2;
+          fmean_sum += real'($signed(trk_freq_word)) / carrier - offset;
           rerr_sum += (real'($signed(trk_rate_word)) / TWO32 * 1e6 - ppm) ** 2;
           tail++;
         end
@@ -900,12 +902,13 @@ module tb_trk;
     end
     freq_err = $sqrt(ferr_sum / real'(tail));
     rate_err = $sqrt(rerr_sum / real'(tail));
-    $display("%0dK closed loop, offset %0.3f carrier, %0.1f ppm, drift %0.4f: RMS error %0.5f carrier, %0.3f ppm",
-             n / 1024, offset, ppm, drift, freq_err, rate_err);
+    freq_mean = fmean_sum / real'(tail);
+    $display("%0dK closed loop, offset %0.3f carrier, %0.1f ppm, drift %0.4f: RMS error %0.5f carrier, %0.3f ppm, mean %0.6f carrier",
+             n / 1024, offset, ppm, drift, freq_err, rate_err, freq_mean);
   endtask
 
   task automatic loop_tests();
-    real fe, re;
+    real fe, re, fm;
     int start, start_loss;
     sync_tracking = 1'b1;
     sync_state = DLN_ST_TRACK;
@@ -1157,14 +1160,19 @@ module tb_trk;
 
     // CLOSED LOOPS
     // residuals at the edges of the pull-in ranges
-    closed_loop(10, 256, 853, 48, 0.35, -50.0, 0.0, 5, 6.0, fe, re);
+    closed_loop(10, 256, 853, 48, 0.35, -50.0, 0.0, 5, 6.0, fe, re, fm);
     if (fe > 0.002 || re > 2.0) fail("1K loops missed the accuracy");
-    closed_loop(11, 64, 1705, 64, -0.3, 50.0, 0.001, 5, 6.0, fe, re);
+    closed_loop(11, 64, 1705, 64, -0.3, 50.0, 0.001, 5, 6.0, fe, re, fm);
     if (fe > 0.006 || re > 2.0) fail("2K loops missed the accuracy under drift");
-    closed_loop(15, 256, 27841, 400, -0.35, 50.0, 0.0, 5, 6.0, fe, re);
+    closed_loop(15, 256, 27841, 400, -0.35, 50.0, 0.0, 5, 6.0, fe, re, fm);
     if (fe > 0.002 || re > 2.0) fail("32K loops missed the accuracy");
-    closed_loop(13, 2048, 6817, 160, 0.35, 45.0, 0.0, 5, 6.0, fe, re);
+    closed_loop(13, 2048, 6817, 160, 0.35, 45.0, 0.0, 5, 6.0, fe, re, fm);
     if (fe > 0.002 || re > 2.0) fail("8K loops missed the accuracy");
+    // no standing offset once settled: truncating gains would leave about
+    // 2^(Kif-1) word units, and a quarter of that is allowed
+    closed_loop(13, 2048, 6817, 160, 0.01, 0.0, 0.0, 8, 6.0, fe, re, fm);
+    if (rabs(fm) > 8.0 * 8192.0 / TWO32)
+      fail($sformatf("8K loops settled %0.6f carrier off on average, %0.6f allowed", fm, 8.0 * 8192.0 / TWO32));
     checks++;
 
     // loops off: words stay
