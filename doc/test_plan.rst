@@ -157,7 +157,10 @@ Unit tests
        real symbol periods at 1K, 2K with a carrier ramp, and 32K at 45 ppm
        (DR-6). Either reset in mid-search clears the words and the search,
        and the next search works; estimates in the first cycle after a
-       software reset add to words of 0
+       software reset add to words of 0;
+       an 8K loop settled from a small offset whose mean frequency
+       error stays within a quarter of the standing error that truncating
+       gains would leave (DR-45)
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
