@@ -167,8 +167,9 @@ module dln_gi #(
   wire [31:0] corr_peak_index;
   wire [31:0] corr_mid_index;
   wire [17:0] corr_peak_level;
-  wire [PEAK_W-1:0] corr_peak_re;
-  wire [PEAK_W-1:0] corr_peak_im;
+  wire corr_frac;
+  wire [PEAK_W-1:0] corr_frac_re;
+  wire [PEAK_W-1:0] corr_frac_im;
   wire frac_start;
   wire [VECTOR_W-1:0] frac_vector_re;
   wire [VECTOR_W-1:0] frac_vector_im;
@@ -214,8 +215,9 @@ module dln_gi #(
       .corr_peak_index(corr_peak_index),
       .corr_mid_index (corr_mid_index),
       .corr_peak_level(corr_peak_level),
-      .corr_peak_re   (corr_peak_re),
-      .corr_peak_im   (corr_peak_im),
+      .corr_frac      (corr_frac),
+      .corr_frac_re   (corr_frac_re),
+      .corr_frac_im   (corr_frac_im),
       .centroid_clear (centroid_clear),
       .centroid_run   (centroid_run),
       .centroid_re    (centroid_re),
@@ -559,10 +561,13 @@ module dln_gi #(
   end
 
   // FRACTIONAL OFFSET, ONCE PER ADOPTED GUARD
-  // The correlations at the symbol peaks from the adoption on add up to one
+  // The correlations of the symbol peaks from the adoption on add up to one
   // vector, whose angle the shared CORDIC measures after every peak. The
   // word stays constant over the sum, and the last angle is sent when
-  // tracking starts, before the first symbol window opens.
+  // tracking starts, before the first symbol window opens. A peak's vector
+  // comes a window after its best match, and the next region, whether a
+  // symbol or a crossing too close to one, takes the wait over.
+  reg frac_wait_q;
   reg [FRAC_COUNT_W-1:0] frac_peaks_q;
   reg signed [FRAC_ACC_W-1:0] frac_re_q;
   reg signed [FRAC_ACC_W-1:0] frac_im_q;
@@ -588,10 +593,11 @@ module dln_gi #(
   reg [5:0] cen_shift_q;
   reg [15:0] centroid_q;
 
-  wire signed [FRAC_ACC_W-1:0] peak_re_wide = {{(FRAC_ACC_W - PEAK_W) {corr_peak_re[PEAK_W-1]}}, corr_peak_re};
-  wire signed [FRAC_ACC_W-1:0] peak_im_wide = {{(FRAC_ACC_W - PEAK_W) {corr_peak_im[PEAK_W-1]}}, corr_peak_im};
-  wire frac_collect = corr_peak && !corr_clear && !too_close && known_q[KNOWN_GUARD] && !frac_sent_q &&
+  wire signed [FRAC_ACC_W-1:0] peak_re_wide = {{(FRAC_ACC_W - PEAK_W) {corr_frac_re[PEAK_W-1]}}, corr_frac_re};
+  wire signed [FRAC_ACC_W-1:0] peak_im_wide = {{(FRAC_ACC_W - PEAK_W) {corr_frac_im[PEAK_W-1]}}, corr_frac_im};
+  wire frac_peak = corr_peak && !corr_clear && !too_close && known_q[KNOWN_GUARD] && !frac_sent_q &&
       (frac_peaks_q != FRAC_PEAKS_MAX);
+  wire frac_collect = corr_frac && frac_wait_q && !corr_clear && !frac_sent_q && (frac_peaks_q != FRAC_PEAKS_MAX);
   wire frac_send = sync_tracking && known_q[KNOWN_GUARD] && !frac_sent_q && frac_have_q && !frac_busy_q;
 
   // both parts within the CORDIC's input, as for the peak sum
@@ -627,6 +633,7 @@ module dln_gi #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frac_wait_q  <= 1'b0;
       frac_peaks_q <= {FRAC_COUNT_W{1'b0}};
       frac_re_q    <= {FRAC_ACC_W{1'b0}};
       frac_im_q    <= {FRAC_ACC_W{1'b0}};
@@ -643,6 +650,7 @@ module dln_gi #(
       cen_start_q  <= 1'b0;
       centroid_q   <= 16'd0;
     end else if (sw_rst || !known_q[KNOWN_GUARD]) begin
+      frac_wait_q  <= 1'b0;
       frac_peaks_q <= {FRAC_COUNT_W{1'b0}};
       frac_re_q    <= {FRAC_ACC_W{1'b0}};
       frac_im_q    <= {FRAC_ACC_W{1'b0}};
@@ -660,6 +668,11 @@ module dln_gi #(
       frac_start_q <= frac_norm_q;
       frac_valid_q <= cen_done;
       cen_start_q  <= 1'b0;
+      if (corr_peak) begin
+        frac_wait_q <= frac_peak;
+      end else if (frac_collect) begin
+        frac_wait_q <= 1'b0;
+      end
       if (frac_collect) begin
         frac_peaks_q <= frac_peaks_q + 1'b1;
         frac_re_q    <= frac_re_q + peak_re_wide;

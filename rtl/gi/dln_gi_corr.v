@@ -28,8 +28,11 @@ module dln_gi_corr #(
     output wire [31:0] corr_peak_index,  // middle of the samples at the maximum
     output wire [31:0] corr_mid_index,   // middle of the region above threshold
     output wire [17:0] corr_peak_level,  // largest magnitude of the region
-    output wire [17:0] corr_peak_re,     // correlation at the largest coherent sample
-    output wire [17:0] corr_peak_im,
+
+    // FRACTION VECTOR
+    output wire        corr_frac,     // after a reported region, once its window has passed
+    output wire [17:0] corr_frac_re,  // last half of the window that best matches its copy
+    output wire [17:0] corr_frac_im,
 
     // SPECTRAL CENTROID
     input  wire        centroid_clear,
@@ -272,6 +275,9 @@ module dln_gi_corr #(
   reg old_ok_s5;
   reg new_ok_s11;
   reg old_ok_s11;
+  reg [31:0] index_s0;
+  reg [31:0] index_s5;
+  reg [31:0] index_s11;
 
   always @(posedge clk) begin
     if (slot_start) begin
@@ -279,6 +285,7 @@ module dln_gi_corr #(
       sample_q_s0 <= in_q;
       new_ok_s0   <= !corr_clear && (fill_count_q >= cnt_new_ok);
       old_ok_s0   <= !corr_clear && (fill_count_q >= cnt_old_ok);
+      index_s0    <= in_index;
     end
     if (slot_q[1]) begin
       sample_i_s1 <= sample_i_s0;
@@ -287,10 +294,12 @@ module dln_gi_corr #(
     if (slot_q[SL_CAP_A]) begin
       new_ok_s5 <= new_ok_s0;
       old_ok_s5 <= old_ok_s0;
+      index_s5  <= index_s0;
     end
     if (slot_q[SL_OK]) begin
       new_ok_s11 <= new_ok_s5;
       old_ok_s11 <= old_ok_s5;
+      index_s11  <= index_s5;
     end
   end
 
@@ -749,16 +758,6 @@ module dln_gi_corr #(
   reg [31:0] peak_out_index_q;
   reg [31:0] peak_out_mid_q;
   reg [MAG_W-1:0] peak_out_level_q;
-  // The phase comes from the largest coherent sample if the region has one.
-  // In a short window a noise crossing of more energy can join the plateau
-  // and hold the largest magnitude, with a phase of no use.
-  reg signed [CORDIC_W-1:0] peak_re_q;
-  reg signed [CORDIC_W-1:0] peak_im_q;
-  reg [MAG_W-1:0] peak_coherent_max_q;
-  reg signed [CORDIC_W-1:0] peak_coherent_re_q;
-  reg signed [CORDIC_W-1:0] peak_coherent_im_q;
-  reg signed [CORDIC_W-1:0] peak_out_re_q;
-  reg signed [CORDIC_W-1:0] peak_out_im_q;
 
   // A symbol peak also clears half the average half energy (0.81 with the
   // gain). From a window of 32 samples random data rarely crosses 0.61, and a
@@ -786,6 +785,27 @@ module dln_gi_corr #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_max_spread = peak_max_last_q - peak_max_index_q;  // halved
   /* verilator lint_on UNUSEDSIGNAL */
+  wire peak_open = out_valid && out_warm && !peak_above_q && norm_above && peak_armed_q;
+  wire peak_close = out_valid && out_warm && peak_above_q && !norm_above && (peak_below_q >= below_last);
+
+  // BEST MATCH FOR THE FRACTION
+  // The window whose samples best match their copies has the largest |S| - E/2,
+  // which is at most 0. With the CORDIC gain that is the magnitude less 1.64
+  // times half the energy. Unlike the largest magnitude, it does not follow
+  // the energy of the data moving through the window, and a noise crossing of
+  // more energy than the plateau scores low.
+  wire [HALF_W+1:0] match_level = {2'b00, out_half} + {3'b000, out_half[HALF_W-1:1]} +
+      {5'b00000, out_half[HALF_W-1:3]} + {8'd0, out_half[HALF_W-1:6]};
+  wire signed [HALF_W+2:0] match_score = $signed({4'b0000, out_mag}) - $signed({1'b0, match_level});
+  reg signed [HALF_W+2:0] match_score_q;
+  reg [31:0] match_index_q;
+  reg signed [CORDIC_W-1:0] match_re_q;
+  reg signed [CORDIC_W-1:0] match_im_q;
+  reg match_tight_q;  // normalised correlation above 0.85
+  wire [HALF_W+1:0] tight_level = {2'b00, out_half} + {4'b0000, out_half[HALF_W-1:2]} +
+      {5'b00000, out_half[HALF_W-1:3]} + {7'd0, out_half[HALF_W-1:5]};
+  wire match_take = peak_open ||
+      (out_valid && out_warm && peak_above_q && norm_above && (match_score > match_score_q));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -802,13 +822,11 @@ module dln_gi_corr #(
       peak_out_index_q <= 32'd0;
       peak_out_mid_q   <= 32'd0;
       peak_out_level_q <= {MAG_W{1'b0}};
-      peak_re_q        <= {CORDIC_W{1'b0}};
-      peak_im_q        <= {CORDIC_W{1'b0}};
-      peak_coherent_max_q <= {MAG_W{1'b0}};
-      peak_coherent_re_q  <= {CORDIC_W{1'b0}};
-      peak_coherent_im_q  <= {CORDIC_W{1'b0}};
-      peak_out_re_q    <= {CORDIC_W{1'b0}};
-      peak_out_im_q    <= {CORDIC_W{1'b0}};
+      match_score_q    <= {(HALF_W + 3) {1'b0}};
+      match_index_q    <= 32'd0;
+      match_re_q       <= {CORDIC_W{1'b0}};
+      match_im_q       <= {CORDIC_W{1'b0}};
+      match_tight_q    <= 1'b0;
     end else if (corr_clear) begin
       peak_above_q <= 1'b0;
       peak_armed_q <= 1'b0;
@@ -818,9 +836,16 @@ module dln_gi_corr #(
       if (out_valid && out_warm && !norm_above) begin
         peak_armed_q <= 1'b1;
       end
+      if (match_take) begin
+        match_score_q <= match_score;
+        match_index_q <= out_index;
+        match_re_q    <= out_re;
+        match_im_q    <= out_im;
+        match_tight_q <= ({3'b000, out_mag} > tight_level);
+      end
       if (out_valid && out_warm) begin
         if (!peak_above_q) begin
-          if (norm_above && peak_armed_q) begin
+          if (peak_open) begin
             peak_above_q     <= 1'b1;
             peak_rise_q      <= out_index;
             peak_last_q      <= out_index;
@@ -829,11 +854,6 @@ module dln_gi_corr #(
             peak_max_q       <= out_mag;
             peak_below_q     <= {BELOW_W{1'b0}};
             peak_coherent_q  <= norm_coherent;
-            peak_re_q        <= out_re;
-            peak_im_q        <= out_im;
-            peak_coherent_max_q <= out_mag;
-            peak_coherent_re_q  <= out_re;
-            peak_coherent_im_q  <= out_im;
           end
         end else begin
           if (out_mag == peak_max_q) begin
@@ -843,16 +863,9 @@ module dln_gi_corr #(
             peak_max_q       <= out_mag;
             peak_max_index_q <= out_index;
             peak_max_last_q  <= out_index;
-            peak_re_q        <= out_re;
-            peak_im_q        <= out_im;
           end
           if (norm_coherent) begin
             peak_coherent_q <= 1'b1;
-          end
-          if (norm_coherent && (!peak_coherent_q || (out_mag > peak_coherent_max_q))) begin
-            peak_coherent_max_q <= out_mag;
-            peak_coherent_re_q  <= out_re;
-            peak_coherent_im_q  <= out_im;
           end
           if (norm_above) begin
             peak_below_q <= {BELOW_W{1'b0}};
@@ -860,17 +873,90 @@ module dln_gi_corr #(
           end else begin
             peak_below_q <= peak_below_q + 1'b1;
           end
-          if (!norm_above && (peak_below_q >= below_last)) begin
+          if (peak_close) begin
             peak_above_q     <= 1'b0;
             peak_out_q       <= peak_strong;
             peak_out_index_q <= peak_max_index_q + {1'b0, peak_max_spread[31:1]};
             peak_out_mid_q   <= peak_mid;
             peak_out_level_q <= peak_max_q;
-            peak_out_re_q    <= peak_coherent_q ? peak_coherent_re_q : peak_re_q;
-            peak_out_im_q    <= peak_coherent_q ? peak_coherent_im_q : peak_im_q;
           end
         end
       end
+    end
+  end
+
+  // LAST HALF OF THE BEST WINDOW
+  // The echoes of the previous symbol reach into the first part of the guard,
+  // and there the pilots, which repeat from symbol to symbol, give products of
+  // a fixed phase that do not average out. A best match whose normalised
+  // correlation is above 0.85 therefore gives the fraction from the newest
+  // half of its window. Below that the copy is decorrelated, mostly by the
+  // clock offset before the rate word is loaded, and the whole window averages
+  // more of that noise. The newest half are the products that leave the
+  // window between W/2 and W samples after the match, so they are summed from
+  // the outgoing ones and need no store. A better match restarts the sum. The
+  // CORDIC gives a match at most two samples after its own, and the first
+  // product taken leaves the window at least five samples after it.
+  wire [DL_AW-1:0] tail_skip = len_w - (len_w >> 1);
+  wire [31:0] tail_distance = index_s11 - match_index_q;
+  wire tail_in = (tail_distance[31:DL_AW] == 0) && (tail_distance[DL_AW-1:0] > tail_skip) &&
+      (tail_distance[DL_AW-1:0] <= len_w);
+  wire tail_end = (tail_distance[31:DL_AW] == 0) && (tail_distance[DL_AW-1:0] == len_w);
+  wire [4:0] tail_shift = scale_shift - 5'd1;  // half the products
+  reg signed [SUM_W-1:0] tail_re_q;
+  reg signed [SUM_W-1:0] tail_im_q;
+  reg tail_run_q;
+  reg tail_full_q;
+  reg tail_report_q;  // its region was reported as a symbol peak
+  reg frac_out_q;
+  reg signed [CORDIC_W-1:0] frac_re_q;
+  reg signed [CORDIC_W-1:0] frac_im_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_run_q    <= 1'b0;
+      tail_full_q   <= 1'b0;
+      tail_report_q <= 1'b0;
+      frac_out_q    <= 1'b0;
+      tail_re_q     <= {SUM_W{1'b0}};
+      tail_im_q     <= {SUM_W{1'b0}};
+    end else if (corr_clear) begin
+      tail_run_q    <= 1'b0;
+      tail_full_q   <= 1'b0;
+      tail_report_q <= 1'b0;
+      frac_out_q    <= 1'b0;
+    end else begin
+      frac_out_q <= 1'b0;
+      if (match_take) begin
+        tail_run_q    <= 1'b1;
+        tail_full_q   <= 1'b0;
+        tail_report_q <= 1'b0;
+        tail_re_q     <= {SUM_W{1'b0}};
+        tail_im_q     <= {SUM_W{1'b0}};
+      end else begin
+        if (slot_q[SL_SUM] && tail_run_q && !tail_full_q && tail_in) begin
+          tail_re_q   <= tail_re_q + sub_re;
+          tail_im_q   <= tail_im_q + sub_im;
+          tail_full_q <= tail_end;
+        end
+        if (peak_close && peak_strong) begin
+          tail_report_q <= 1'b1;
+        end else if (peak_close) begin
+          tail_run_q <= 1'b0;
+        end
+        if (tail_report_q && tail_full_q) begin
+          frac_out_q    <= 1'b1;
+          tail_report_q <= 1'b0;
+          tail_run_q    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tail_report_q && tail_full_q) begin
+      frac_re_q <= match_tight_q ? scale_sat(tail_re_q, tail_shift) : match_re_q;
+      frac_im_q <= match_tight_q ? scale_sat(tail_im_q, tail_shift) : match_im_q;
     end
   end
 
@@ -887,8 +973,9 @@ module dln_gi_corr #(
   assign corr_peak_index = peak_out_index_q;
   assign corr_mid_index  = peak_out_mid_q;
   assign corr_peak_level = peak_out_level_q;
-  assign corr_peak_re    = peak_out_re_q;
-  assign corr_peak_im    = peak_out_im_q;
+  assign corr_frac       = frac_out_q;
+  assign corr_frac_re    = frac_re_q;
+  assign corr_frac_im    = frac_im_q;
   assign centroid_re     = cen_re_q;
   assign centroid_im     = cen_im_q;
   assign angle_done      = tag_out;
