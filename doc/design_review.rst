@@ -680,3 +680,35 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        corners give no peak); ``top_mer_32k_flat_s1``,
        ``top_rate_32k_drained``, ``top_mer_32k_twelve_s1``,
        ``top_guard_32k_long`` (``make test-long``)
+   * - DR-47
+     - 32K, GI 1/128, long-echo profile, loops off, seed 1, no clock offset
+       (``top_mer_32k_long_s1``). FREQ_WORD enters TRACK at -762, 0.0058
+       carrier off, and the held pilots turn with it: 19.60 dB against the
+       reference receiver's 20.61 dB. The words add up as specified (the
+       preamble's fractions give 10,560 and the word then holds while the
+       guard fraction is measured), but the guard correlator adds -11,322
+       where 10,560 was left, and every one of its ten symbol peaks lies
+       between -0.0816 and -0.0932 turn against -0.0806. A NumPy model of the
+       correlator on the run's own front-end samples gives the same 0.0057.
+       The echoes of the previous symbol reach 143 samples into the guard of
+       256 through the filter, and there the continual and scattered pilots,
+       which repeat from symbol to symbol, give products of a fixed phase
+       that the sum over the peaks does not average out. In the model over
+       40 symbols, five draws of the tap phases leave up to 0.0044 carrier
+       with the pilots and up to 0.0015 without them.
+     - major
+     - Within each reported region the fraction takes the window that best
+       matches its copy (largest ``|S| - E/2``) instead of the largest
+       magnitude, and when its normalised correlation is above 0.85 only
+       the newest half of its products, summed from the products that leave
+       the window ``W/2`` to ``W`` samples later. A window below 0.85 (mostly
+       the clock offset before the rate word) keeps its whole correlation.
+       The specification states the rule and that a flat channel's noise
+       term per peak then doubles.
+     - ``top_mer_32k_long_s1`` (FREQ_WORD -20, 20.43 against 20.61 dB),
+       ``top_mer_32k_long_s2``, ``top_mer_32k_flat_s1``,
+       ``top_mer_32k_twelve_s1`` (``make test-long``); ``unit_gi`` (every
+       case within the old bounds, the 50 ppm long-echo cases 0.0007 and
+       0.0046 with the clock term where they were 0.0016 and 0.0068). The
+       unit cases' symbols carry no pilots, so no unit case shows the bias,
+       and ``dv/py/gi_fraction_model.py`` gives the model's figures

@@ -409,18 +409,65 @@ offset and a long echo can hold its top below 0.61 (near 0.59 at 32K, guard
 starts at 0.46, which random data does not reach over 2,048 samples.
 
 From the guard's adoption on, the guard correlator also measures the
-fractional carrier offset left in the frequency word. At every symbol peak it
-takes the complex correlation at the largest sample whose normalised
-correlation is above 0.9, or at the largest sample when none is. In a short
-window a noise crossing of more energy can join the plateau, and its phase is
-of no use. The peaks of up to 64 symbols add up to one vector, so each peak
-weighs as much as its magnitude. The phase of that vector, in turns, is the offset in carriers of
+fractional carrier offset left in the frequency word. It gives one vector for
+every region that it reports as a symbol peak. Within the region it takes the
+window whose samples best match their copies, the sample with the largest
+``|S| - E/2``, where ``S`` is the window's correlation and ``E`` the energy of
+both windows. Unlike the largest magnitude, this does not follow the energy
+of the data moving through the window, and a noise crossing of more energy
+than the plateau scores low. If that window's normalised correlation
+``|S| / (E/2)`` is above 0.85, the vector is the sum of its newest
+``floor(W/2)`` products, scaled one bit less than ``S``. Otherwise it is
+``S`` itself.
+
+The newest half is used because on a dispersive channel the echoes of the
+previous symbol reach into the first part of the guard, and there the
+pilots, which repeat from symbol to symbol, give products of a fixed phase
+that do not average out over the peaks. At 32K with a guard of 256 samples
+on the long-echo profile (seed 1, no clock offset) the whole window left
+0.0058 carrier, the newest half 0.0002. Below 0.85 the copy is decorrelated,
+mostly by the clock offset before the rate word is loaded, and the whole
+window averages more of that noise. In a NumPy model of the correlator
+(``dv/py/gi_fraction_model.py``, 16 runs of 10 peaks, no clock offset) the
+RMS error is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel and SNR
+     - Largest magnitude (carrier)
+     - Best match, whole window (carrier)
+     - This rule (carrier)
+   * - flat, 30 dB
+     - 0.0026
+     - 0.0006
+     - 0.0004
+   * - flat, 10 dB
+     - 0.0027
+     - 0.0020
+     - 0.0020
+   * - long echo, 30 dB
+     - 0.0037
+     - 0.0018
+     - 0.0010
+   * - long echo, 10 dB
+     - 0.0035
+     - 0.0024
+     - 0.0033
+
+The vector is ready ``W`` samples after its window, after the region's peak
+has been reported. Only the vector of a region reported as a symbol peak is
+summed, and not that of a region less than a symbol after the one before. The
+vectors of up to 64 symbols add up to one, so each weighs as much as its
+magnitude. The phase of the sum, in turns, is the offset in carriers of
 ``N``. The estimate is added to the frequency word once per adoption, within
-100 cycles of STATE.LOCK rising. A symbol peak is reported a few samples
-after its symbol's window has ended, so the first window after lock opens
-almost a whole symbol later and never sees the change. The word does not move
-over the peaks that are summed, and GI_FRAC shows the estimate. An
-acquisition that does not reach lock adds no estimate.
+100 cycles of STATE.LOCK rising. The peak that completes the lock starts
+tracking before its vector is ready, so it is not summed. The first window
+after lock opens almost a whole symbol later and never sees the change. The
+word does not move over the peaks that are summed, and GI_FRAC shows the
+estimate. An acquisition that does not reach lock adds no estimate. These
+are changes inside the guard correlator, and no port or register of the core
+changes with them.
 
 Over the same span, from the adoption to the start of tracking, the
 correlator also sums ``r[n] * conj(r[n-1])`` of its filtered samples. It
@@ -474,10 +521,17 @@ acquisition we expect these figures:
      - 0.00002
      - 0.0002
 
+These figures are for peaks that sum the whole guard. A flat channel above
+about 8 dB gives matches above 0.85, whose peaks sum the newest ``G/2``
+products, and this term of their variance is then twice as large (the figures
+above times 1.41). In the unit test and at the top level the error is set
+more by where the window lies and by the echoes than by this term.
+
 A window below 32 samples can take its peak a sample off the alignment, and
 at 1K, guard 1/128 and 30 dB we measured three times the figure above. A
 dispersive channel adds the echoes of the previous symbol that fall into the
-guard. Before the rate word is loaded, a clock offset ``d`` also moves each
+first part of the guard, which the newest half leaves out while the echoes
+are shorter than ``G/2``. Before the rate word is loaded, a clock offset ``d`` also moves each
 sample against its copy by ``d * N`` samples, and the phase then carries
 that shift times the centroid, ``d * N * c / 2^16`` carrier. On a flat
 channel the centroid is near zero, but the long-echo profile tilts the
@@ -498,22 +552,25 @@ measured these errors against the true offset:
      - Fraction alone (carrier)
      - With the clock term (carrier)
    * - flat, receiver clock 50 ppm slow
-     - 0.0004
-     - 0.0003
+     - 0.0005
+     - 0.0005
    * - flat, receiver clock 50 ppm fast
-     - 0.0057
-     - 0.0058
+     - 0.0049
+     - 0.0048
    * - long echo, 50 ppm slow
-     - 0.0455
-     - 0.0023
+     - 0.0446
+     - 0.0007
    * - long echo, 50 ppm fast
-     - 0.0366
-     - 0.0074
+     - 0.0388
+     - 0.0046
 
 The narrower band of the 32K filter also leaves fewer independent samples in
 a window, so with no clock offset its estimate is noisier than the figures
 above: on the loops-off 32K runs at GI 1/128 the error grew by 0.0004 to
-0.002 carrier against the ``[1 2 1]`` filter.
+0.002 carrier against the ``[1 2 1]`` filter. On the same runs (flat, twelve
+taps and long echo, seed 1, and long echo, seed 2) FREQ_WORD now enters TRACK
+within 0.0006 carrier of the channel, where the largest magnitude of the
+whole window had left up to 0.0058 carrier on the long echo.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start
