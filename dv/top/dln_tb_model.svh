@@ -1111,17 +1111,24 @@ class dln_channel;
 endclass
 
 // REFERENCE RECEIVER
-// Exact timing less the window backoff, known parameters, LS on pilots, the estimator that CHEST selects
+// Exact timing less the window offset, known parameters, LS on pilots, the estimator that CHEST selects
 class dln_rx;
   real grid_re[], grid_im[];  // G_k on the Dx grid
   // The same estimator run on the noiseless pilots, and the noise variance that each estimate carries
   real grid0_re[], grid0_im[], grid_var[];
   bit usable[];  // per pilot phase
   real ls_err_max;  // largest pilot LS error against the true channel, relative
-  // Cells turned back by the window's own offset as the core turns them (FFT window), with the window placed
-  // that offset ahead of the first useful sample. Without it the window starts the backoff alone ahead and
-  // the estimate carries that slope.
-  bit turn;
+
+  // active bins turned back by the window offset, +2 pi (b - N/2) W / N for bin b
+  static function void turn_bins(dln_cfg cfg, ref real yr[], ref real yi[]);
+    int offset = cfg.window_offset();
+    for (int b = cfg.k0; b < cfg.k0 + cfg.c; b++) begin
+      real angle = 2.0 * PI * real'(b - cfg.n / 2) * offset / cfg.n;
+      real bin_re = yr[b];
+      yr[b] = bin_re * $cos(angle) - yi[b] * $sin(angle);
+      yi[b] = bin_re * $sin(angle) + yi[b] * $cos(angle);
+    end
+  endfunction
 
   // one frame's symbols in order; stream is the reference input (no offsets)
   function void run_symbol(dln_sym sym, ref real st_re[], ref real st_im[], input real gain,
@@ -1136,10 +1143,8 @@ class dln_rx;
     int unsigned prbs;
     real ref_v, fr, chr, chi, den;
     real t_mid = sym.start_tx + cfg.n / 2;
-    int lead = turn ? cfg.window_offset() : cfg.backoff;
-    int first = sym.start_tx - lead;
-    int slope_lead = turn ? 0 : lead;
-    real slope;
+    int offset = cfg.window_offset();
+    int first = sym.start_tx - offset;
     bit anc[];
     real er[], ei[];
     bit filter;
@@ -1150,9 +1155,10 @@ class dln_rx;
     real er0[], ei0[], evar[];
     real hr0[], hi0[], hvar[];
 
+    // The window starts W = A + B ahead of the first useful sample, and its cells are turned back by W as the
+    // core turns its own (FFT window), so the estimate sees the channel against the symbol timing.
     wr = new[cfg.n];
     wi = new[cfg.n];
-    // window from lead samples ahead of the first useful sample
     for (int m = 0; m < cfg.n; m++) begin
       if (first + m >= 0 && first + m < st_re.size()) begin
         wr[m] = st_re[first+m];
@@ -1160,13 +1166,7 @@ class dln_rx;
       end
     end
     dln_fft::fft_bins(wr, wi, yr, yi);
-    if (turn)
-      for (k = 0; k < cfg.c; k++) begin
-        real angle = 2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * lead / cfg.n;
-        real bin_re = yr[cfg.k0+k];
-        yr[cfg.k0+k] = bin_re * $cos(angle) - yi[cfg.k0+k] * $sin(angle);
-        yi[cfg.k0+k] = bin_re * $sin(angle) + yi[cfg.k0+k] * $cos(angle);
-      end
+    turn_bins(cfg, yr, yi);
 
     // least squares on the pilots of this symbol
     lsr = new[cfg.c];
@@ -1177,9 +1177,8 @@ class dln_rx;
     var_ls = new[cfg.c];
     for (k = 0; k < cfg.c; k++) begin
       ch.response(real'(k + cfg.k0 - cfg.n / 2) / cfg.n, chr, chi, t_mid);
-      slope = -2.0 * PI * real'(k + cfg.k0 - cfg.n / 2) * slope_lead / cfg.n;
-      tr[k] = gain * (chr * $cos(slope) - chi * $sin(slope));
-      ti[k] = gain * (chr * $sin(slope) + chi * $cos(slope));
+      tr[k] = gain * chr;
+      ti[k] = gain * chi;
     end
     pnb = cfg.pn_bit(sym.l);
     prbs = cfg.tab.prbs_init;
@@ -1413,8 +1412,8 @@ class dln_export;
     wre = new[cfg.n];
     wim = new[cfg.n];
     for (int m = 0; m < cfg.n; m++) begin
-      wre[m] = st_re[sym.start_tx-cfg.backoff+m];
-      wim[m] = st_im[sym.start_tx-cfg.backoff+m];
+      wre[m] = st_re[sym.start_tx-cfg.window_offset()+m];
+      wim[m] = st_im[sym.start_tx-cfg.window_offset()+m];
     end
     write_cplx({dir, "/fft_in.txt"}, wre, wim);
     dln_fft::fft_bins(wre, wim, ore, oim);

@@ -4,9 +4,7 @@
 // 8K or 32K (+LG), G = 256, the pilot pattern of +DX and +DY, the estimator of +CHEST as in chest, the flat
 // channel or the long echo (+CHANNEL), and the window backoff of +BACKOFF, or with +BACKOFF_MAX the largest
 // that still moves the window, G - A. The loops run at the recommended gains on frames of 12 symbols, as in
-// the MER runs with the loops on, so that the plan reaches their settling point. The reference receiver
-// places its window at the same offset ahead of the first useful sample and turns its cells back by it, as
-// the specification has the core do, so both estimate the channel against the symbol timing.
+// the MER runs with the loops on, so that the plan reaches their settling point.
 task automatic t_turn();
   dln_cfg c = loop_cfg(13);
   dln_cfg list[$];
@@ -32,7 +30,6 @@ task automatic t_turn();
   end
   if (c.dx * c.dy > 64 || c.c / c.dx + 1 > ((BUILD_LOG2 > 13) ? 4864 : 2560))
     $fatal(1, "model: Dx %0d Dy %0d is beyond the build's limits", c.dx, c.dy);
-  env.rx.turn = 1;
   env.mer_margin = 0.5;
   env.min_cells = full_frame_cells(c);
   env.tx.add_idle(env.rng.range(300, 1500));
