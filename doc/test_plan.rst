@@ -351,11 +351,16 @@ cause in ``dv/known_failing.list``. For the failure cases the test prints the
 MER of the P2 and of the data symbols of every output frame, and
 ``+BACKOFF`` sets a window backoff without changing the draw.
 
-The specification places every window a fixed advance plus the backoff
-before the symbol timing (FFT window). The reference receiver windows at the
-first useful sample less the backoff, without the advance, so on a channel
-whose delay spread fits the guard the two windows differ only by a phase
-slope that both channel estimates remove.
+The specification places every window ``W = A + B`` samples before the
+symbol timing, the fixed advance plus the backoff, and has the core turn each
+bin ``b`` back by ``2 pi (b - N/2) W / N`` (FFT window). The reference
+receiver does the same in every top-level run, from the exact first useful
+sample and the ``W`` of each symbol's own configuration. Both channel
+estimates therefore see the channel against the symbol timing, and while the
+delay spread fits in ``G - W`` the turned cells do not depend on where the
+window starts. A test that writes SYNC.BACKOFF in tracking
+(``top_backoff_write_*``) keeps the reference receiver at its first backoff
+for that reason.
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
@@ -437,11 +442,9 @@ it would on a channel with echoes. The preamble timing lands up to about 20
 samples late on the profiles, and without the backoff the window then takes
 the first samples of the next symbol's guard. With the backoff the window
 stays in the part of the guard that the longest echo (137 samples) leaves
-clean. The reference receiver places its window at the first useful sample
-less the same backoff. The core's window sits a further fixed advance
-earlier (FFT window in the specification), which adds a phase slope across
-the band that its channel estimate removes. The estimator runs
-(``top_chest_*``) on the profiles use the same backoff.
+clean. The reference receiver places and turns its window by the same
+``W``, which is 64 samples here. The estimator runs (``top_chest_*``) on the
+profiles use the same backoff.
 
 The runs above leave TRK at its reset value, so any carrier residual that
 acquisition leaves turns the held pilots from symbol to symbol. Firmware
@@ -586,12 +589,8 @@ the same window as 224 because ``A + B`` is limited to ``G``.
      - long echo
      - ``make test-long``
 
-In these runs the reference receiver places its window ``W`` ahead of the
-first useful sample and turns each bin ``b`` back by
-``2 pi (b - N/2) W / N``, as the specification has the core do with exact
-timing. The other top-level runs keep the reference receiver windowed the
-backoff alone ahead of the first useful sample and not turned, as described
-above. The reference receiver is checked against the true channel as in the
+The reference receiver places and turns its window by ``W`` as in every
+top-level run (Random test). It is checked against the true channel as in the
 MER runs, except where the window leaves less of the guard than the delay
 spread (the long echo with a backoff of 224), because the predicted loss has
 no term for samples of the previous symbol. A run passes on the scoreboard's
