@@ -101,6 +101,20 @@ def compare_transform(name, observed, expected):
     return None
 
 
+def window_offset(n, guard, backoff):
+    """W = A + B limited to G, from the specification's FFT window section."""
+    advance = min(guard // 4, n // 256, 32)
+    return min(advance + backoff, guard)
+
+
+def turned(bins, n, first, carriers, offset):
+    """The active bins turned back by +2 pi (b - N/2) W / N, the others as they are."""
+    result = bins.copy()
+    b = np.arange(first, first + carriers)
+    result[b] = bins[b] * np.exp(2j * np.pi * (b - n / 2) * offset / n)
+    return result
+
+
 def compare_indices(name, observed, expected):
     if observed.shape != expected.shape:
         return f"{name}: {observed.size} indices, expected {expected.size}"
@@ -150,6 +164,20 @@ def check_directory(directory):
     run("ifft", transform("ifft", True))
     run("fft", transform("fft", False))
     run("pre_ifft", transform("pre_ifft", True))
+
+    def turn_check():
+        try:
+            n, guard, backoff = params["n"], params["g"], params["backoff"]
+            first, carriers = params["k0"], params["c"]
+        except KeyError as error:
+            raise ExportError(f"params.txt: missing {error}") from error
+        bins = read_complex(f"{directory}/fft_out.txt")
+        if bins.size != n or first < 0 or first + carriers > n:
+            return f"carriers {first} to {first + carriers - 1} do not fit the {bins.size} bins of fft_out.txt"
+        expected = turned(bins, n, first, carriers, window_offset(n, guard, backoff))
+        return compare_transform("turn", read_complex(f"{directory}/turn_out.txt"), expected)
+
+    run("turn", turn_check)
 
     def pre_size_check():
         size = read_complex(f"{directory}/pre_ifft_in.txt").size

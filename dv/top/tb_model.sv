@@ -397,6 +397,8 @@ module tb_model;
     tab.make(rng, c.c, c.ksp, dxs, c.dx * c.dy, c.dy, 1, c.c / 24, c.c / 64, 0);
     c.tab = tab;
     c.derive(rng);
+    // up to G, so that the window offset reaches its limit in some seeds
+    c.backoff = rng.range(0, c.g);
     tx.add_frame(c);
     ch.set_profile(c.channel);
     ch.multipath(tx.s_re, tx.s_im, st_re, st_im);
