@@ -997,8 +997,11 @@ More runs of ``make test-long``:
    * - ``top_plateau_32k``
      - The plateau echo at 32K
 
-``make crosscheck`` exports the model's transforms and interleaver sequences
-and checks them against NumPy.
+``make crosscheck`` exports the model's transforms, the reference receiver's
+readout turn and the interleaver sequences, and checks them against NumPy.
+The checker derives the window offset from the guard, the size and the
+backoff itself, and the export draws the backoff up to ``G`` so that the
+offset reaches its limit in some seeds (``dv/top/EXPORT.rst``).
 
 Review cases after the full-size runs
 -------------------------------------
