@@ -46,9 +46,10 @@ module dln_chest_sva (
       wait_cycles_q < PROGRESS_BOUND[9:0]);
 
   // CELL STREAM
+  // a software reset clears the stream at the edge it acts on (a_quiet_after_reset), so that cycle is left out
   a_cell_stable :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-      ch_valid && !ch_ready |=> ch_valid && $stable(
+      ch_valid && !ch_ready && !sw_rst |=> ch_valid && $stable(
       ch_i
   ) && $stable(
       ch_q

@@ -205,9 +205,10 @@ module dln_fft_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) |fft_cap_en |-> fft_pre_active);
 
   // WORK BUFFER HAND-OFF
+  // as a_req_held in sig, the edge a software reset acts on is left out
   a_valid_holds :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-      fft_work_valid && !work_done && !swap && !take_abort |=> fft_work_valid);
+      fft_work_valid && !work_done && !swap && !take_abort && !sw_rst |=> fft_work_valid);
   a_abort_drops :
   assert property (@(posedge clk) disable iff (!rst_n) fft_work_abort |-> (fft_drop || fft_take) && !fft_work_valid);
   a_take_aborts :

@@ -61,9 +61,10 @@ module dln_pmap_sva #(
   else $error("table answer without request");
 
   // CARRIER STREAM
+  // as a_req_held in sig, the edge a software reset acts on is left out
   a_pm_hold :
   assert property (@(posedge clk) disable iff (!rst_n || sw_rst)
-      pm_valid && !pm_ready |=> pm_valid &&
+      pm_valid && !pm_ready && !sw_rst |=> pm_valid &&
       $stable(
       {pm_cell, pm_type, pm_ref, pm_boost, pm_carrier, pm_first, pm_last, pm_abort, pm_desc}
   ))
