@@ -607,6 +607,10 @@ module tb;
       env.watchdog();
     join_any
     env.done = 1;
+    // An APB transfer in flight completes first: a master that withdraws psel after the setup phase leaves
+    // pready to a cycle with no access phase.
+    env.apb.in_reset = 1;
+    for (int wait_cycles = 0; env.apb.busy && wait_cycles < 200; wait_cycles++) @(negedge clk);
     disable fork;
     plan_cov.sample(env.base.fft_log2, env.base.gi_entry(), env.base.dx, env.base.dy, env.base.channel,
                     env.sink.mode, env.sb.missing_syms > 0, env.base.independent);
