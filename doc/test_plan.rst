@@ -977,8 +977,9 @@ own counts:
 - CNT_WEAK and CNT_PRE_BUSY are within the range that the test sets, zero
   unless the test sends a weak preamble.
 - CNT_DROP_SYM and CNT_DROP_CELL match the symbols missing from the output.
-  Across a software reset or clearing ENABLE the symbols cleared in flight
-  may each be counted or not, because the specification leaves that open.
+  The symbols that a software reset or clearing ENABLE clears in flight
+  count in neither, as Resets states, unless a stall may have dropped them
+  first (``top_random`` with the stall mode).
   After ``rst_n`` the count starts again. After a preamble that ends
   tracking the symbols held behind it are not drops.
 

@@ -453,7 +453,7 @@ class dln_sb;
   endfunction
 
   // a reset ends the current segment; the symbol in progress may stop
-  function void restart(bit hard);
+  function void restart(bit hard, bit cleared_optional = 1);
     if (hard) begin
       in_sym = 0;
       cur = null;
@@ -462,9 +462,9 @@ class dln_sb;
       missing_cells = 0;
       opt_syms = 0;
       opt_cells = 0;
-    end else if (accounting) begin
-      // whether a software reset counts the symbols it clears as dropped is left open: received
-      // symbols not yet output, and the one cut short, may each be counted
+    end else if (accounting && cleared_optional) begin
+      // The symbols a software reset clears are no drops, but a received symbol not yet output, or the one
+      // cut short, may have been dropped before it; cleared_optional lets each be counted.
       for (int s = last_seq + (in_sym ? 0 : 1); s < tx.syms.size(); s++) begin
         if (s < 0 || tx.syms[s].end_rx > drv.sent) continue;
         opt_syms++;

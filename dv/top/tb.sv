@@ -379,9 +379,9 @@ module tb;
     $display("%s: at cycle %0d, input sample %0d", disable_core ? "disable" : "swreset", tif.cycle, env.drv.sent);
     env.apb.acquire();
     env.apb.transfer(1, A_CTRL, disable_core ? 32'h0 : 32'h3, 4'hF, v, err);
-    env.sb.restart(0);
+    // The symbols it clears are no drops, and CNT_SYM_OUT counts the tlast beats taken (Resets).
+    env.sb.restart(0, 0);
     env.mon.track_break(env.drv.sent);
-    env.sym_out_slack += ((BUILD_LOG2 > 13) ? 1024 : 512) / c.cd_p2 + 1;
     env.apb.transfer(0, A_STATE, 0, 0, v, err, 1);
     env.apb.busy = 0;
     tb_check(!err && v[2:0] == (disable_core ? ST_IDLE : ST_SEARCH) && v[4] == 0 && v[17:15] == 0, $sformatf(
