@@ -351,11 +351,63 @@ cause in ``dv/known_failing.list``. For the failure cases the test prints the
 MER of the P2 and of the data symbols of every output frame, and
 ``+BACKOFF`` sets a window backoff without changing the draw.
 
+Further plusargs fix part of the draw or add a stress that the draw does not
+make. A fixed part is drawn with the rest of the configuration around it, so
+the draw differs from that of the same seed without the plusarg.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+     - Checked against
+   * - ``+LG``, ``+GI_FRAC``, ``+CHANNEL``, ``+BP``
+     - Size (log2), guard fraction times 4096, channel or backpressure mode
+       fixed
+     - As without them
+   * - ``+CFO_EDGE``
+     - Carrier offset of 31 to 32 preamble carriers either way, the edge of
+       the preamble search
+     - FREQ_WORD within 0.1 carrier at the entry into TRACK and at the end
+   * - ``+STALL_SYMS=s``
+     - The stall mode, with stalls of a quarter to ``s`` symbol periods, one
+       per eight symbol periods on average, so that whole symbols are
+       dropped; output symbols are matched by content
+     - Readout through a stall: every output cell compared, drops against
+       OUT_DROP, CNT_DROP_SYM and CNT_DROP_CELL
+   * - ``+SWRESET``
+     - A software reset once 1 to 3 frames of symbols are out, delayed by up
+       to a symbol period, then a STATE read in the next cycle; the plan
+       carries frames for a second acquisition
+     - Resets: SEARCH with KNOWN and LOCK clear in that read, CTRL and
+       LOCK_CAUSE kept, the cleared symbols counted in no drop counter
+       (unless the stall mode may have dropped them first), CNT_SYM_OUT equal
+       to the ``tlast`` beats taken, and 2,000 cells compared after the reset
+   * - ``+SIZE_CHANGE``
+     - Two or three frames after the typical start of the output,
+       frames of a second format of another size on the same channel, pilot
+       grid and NP2; firmware writes its banked registers after the last
+       frame of the first format
+     - Preambles in tracking: one loss of lock with LOCK_CAUSE 2, the symbols
+       behind the preamble discarded without a drop, both sizes output
+   * - ``+TRK=h``, ``+WARM_PAIRS=n``, ``+MER_CTRL=h``, ``+LOOPS=0``
+     - Other loop shifts (TRK[31:12] in hex), warm frames for ``n`` pairs
+       instead of 10, another MER_CTRL, or the loops, the MER loss and the
+       warm frames off, to take a failure apart
+     - As without them
+
 The specification places every window a fixed advance plus the backoff
 before the symbol timing (FFT window). The reference receiver windows at the
 first useful sample less the backoff, without the advance, so on a channel
 whose delay spread fits the guard the two windows differ only by a phase
 slope that both channel estimates remove.
+
+With ``+SIZE_CHANGE`` the continual pilots off the grid are spread over the
+wider of the two bands, at the density of the wider one, and each format's
+TABLES holds the entries inside its own band. Lists made for the narrower band
+leave the wider one with loop pilots in its lowest quarter only, where the
+rate loop never updates. The monitor polls STATE every 512 cycles, or every
+``+POLL`` cycles.
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1

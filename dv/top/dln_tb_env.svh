@@ -737,6 +737,8 @@ class dln_sink;
   int mode;  // 0 ready, 1 random, 2 random with stalls, 3 long stalls for drops
   real p_ready;
   int stall_left;
+  int stall_min, stall_max;  // mode 2, cycles
+  real stall_rate;  // mode 2, stalls per cycle
   int stall_cycles;  // mode 3
   int stall_gap;
   int stall_count;
@@ -757,6 +759,9 @@ class dln_sink;
     mode = 0;
     p_ready = 0.75;
     stall_left = 0;
+    stall_min = 100;
+    stall_max = 1500;
+    stall_rate = 1.0 / 4000;
     stalls_done = 0;
     prev_pending = 0;
     last_beat_cycle = 0;
@@ -772,7 +777,7 @@ class dln_sink;
           stall_left--;
           return 0;
         end
-        if (rng.uniform() < 1.0 / 4000) stall_left = rng.range(100, 1500);
+        if (rng.uniform() < stall_rate) stall_left = rng.range(stall_min, stall_max);
         return rng.uniform() < p_ready;
       end
       default: begin
@@ -894,6 +899,7 @@ class dln_monitor;
     enabled = 1;
     paused = 0;
     period = 512;
+    void'($value$plusargs("POLL=%d", period));
     history = "";
   endfunction
 
@@ -1226,6 +1232,7 @@ class dln_env;
   dln_cfg base;
   real ref_re[], ref_im[];
   bit ref_from_input;  // reference input from the core's 12-bit input, offsets removed
+  bit cp_wide;  // continual pilots over the widest band of the plan, not the narrowest
   real lvl;
   int clipped;
   longint max_cycles;
@@ -1306,6 +1313,7 @@ class dln_env;
   function void setup(dln_cfg cfgs[$], bit grid_cp, int mismatch = 0);
     int modulus = 1;
     int c_min = 1 << 20;
+    int c_max = 0;
     int dx_list[$];
     bit found;
     foreach (cfgs[i]) begin
@@ -1315,13 +1323,15 @@ class dln_env;
     foreach (cfgs[i]) begin
       cfgs[i].c = dln_cfg::carriers_for(cfgs[i].fft_log2, modulus, cfgs[i].extended);
       if (cfgs[i].c < c_min) c_min = cfgs[i].c;
+      if (cfgs[i].c > c_max) c_max = cfgs[i].c;
       found = 0;
       foreach (dx_list[j]) if (dx_list[j] == cfgs[i].dx) found = 1;
       if (!found) dx_list.push_back(cfgs[i].dx);
     end
     tab = new;
+    if (!cp_wide) c_max = c_min;
     tab.make(rng, c_min, cfgs[0].ksp, dx_list, cfgs[0].dx * cfgs[0].dy, cfgs[0].dy, grid_cp,
-             c_min / 24, c_min / 64, mismatch);
+             c_max / 24, c_min / 64, mismatch, c_max);
     foreach (cfgs[i]) begin
       cfgs[i].tab = tab;
       cfgs[i].derive(rng);

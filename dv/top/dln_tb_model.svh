@@ -273,11 +273,15 @@ class dln_tables;
   int prbs_len;
   bit w[];  // PRBS bit of carrier k
 
+  // Continual pilots off the grid spread over the widest band, c_max, so that a larger size of the plan keeps
+  // loop pilots in every quarter; a smaller size uses the entries inside its own band.
   function void make(dln_rng rng, int c_min, int ksp, int dx_list[$], int dxdy, int dy,
-                     bit grid_cp, int n_cp, int n_tr, int extra_grid_mode);
-    bit used[] = new[c_min];
+                     bit grid_cp, int n_cp, int n_tr, int extra_grid_mode, int c_max = 0);
+    bit used[];
     int k, cnt;
     int lo, hi;
+    if (c_max < c_min) c_max = c_min;
+    used = new[c_max];
 
     // PRBS of the carriers
     prbs_len = rng.range(9, 16);
@@ -291,7 +295,7 @@ class dln_tables;
     // continual pilots off every scattered grid
     cnt = 0;
     while (cnt < n_cp) begin
-      k = rng.range(1, c_min - 2);
+      k = rng.range(1, c_max - 2);
       if (!used[k] && off_grid(k, ksp, dx_list)) begin
         used[k] = 1;
         cnt++;
@@ -310,7 +314,7 @@ class dln_tables;
     end
 
     cp_k.delete();
-    for (int i = 0; i < c_min; i++) if (used[i]) cp_k.push_back(i);
+    for (int i = 0; i < c_max; i++) if (used[i]) cp_k.push_back(i);
 
     // reserved tones off the grid and off the continual pilots
     tr_k.delete();
@@ -696,8 +700,12 @@ class dln_cfg;
   function int unsigned reg_chest();
     return int'(chest_cubic) | ((chest_filter & 3) << 1) | ((chest_shift & 7) << 4) | ((csi_shift & 32'h3F) << 8);
   endfunction
+  // the entries inside this band, a prefix of each list
   function int unsigned reg_tables();
-    return (tab.cp_k.size() & 32'hFFF) | ((tab.tr_k.size() & 32'h3FF) << 16);
+    int cp = 0, tr = 0;
+    foreach (tab.cp_k[i]) if (tab.cp_k[i] < c) cp++;
+    foreach (tab.tr_k[i]) if (tab.tr_k[i] < c) tr++;
+    return (cp & 32'hFFF) | ((tr & 32'h3FF) << 16);
   endfunction
   function int unsigned reg_perm(int p[], int half);
     int unsigned v = 0;

@@ -119,22 +119,182 @@ module tb;
     env.wait_done();
   endtask
 
+  // RANDOM TEST
+  // Plusargs fix a draw (+LG, +GI_FRAC, +CHANNEL, +BP) or add a stress: +CFO_EDGE puts the carrier offset
+  // within the last preamble carrier of the preamble search, +STALL_SYMS=s gives the stall mode stalls of a
+  // quarter to s symbol periods, +SWRESET resets in mid-traffic and +SIZE_CHANGE sends frames of another size
+  // from a frame in tracking on. Without them the draw is the fixed seeds' own.
+  int random_force_lg = 0, random_force_gi = 0, random_force_channel = -1, random_force_bp = -1;
+  int random_reset_after = -1;  // symbols output before the software reset
+  bit random_reset_done = 0;
+  longint random_reset_cells = 0;
+
+  function automatic bit random_draw(dln_cfg c);
+    if (random_force_lg == 0 && random_force_gi == 0 && random_force_channel < 0 && random_force_bp < 0)
+      return c.randomize();
+    return c.randomize() with {
+      random_force_lg > 0 -> fft_log2 == random_force_lg;
+      random_force_gi > 0 -> gi_frac == random_force_gi;
+      random_force_channel >= 0 -> channel == random_force_channel;
+      random_force_bp >= 0 -> backpressure == random_force_bp;
+    };
+  endfunction
+
+  // the second format of +SIZE_CHANGE: another size on the same channel, pilot grid and NP2
+  function automatic bit random_draw_second(dln_cfg c, dln_cfg b);
+    // the first format's fields as locals, since a name inside the constraint block is b's own member first
+    int first_lg = c.fft_log2, first_channel = c.channel, first_dx = c.dx, first_dy = c.dy;
+    int first_ksp = c.ksp, first_np2 = c.np2;
+    b.srandom(seed + 7919);
+    b.max_log2 = c.max_log2;
+    b.backoff = c.backoff;
+    if (!b.randomize() with {
+          fft_log2 != first_lg;
+          channel == first_channel;
+          dx == first_dx;
+          dy == first_dy;
+          ksp == first_ksp;
+          np2 == first_np2;
+        })
+      return 0;
+    b.cfo_int = c.cfo_int;
+    b.cfo_frac_milli = c.cfo_frac_milli;
+    b.ppm_tenths = c.ppm_tenths;
+    b.snr_db = c.snr_db;
+    b.level_rms = c.level_rms;
+    b.backpressure = c.backpressure;
+    b.trk_loops = c.trk_loops;
+    b.mer_ctrl = c.mer_ctrl;
+    return 1;
+  endfunction
+
+  // total offset 31 to 32 preamble carriers either way
+  function automatic void random_edge_offset(dln_cfg c);
+    int per_pre = c.n / 1024;
+    int total = env.rng.range(31000 * per_pre, 32000 * per_pre);  // thousandths of a carrier of N
+    int whole = (total + 500) / 1000;
+    int sign = env.rng.range(0, 1) ? 1 : -1;
+    c.cfo_int = sign * whole;
+    c.cfo_frac_milli = sign * (total - 1000 * whole);
+  endfunction
+
+  // software reset in mid-traffic, then an access in the first cycle after it
+  task automatic random_soft_reset(dln_cfg c);
+    int unsigned v, cause_before;
+    bit err;
+    int at;
+    int target;
+    while (env.sb.symbols < random_reset_after) @(negedge clk);
+    // in half the runs at a cell inside an output symbol, with a beat offered, else anywhere in a symbol period
+    if (env.rng.range(0, 1)) begin
+      target = env.rng.range(1, c.cd_p2 - 2);
+      while (!(env.sb.in_sym && env.sb.q >= target) && env.drv.sent < env.drv.si.size()) @(negedge clk);
+    end else repeat (env.rng.range(0, 7 * (c.n + c.g))) @(negedge clk);
+    env.apb.read(A_LOCK_CAUSE, cause_before);
+    $display("random: software reset at cycle %0d, input sample %0d, after %0d symbols out%s", tif.cycle, env.drv.sent,
+             env.sb.symbols, env.sb.in_sym ? $sformatf(", at cell %0d of a symbol", env.sb.q) : "");
+    env.apb.acquire();
+    env.apb.transfer(1, A_CTRL, 32'h3, 4'hF, v, err);
+    at = env.drv.sent;
+    // Cleared symbols are no drops, so they are optional only where a stall may have dropped them first.
+    env.sb.restart(0, env.allow_drops);
+    env.mon.track_break(at);
+    env.apb.transfer(0, A_STATE, 0, 0, v, err, 1);
+    env.apb.busy = 0;
+    tb_check(!err && v[2:0] == ST_SEARCH && v[4] == 0 && v[17:15] == 0, $sformatf(
+             "first access after the software reset: STATE 0x%08x pslverr %0d", v, err));
+    env.mon.prev_state = ST_SEARCH;
+    env.mon.prev_known = 0;
+    // PRE_INDEX counts from the reset
+    env.mon.index_base = at;
+    env.mon.fe_restart();
+    env.apb.check(A_CTRL, 1, 32'hFFFF_FFFF, "after the software reset");
+    env.apb.check(A_LOCK_CAUSE, cause_before, 32'hFFFF_FFFF, "across the software reset");
+    random_reset_cells = env.sb.cells;
+    random_reset_done = 1;
+  endtask
+
+  // The first output frame after each start of TRACK from a cleared rate word is compared without failing
+  // where the rate estimate was 0, as mark_first_frame does for the first.
+  task automatic random_mark_frames(bit cleared[$]);
+    int seen = 0;
+    forever begin
+      int first_frame = -1;
+      int k;
+      while (env.mon.tracks_seen == seen) @(negedge clk);
+      seen = env.mon.tracks_seen;
+      k = seen - 1;
+      if (k >= cleared.size() || !cleared[k] || !env.mon.estimate_zero || env.base.ppm_tenths == 0) continue;
+      foreach (env.tx.syms[i])
+        if (first_frame < 0 && env.tx.syms[i].l == 0 && env.tx.syms[i].start_tx > env.mon.track_start_sent[k])
+          first_frame = env.tx.syms[i].frame + env.fw.warm_frames(env.base);
+      foreach (env.tx.syms[i]) if (env.tx.syms[i].frame == first_frame) env.tx.syms[i].suspect = 1;
+      $display("random: frame %0d, the first output of tracking %0d, compared without failing", first_frame, k);
+    end
+  endtask
+
   task automatic t_random();
     dln_cfg c = env.new_cfg();
+    dln_cfg b = null;
     dln_cfg list[$];
+    bit cleared[$];
+    int stall_syms = 0;
+    int change_frame = -1;
+    int period;
+    bit at_edge = $test$plusargs("CFO_EDGE");
+    bit swreset = $test$plusargs("SWRESET");
+    bit size_change = $test$plusargs("SIZE_CHANGE");
     c.srandom(seed);
     c.max_log2 = BUILD_LOG2;
     void'($value$plusargs("MAX_LOG2=%d", c.max_log2));
     void'($value$plusargs("BACKOFF=%d", c.backoff));
-    if (!c.randomize()) $fatal(1, "configuration randomization failed");
+    void'($value$plusargs("LG=%d", random_force_lg));
+    void'($value$plusargs("GI_FRAC=%d", random_force_gi));
+    void'($value$plusargs("CHANNEL=%d", random_force_channel));
+    void'($value$plusargs("BP=%d", random_force_bp));
+    void'($value$plusargs("STALL_SYMS=%d", stall_syms));
+    if (stall_syms > 0) random_force_bp = 2;
+    if (!random_draw(c)) $fatal(1, "configuration randomization failed");
     // firmware settings: the recommended loop gains and the MER loss of lock
     c.trk_loops = TRK_LOOP_ENABLE | TRK_SHIFTS;
     c.mer_ctrl = mer_loss_ctrl();
+    // +TRK sets other shift fields (TRK[31:12]); +LOOPS=0 leaves the loops, the MER loss and the warm frames off
+    begin
+      int unsigned shifts;
+      if ($value$plusargs("TRK=%h", shifts)) c.trk_loops = TRK_LOOP_ENABLE | (shifts & 32'hFFFF_F000);
+    end
+    void'($value$plusargs("WARM_PAIRS=%d", env.fw.warm_pairs));
+    void'($value$plusargs("MER_CTRL=%h", c.mer_ctrl));
+    if ($test$plusargs("LOOPS=0")) begin
+      c.trk_loops = 0;
+      c.mer_ctrl = 0;
+    end
+    if (size_change) begin
+      // a channel that fits one size only is drawn again
+      b = env.new_cfg();
+      for (int attempt = 0; attempt < 50 && !random_draw_second(c, b); attempt++)
+        if (!random_draw(c)) $fatal(1, "configuration randomization failed");
+      if (b.fft_log2 == c.fft_log2) $fatal(1, "no second size fits the drawn configuration");
+    end
     env.check_out_start = 1;
     list.push_back(c);
+    if (b != null) begin
+      list.push_back(b);
+      env.cp_wide = 1;
+    end
     env.setup(list, env.rng.range(0, 1));
+    if (b != null && (c.fft_log2 > 11 || b.fft_log2 > 11)) long_prbs();
+    if (at_edge) random_edge_offset(c);
     env.sink.mode = c.backpressure;
-    env.sb.max_lag_extra = 1500 / 7 + 1;
+    period = 7 * (c.n + c.g);
+    if (stall_syms > 0) begin
+      env.sink.stall_min = period / 4;
+      env.sink.stall_max = stall_syms * period;
+      env.sink.stall_rate = 1.0 / (8 * period);
+      // whole frames may be dropped, so the symbol index alone cannot name the frame
+      env.sb.match_by_content = 1;
+      env.sb.max_lag_extra = 2 * env.sink.stall_max / 7 + 1;
+    end else env.sb.max_lag_extra = 1500 / 7 + 1;
     env.allow_drops = (c.backpressure == 2);
     env.mer_margin = 1.5;
     // The scoreboard compares every cell and its CSI, so the reference receiver takes the core's own noisy
@@ -143,16 +303,57 @@ module tb;
     env.ref_from_input = 1;
     env.tx.add_idle(env.rng.range(300, 1500));
     // the warm frames come on top of the frames that are output
-    add_frames(c, frames + env.fw.warm_frames(c));
-    env.tx.add_frame(c, -1, 1);
+    if (b != null) begin
+      // TRACK comes in the fourth to sixth frame, and the first output frame may be compared without failing,
+      // so the change leaves one to three output frames that count
+      change_frame = 8 + env.fw.warm_frames(c) + env.rng.range(0, 1);
+      add_frames(c, change_frame);
+      // TRACK[23:20] keeps the first format's warm frames
+      add_frames(b, frames + env.fw.warm_frames(c));
+      env.tx.add_frame(b, -1, 1);
+      env.sb.restart_frame.push_back(change_frame);
+      env.lock_lost_min = 1;
+      env.lock_lost_max = 1;
+      $display("random: size change to %s from frame %0d", b.describe(), change_frame);
+    end else begin
+      add_frames(c, frames + env.fw.warm_frames(c) + (swreset ? 8 + env.fw.warm_frames(c) : 0));
+      env.tx.add_frame(c, -1, 1);
+    end
+    cleared.push_back(1);
+    if (swreset) begin
+      random_reset_after = env.rng.range(1, 3 * c.nsym);
+      // whether a software reset in TRACK counts as a loss of lock is not stated
+      env.lock_lost_max += 1;
+      cleared.push_back(1);
+    end
     run_plan();
     fork
-      mark_first_frame("random");
+      if (swreset || b != null) random_mark_frames(cleared);
+      else mark_first_frame("random");
+      if (swreset) random_soft_reset(c);
+      if (b != null) begin
+        while (!(env.drv.sent >= frame_end_rx(change_frame - 1) + 20)) @(negedge clk);
+        $display("random: second register set at input sample %0d", env.drv.sent);
+        env.fw.load_banked(b);
+      end
     join_none
     env.wait_done();
     // RATE_WORD is promised only once the loops have settled in the last tracking
     env.rate_from = (env.mon.track_start_sent.size() == 0) ? 1 << 30 :
         settle_point(LOOP_SETTLE_PAIRS, env.mon.track_start_sent.size() - 1);
+    if (swreset) begin
+      tb_check(random_reset_done, $sformatf("no software reset: the output never reached %0d symbols",
+                                            random_reset_after));
+      tb_check(env.sb.cells - random_reset_cells >= env.min_cells, $sformatf("only %0d cells after the software reset",
+                                                                             env.sb.cells - random_reset_cells));
+    end
+    if (b != null) begin
+      int unsigned cause;
+      env.apb.read(A_LOCK_CAUSE, cause);
+      tb_check(cause == 2, $sformatf("LOCK_CAUSE %0d after the size change, expected 2", cause));
+      tb_check(env.sb.sizes_seen.exists(c.n), $sformatf("no %0d-point symbol output before the size change", c.n));
+      tb_check(env.sb.sizes_seen.exists(b.n), $sformatf("no %0d-point symbol output after the size change", b.n));
+    end
     random_report(c);
   endtask
 
