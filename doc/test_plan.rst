@@ -222,6 +222,11 @@ Top-level tests
        ``top_random_small_s9``
      - ``top_random`` on more seeds, up to 8K on each build (other seeds on
        the small build, because a cap of 8K draws the same plan on both)
+   * - ``top_random_s103``, ``top_random_s113``,
+       ``top_random_1k_twelve_s301``
+     - Seeds of the sweep (Random test) that fail, kept as known failures:
+       STATE shows LOCK one cycle before OFFSET, and cells are wrong at 1K on
+       the twelve-tap channel once warm frames have run
 
 Random test
 -----------
@@ -402,6 +407,30 @@ first useful sample less the backoff, without the advance, so on a channel
 whose delay spread fits the guard the two windows differ only by a phase
 slope that both channel estimates remove.
 
+We swept 144 new seeds of ``top_random`` in the simulator, 86 on the large
+build capped at 8K and 58 on the small build. They drew 1K in 29 runs, 2K in
+31, 4K in 44 and 8K in 40, the flat channel in 63, the long echo in 24 and the
+twelve taps in 49, and no backpressure in 44, the random sink in 40 and the
+stall mode in 52. 44 runs were plain draws. The others added the stresses
+above: 20 the offset at the edge of the preamble search, 22 a software reset,
+24 a size change, 14 long stalls (up to 10 symbol periods, up to 18 symbols
+dropped), 6 GI 1/128 at 1K and 2K, and 12 fixed 1K, 2K or 4K on the twelve
+taps. Two faults of the core came out, and their seeds stay in the test list
+as known failures:
+
+- STATE shows LOCK one cycle before OFFSET (``top_random_s103``).
+- At 1K on the twelve taps the cells from the second output frame on are
+  wrong once warm frames have run, the P2 symbols most. 13 of the 15 runs
+  that output 1K symbols on the twelve taps failed, a size change to 1K
+  among them (``top_random_s113``, ``top_random_1k_twelve_s301``). With no
+  warm frame, or SYNC.BACKOFF of 8, the cells of the same seed are right.
+
+The rest of the failures were the testbench's and are fixed: the checkers of
+three internal streams did not leave out the edge a software reset acts on,
+the bench cut an APB transfer after its setup phase when a test ended, and
+the first version of ``+SIZE_CHANGE`` gave the larger size loop pilots in
+one quarter only and too few frames after the change.
+
 With ``+SIZE_CHANGE`` the continual pilots off the grid are spread over the
 wider of the two bands, at the density of the wider one, and each format's
 TABLES holds the entries inside its own band. Lists made for the narrower band
@@ -411,8 +440,10 @@ rate loop never updates. The monitor polls STATE every 512 cycles, or every
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
-also runs in Verilator. ``make test-long`` runs seeds 1, 6, 9 and 13 on the
-large build with the size left open.
+also runs in Verilator. It also runs three failing seeds found by a sweep of
+new seeds (``top_random_s103``, ``top_random_s113`` and
+``top_random_1k_twelve_s301``). ``make test-long`` runs seeds 1, 6, 9 and 13
+on the large build with the size left open.
 
 Full-size runs
 --------------
