@@ -227,6 +227,14 @@ Top-level tests
      - Seeds of the sweep (Random test) that fail, kept as known failures:
        STATE shows LOCK one cycle before OFFSET, and cells are wrong at 1K on
        the twelve-tap channel once warm frames have run
+   * - ``top_random_size_change_s513``, ``top_random_swreset_stall_s419``,
+       ``top_random_cfo_edge_1k_small_s505``, ``top_random_stall_1k_s424``
+     - Passing seeds of the sweep for what no other test covers: a size change
+       in tracking with the loops on (8K to 4K, twelve taps, stalls), a
+       software reset in mid-traffic under stalls that drop symbols (8K, long
+       echo), the carrier offset at the edge of the preamble search at 1K
+       (31.66 preamble carriers), and stalls of up to 10 symbol periods at 1K
+       with GI 1/128 (15 symbols dropped)
 
 Random test
 -----------
@@ -440,10 +448,9 @@ rate loop never updates. The monitor polls STATE every 512 cycles, or every
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
-also runs in Verilator. It also runs three failing seeds found by a sweep of
-new seeds (``top_random_s103``, ``top_random_s113`` and
-``top_random_1k_twelve_s301``). ``make test-long`` runs seeds 1, 6, 9 and 13
-on the large build with the size left open.
+also runs in Verilator. It also runs seven seeds of a sweep of new seeds,
+three that fail and four that pass (above). ``make test-long`` runs seeds 1,
+6, 9 and 13 on the large build with the size left open.
 
 Full-size runs
 --------------
