@@ -431,7 +431,8 @@ as known failures:
   wrong once warm frames have run, the P2 symbols most. 13 of the 15 runs
   that output 1K symbols on the twelve taps failed, a size change to 1K
   among them (``top_random_s113``, ``top_random_1k_twelve_s301``). With no
-  warm frame, or SYNC.BACKOFF of 8, the cells of the same seed are right.
+  warm frame the same seed comes within 1 dB of the reference receiver, and
+  with SYNC.BACKOFF of 8 no cell of it is wrong.
 
 The rest of the failures were the testbench's and are fixed: the checkers of
 three internal streams did not leave out the edge a software reset acts on,
