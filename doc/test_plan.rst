@@ -417,9 +417,9 @@ slope that both channel estimates remove.
 
 We swept 144 new seeds of ``top_random`` in the simulator, 86 on the large
 build capped at 8K and 58 on the small build. They drew 1K in 29 runs, 2K in
-31, 4K in 44 and 8K in 40, the flat channel in 63, the long echo in 24 and the
-twelve taps in 49, and no backpressure in 44, the random sink in 40 and the
-stall mode in 52. 44 runs were plain draws. The others added the stresses
+31, 4K in 44 and 8K in 40, the flat channel in 67, the long echo in 26 and the
+twelve taps in 51, and no backpressure in 47, the random sink in 44 and the
+stall mode in 53. 46 runs were plain draws. The others added the stresses
 above: 20 the offset at the edge of the preamble search, 22 a software reset,
 24 a size change, 14 long stalls (up to 10 symbol periods, up to 18 symbols
 dropped), 6 GI 1/128 at 1K and 2K, and 12 fixed 1K, 2K or 4K on the twelve
