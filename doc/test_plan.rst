@@ -257,6 +257,19 @@ Top-level tests
        ``top_random_small_s9``
      - ``top_random`` on more seeds, up to 8K on each build (other seeds on
        the small build, because a cap of 8K draws the same plan on both)
+   * - ``top_random_s103``, ``top_random_s113``,
+       ``top_random_1k_twelve_s301``
+     - Seeds of the sweep (Random test) that fail, kept as known failures:
+       STATE shows LOCK one cycle before OFFSET, and cells are wrong at 1K on
+       the twelve-tap channel once warm frames have run
+   * - ``top_random_size_change_s513``, ``top_random_swreset_stall_s419``,
+       ``top_random_cfo_edge_1k_small_s505``, ``top_random_stall_1k_s424``
+     - Passing seeds of the sweep for what no other test covers: a size change
+       in tracking with the loops on (8K to 4K, twelve taps, stalls), a
+       software reset in mid-traffic under stalls that drop symbols (8K, long
+       echo), the carrier offset at the edge of the preamble search at 1K
+       (31.66 preamble carriers), and stalls of up to 10 symbol periods at 1K
+       with GI 1/128 (15 symbols dropped)
 
 Random test
 -----------
@@ -387,6 +400,51 @@ cause in ``dv/known_failing.list``. For the failure cases the test prints the
 MER of the P2 and of the data symbols of every output frame, and
 ``+BACKOFF`` sets a window backoff without changing the draw.
 
+Further plusargs fix part of the draw or add a stress that the draw does not
+make. A fixed part is drawn with the rest of the configuration around it, so
+the draw differs from that of the same seed without the plusarg.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+     - Checked against
+   * - ``+LG``, ``+GI_FRAC``, ``+CHANNEL``, ``+BP``
+     - Size (log2), guard fraction times 4096, channel or backpressure mode
+       fixed
+     - As without them
+   * - ``+CFO_EDGE``
+     - Carrier offset of 31 to 32 preamble carriers either way, the edge of
+       the preamble search
+     - FREQ_WORD within 0.1 carrier at the entry into TRACK and at the end
+   * - ``+STALL_SYMS=s``
+     - The stall mode, with stalls of a quarter to ``s`` symbol periods, one
+       per eight symbol periods on average, so that whole symbols are
+       dropped; output symbols are matched by content
+     - Readout through a stall: every output cell compared, drops against
+       OUT_DROP, CNT_DROP_SYM and CNT_DROP_CELL
+   * - ``+SWRESET``
+     - A software reset once 1 to 3 frames of symbols are out, delayed by up
+       to a symbol period, then a STATE read in the next cycle; the plan
+       carries frames for a second acquisition
+     - Resets: SEARCH with KNOWN and LOCK clear in that read, CTRL and
+       LOCK_CAUSE kept, the cleared symbols counted in no drop counter
+       (unless the stall mode may have dropped them first), CNT_SYM_OUT equal
+       to the ``tlast`` beats taken, and 2,000 cells compared after the reset
+   * - ``+SIZE_CHANGE``
+     - Two or three frames after the typical start of the output,
+       frames of a second format of another size on the same channel, pilot
+       grid and NP2; firmware writes its banked registers after the last
+       frame of the first format
+     - Preambles in tracking: one loss of lock with LOCK_CAUSE 2, the symbols
+       behind the preamble discarded without a drop, both sizes output
+   * - ``+TRK=h``, ``+WARM_PAIRS=n``, ``+MER_CTRL=h``, ``+LOOPS=0``
+     - Other loop shifts (TRK[31:12] in hex), warm frames for ``n`` pairs
+       instead of 10, another MER_CTRL, or the loops, the MER loss and the
+       warm frames off, to take a failure apart
+     - As without them
+
 The specification places every window ``W = A + B`` samples before the
 symbol timing, the fixed advance plus the backoff, and has the core turn each
 bin ``b`` back by ``2 pi (b - N/2) W / N`` (FFT window). The reference
@@ -398,10 +456,43 @@ window starts. A test that writes SYNC.BACKOFF in tracking
 (``top_backoff_write_*``) keeps the reference receiver at its first backoff
 for that reason.
 
+We swept 144 new seeds of ``top_random`` in the simulator, 86 on the large
+build capped at 8K and 58 on the small build. They drew 1K in 29 runs, 2K in
+31, 4K in 44 and 8K in 40, the flat channel in 67, the long echo in 26 and the
+twelve taps in 51, and no backpressure in 47, the random sink in 44 and the
+stall mode in 53. 46 runs were plain draws. The others added the stresses
+above: 20 the offset at the edge of the preamble search, 22 a software reset,
+24 a size change, 14 long stalls (up to 10 symbol periods, up to 18 symbols
+dropped), 6 GI 1/128 at 1K and 2K, and 12 fixed 1K, 2K or 4K on the twelve
+taps. Two faults of the core came out, and their seeds stay in the test list
+as known failures:
+
+- STATE shows LOCK one cycle before OFFSET (``top_random_s103``).
+- At 1K on the twelve taps the cells from the second output frame on are
+  wrong once warm frames have run, the P2 symbols most. 13 of the 15 runs
+  that output 1K symbols on the twelve taps failed, a size change to 1K
+  among them (``top_random_s113``, ``top_random_1k_twelve_s301``). With no
+  warm frame the same seed comes within 1 dB of the reference receiver, and
+  with SYNC.BACKOFF of 8 no cell of it is wrong.
+
+The rest of the failures were the testbench's and are fixed: the checkers of
+three internal streams did not leave out the edge a software reset acts on,
+the bench cut an APB transfer after its setup phase when a test ended, and
+the first version of ``+SIZE_CHANGE`` gave the larger size loop pilots in
+one quarter only and too few frames after the change.
+
+With ``+SIZE_CHANGE`` the continual pilots off the grid are spread over the
+wider of the two bands, at the density of the wider one, and each format's
+TABLES holds the entries inside its own band. Lists made for the narrower band
+leave the wider one with loop pilots in its lowest quarter only, where the
+rate loop never updates. The monitor polls STATE every 512 cycles, or every
+``+POLL`` cycles.
+
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
-also runs in Verilator. ``make test-long`` runs seeds 1, 6, 9 and 13 on the
-large build with the size left open.
+also runs in Verilator. It also runs seven seeds of a sweep of new seeds,
+three that fail and four that pass (above). ``make test-long`` runs seeds 1,
+6, 9 and 13 on the large build with the size left open.
 
 Full-size runs
 --------------
@@ -1025,8 +1116,9 @@ own counts:
 - CNT_WEAK and CNT_PRE_BUSY are within the range that the test sets, zero
   unless the test sends a weak preamble.
 - CNT_DROP_SYM and CNT_DROP_CELL match the symbols missing from the output.
-  Across a software reset or clearing ENABLE the symbols cleared in flight
-  may each be counted or not, because the specification leaves that open.
+  The symbols that a software reset or clearing ENABLE clears in flight
+  count in neither, as Resets states, unless a stall may have dropped them
+  first (``top_random`` with the stall mode).
   After ``rst_n`` the count starts again. After a preamble that ends
   tracking the symbols held behind it are not drops.
 

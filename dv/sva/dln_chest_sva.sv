@@ -48,6 +48,7 @@ module dln_chest_sva (
       wait_cycles_q < PROGRESS_BOUND[9:0]);
 
   // CELL STREAM
+  // a software reset clears the stream at the edge it acts on (a_quiet_after_reset), so that cycle is left out
   a_cell_stable :
   assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
       ch_valid && !ch_ready |=> ch_valid && $stable(

@@ -207,6 +207,7 @@ module dln_fft_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) |fft_cap_en |-> fft_pre_active);
 
   // WORK BUFFER HAND-OFF
+  // as a_req_held in sig, the edge a software reset acts on is left out
   a_valid_holds :
   assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
       fft_work_valid && !work_done && !swap && !take_abort |=> fft_work_valid);

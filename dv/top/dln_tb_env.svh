@@ -467,7 +467,7 @@ class dln_sb;
   endfunction
 
   // a reset ends the current segment; the symbol in progress may stop
-  function void restart(bit hard);
+  function void restart(bit hard, bit cleared_optional = 1);
     if (hard) begin
       in_sym = 0;
       cur = null;
@@ -476,9 +476,9 @@ class dln_sb;
       missing_cells = 0;
       opt_syms = 0;
       opt_cells = 0;
-    end else if (accounting) begin
-      // whether a software reset counts the symbols it clears as dropped is left open: received
-      // symbols not yet output, and the one cut short, may each be counted
+    end else if (accounting && cleared_optional) begin
+      // The symbols a software reset clears are no drops, but a received symbol not yet output, or the one
+      // cut short, may have been dropped before it; cleared_optional lets each be counted.
       for (int s = last_seq + (in_sym ? 0 : 1); s < tx.syms.size(); s++) begin
         if (s < 0 || tx.syms[s].end_rx > drv.sent) continue;
         opt_syms++;
@@ -751,6 +751,8 @@ class dln_sink;
   int mode;  // 0 ready, 1 random, 2 random with stalls, 3 long stalls for drops
   real p_ready;
   int stall_left;
+  int stall_min, stall_max;  // mode 2, cycles
+  real stall_rate;  // mode 2, stalls per cycle
   int stall_cycles;  // mode 3
   int stall_gap;
   int stall_count;
@@ -772,6 +774,9 @@ class dln_sink;
     mode = 0;
     p_ready = 0.75;
     stall_left = 0;
+    stall_min = 100;
+    stall_max = 1500;
+    stall_rate = 1.0 / 4000;
     stalls_done = 0;
     prev_pending = 0;
     last_beat_cycle = 0;
@@ -789,7 +794,7 @@ class dln_sink;
           stall_left--;
           return 0;
         end
-        if (rng.uniform() < 1.0 / 4000) stall_left = rng.range(100, 1500);
+        if (rng.uniform() < stall_rate) stall_left = rng.range(stall_min, stall_max);
         return rng.uniform() < p_ready;
       end
       default: begin
@@ -911,6 +916,7 @@ class dln_monitor;
     enabled = 1;
     paused = 0;
     period = 512;
+    void'($value$plusargs("POLL=%d", period));
     history = "";
   endfunction
 
@@ -1243,6 +1249,7 @@ class dln_env;
   dln_cfg base;
   real ref_re[], ref_im[];
   bit ref_from_input;  // reference input from the core's 12-bit input, offsets removed
+  bit cp_wide;  // continual pilots over the widest band of the plan, not the narrowest
   real lvl;
   int clipped;
   longint max_cycles;
@@ -1324,6 +1331,7 @@ class dln_env;
   function void setup(dln_cfg cfgs[$], bit grid_cp, int mismatch = 0);
     int modulus = 1;
     int c_min = 1 << 20;
+    int c_max = 0;
     int dx_list[$];
     bit found;
     foreach (cfgs[i]) begin
@@ -1333,13 +1341,15 @@ class dln_env;
     foreach (cfgs[i]) begin
       cfgs[i].c = dln_cfg::carriers_for(cfgs[i].fft_log2, modulus, cfgs[i].extended);
       if (cfgs[i].c < c_min) c_min = cfgs[i].c;
+      if (cfgs[i].c > c_max) c_max = cfgs[i].c;
       found = 0;
       foreach (dx_list[j]) if (dx_list[j] == cfgs[i].dx) found = 1;
       if (!found) dx_list.push_back(cfgs[i].dx);
     end
     tab = new;
+    if (!cp_wide) c_max = c_min;
     tab.make(rng, c_min, cfgs[0].ksp, dx_list, cfgs[0].dx * cfgs[0].dy, cfgs[0].dy, grid_cp,
-             c_min / 24, c_min / 64, mismatch);
+             c_max / 24, c_min / 64, mismatch, c_max);
     foreach (cfgs[i]) begin
       cfgs[i].tab = tab;
       cfgs[i].derive(rng);
