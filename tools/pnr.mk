@@ -21,9 +21,9 @@ RUN_DIR = $(PNR_BUILD)/$(RUN)
 NETLIST = $(RUN_DIR)/syn/$(TOP).v
 # a unit has none of the top's port names that syn/dln_top.sdc constrains
 SYN_SDC = $(if $(filter $(SMALL_RUNS),$(RUN)),syn/dln_top.sdc,pnr/dln_top.sdc)
-# small_units: each unit built in place with the ports of its text, and laid out with its module's
-# ports kept; the stock flow reads no variable for that, so a floorplan hook of this folder sets it
-SYN_KEEP = $(if $(filter small_units,$(RUN)),$(foreach u,$(UNITS),--keep $(u)) --in-place)
+# small_units: each unit synthesized alone with the ports of its text, the top with every unit a box,
+# and the modules laid out with their ports kept; the stock flow reads no variable for that, so a
+# floorplan hook of this folder sets it
 FLOW_KEEP = $(if $(filter small_units,$(RUN)),OPENROAD_HIERARCHICAL=1 \
   PRE_FLOORPLAN_TCL=$(CURDIR)/tools/floorplan_keep_modules.tcl)
 
@@ -34,11 +34,31 @@ pnr: layout
 
 syn: $(NETLIST)
 
+SYN_OPTS = --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 --same-polarity -D DLN_SRAM_MACROS
+SYN_SRC = -f $(FLIST) rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v
+SMALL_LOG2 = $(shell sed -n 's/^+define+DLN_FFT_MAX_LOG2=//p' rtl/dln_small.f)
+
+ifeq ($(RUN),small_units)
+# each unit alone, at the small build's size, with its own stages for its proof; then the top's own logic
 $(NETLIST):
 	mkdir -p $(RUN_DIR)/syn
-	gatesyn --top $(TOP) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 \
-	  --sdc $(SYN_SDC) --same-polarity -D DLN_SRAM_MACROS $(SYN_KEEP) --stages $(RUN_DIR)/syn/stages \
-	  -o $@ -f $(FLIST) rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(RUN_DIR)/syn/synth.log 2>&1
+	for unit in $(UNITS); do mkdir -p $(RUN_DIR)/syn/units/$$unit && \
+	  gatesyn --top $$unit $$(case $$unit in dln_fe|dln_pre) ;; *) echo -G FFT_MAX_LOG2=$(SMALL_LOG2);; esac) \
+	  $(SYN_OPTS) --sdc pnr/dln_top.sdc --stages $(RUN_DIR)/syn/units/$$unit/stages \
+	  -o $(RUN_DIR)/syn/units/$$unit/$$unit.v $(SYN_SRC) > $(RUN_DIR)/syn/units/$$unit/synth.log 2>&1 || exit 1; done
+	gatesyn --top dln_top $(SYN_OPTS) --sdc syn/dln_top.sdc $(foreach u,$(UNITS),--blackbox $(u)) \
+	  --stages $(RUN_DIR)/syn/stages -o $(RUN_DIR)/syn/top.v $(SYN_SRC) > $(RUN_DIR)/syn/synth.log 2>&1
+	# the units are built at the small build's values, so the top's parameter overrides are dropped
+	sed -E 's/^(  dln_[a-z]+) #\(\.FFT_MAX_LOG2\(32.sh0+$(shell printf %x $(SMALL_LOG2))\)\) /\1 /' $(RUN_DIR)/syn/top.v \
+	  > $(RUN_DIR)/syn/top_units.v
+	! grep -q '^  dln_[a-z]* #' $(RUN_DIR)/syn/top_units.v
+	cat $(foreach u,$(UNITS),$(RUN_DIR)/syn/units/$(u)/$(u).v) $(RUN_DIR)/syn/top_units.v > $@
+else
+$(NETLIST):
+	mkdir -p $(RUN_DIR)/syn
+	gatesyn --top $(TOP) $(SYN_OPTS) --sdc $(SYN_SDC) --stages $(RUN_DIR)/syn/stages \
+	  -o $@ $(SYN_SRC) > $(RUN_DIR)/syn/synth.log 2>&1
+endif
 
 layout: $(NETLIST)
 	cd $(RUN_DIR) && $(FLOW) DESIGN_NAME=$(TOP) DESIGN_NICKNAME=$(RUN) WORK_HOME=$(RUN_DIR) $(FLOW_KEEP) \
@@ -120,7 +140,6 @@ eq:
 # and routed netlists against the unit's RTL at the small build's FFT_MAX_LOG2, and the top's own
 # logic with every unit a box. eq-unit proves the unit that UNIT names, eq-top the top's own logic.
 UNIT ?= dln_chest
-SMALL_LOG2 = $(shell sed -n 's/^+define+DLN_FFT_MAX_LOG2=//p' rtl/dln_small.f)
 UNIT_PARAMS = $(if $(filter dln_fe dln_pre,$(UNIT)),,-G FFT_MAX_LOG2=$(SMALL_LOG2))
 UNIT_EQ_DIR = $(PNR_BUILD)/small_units/eq_units/$(UNIT)
 TOP_EQ_DIR = $(PNR_BUILD)/small_units/eq_units/dln_top
@@ -150,20 +169,16 @@ eq-small-route:
 	cp $(SMALL_UNITS_ROUTED) $(SMALL_ROUTE_DIR)/syn_route/in/net.v
 	$(call eq_pair,$(SMALL_ROUTE_DIR),dln_top,syn_route)
 
-# The stages of the whole run are flat, so the unit synthesized alone with the same options gives
-# the stages that guide the first proof; the checker takes nothing in them on trust.
+# Each unit's module comes from a synthesis run of its own, whose stages guide the first proof; the
+# checker takes nothing in them on trust.
 eq-unit:
 	$(if $(filter syn_route,$(UNIT_STEPS)),test -f $(SMALL_UNITS_ROUTED))
 	rm -rf $(addprefix $(UNIT_EQ_DIR)/,$(UNIT_STEPS))
-	mkdir -p $(UNIT_EQ_DIR)/rtl_syn/in $(UNIT_EQ_DIR)/syn_route/in $(UNIT_EQ_DIR)/hints
+	mkdir -p $(UNIT_EQ_DIR)/rtl_syn/in $(UNIT_EQ_DIR)/syn_route/in
 	gatesyn ref --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) -D DLN_SRAM_MACROS \
 	  --findings $(UNIT_EQ_DIR)/rtl_syn/in/findings.txt -o $(UNIT_EQ_DIR)/rtl_syn/in/ref.v \
 	  -f rtl/dln_small.f rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/ref.log 2>&1
-	if [ -n "$(filter rtl_syn,$(UNIT_STEPS))" ]; then \
-	  gatesyn --top $(UNIT) $(UNIT_PARAMS) --lib $(STD_SLOW_LIB) $(SRAM_LIBS) --lef $(TECH_LEF) --threads 4 \
-	  --sdc pnr/dln_top.sdc --same-polarity -D DLN_SRAM_MACROS --stages $(UNIT_EQ_DIR)/rtl_syn/in/stages \
-	  -o $(UNIT_EQ_DIR)/hints/$(UNIT).v -f rtl/dln_small.f rtl/common/dln_ram_tiles.v \
-	  rtl/common/dln_sram_macro.v > $(UNIT_EQ_DIR)/hints/synth.log 2>&1; fi
+	cp -r $(PNR_BUILD)/small_units/syn/units/$(UNIT)/stages $(UNIT_EQ_DIR)/rtl_syn/in/stages
 	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) $(UNIT) > $(UNIT_EQ_DIR)/rtl_syn/in/syn.v
 	cp $(UNIT_EQ_DIR)/rtl_syn/in/syn.v $(UNIT_EQ_DIR)/syn_route/in/syn.v
 	$(if $(filter syn_route,$(UNIT_STEPS)),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) $(UNIT) > $(UNIT_EQ_DIR)/syn_route/in/net.v)
@@ -177,6 +192,7 @@ eq-top:
 	  $(foreach u,$(UNITS),--blackbox $(u)) --findings $(TOP_EQ_DIR)/rtl_syn/in/findings.txt \
 	  -o $(TOP_EQ_DIR)/rtl_syn/in/ref.v -f rtl/dln_small.f rtl/common/dln_ram_tiles.v \
 	  rtl/common/dln_sram_macro.v > $(TOP_EQ_DIR)/ref.log 2>&1
+	cp -r $(PNR_BUILD)/small_units/syn/stages $(TOP_EQ_DIR)/rtl_syn/in/stages
 	python3 pnr/pick_modules.py $(SMALL_UNITS_NETLIST) dln_top > $(TOP_EQ_DIR)/rtl_syn/in/syn.v
 	cp $(TOP_EQ_DIR)/rtl_syn/in/syn.v $(TOP_EQ_DIR)/syn_route/in/syn.v
 	$(if $(filter syn_route,$(UNIT_STEPS)),python3 pnr/pick_modules.py $(SMALL_UNITS_ROUTED) dln_top > $(TOP_EQ_DIR)/syn_route/in/net.v)
