@@ -787,3 +787,16 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``top_case_cr4_stall_1k`` (fails before the fix); ``unit_fdi`` (a
        take-back that ends while the write is stalled, fails before the
        fix); ``top_case_cr4_1k``, ``top_case_cr4_8k``
+   * - DR-54
+     - 8K, GI 1/128, twelve taps, loops on, STATE polled every 512 cycles
+       (``top_random_s103``). sync set STATE.LOCK from its tracking flag but
+       showed the state from a register loaded from that flag a cycle later,
+       so a read in the cycle of the lock returned SYNC with LOCK set
+       (0x0053cd14), where the specification sets LOCK and OFFSET together.
+     - minor
+     - LOCK is formed from the registered state (OFFSET or TRACK), so it
+       rises and falls in the same cycle as the state. The LOCK interrupt
+       comes one cycle later than before, together with the state.
+     - ``unit_sync`` (LOCK checked against the state at every change of
+       either, fails before the fix in every case that locks);
+       ``top_random_s103``

@@ -92,7 +92,9 @@ Unit tests
        ``backoff_write`` and ``backoff_write_down`` write SYNC.BACKOFF in
        mid-window in TRACK at 8K
        (0 to 48, 96 to 8): each window must land on the timing less its own
-       offset and carry that offset in its descriptor (DR-25). Each scenario
+       offset and carry that offset in its descriptor (DR-25). LOCK must
+       be set exactly while the state is OFFSET or TRACK, checked at every
+       change of either (DR-54). Each scenario
        starts with a software reset while the unit still works on the last
        scenario's stream, ``timing_miss`` with ``rst_n`` instead, and the
        stream starts again at once
@@ -257,11 +259,12 @@ Top-level tests
        ``top_random_small_s9``
      - ``top_random`` on more seeds, up to 8K on each build (other seeds on
        the small build, because a cap of 8K draws the same plan on both)
-   * - ``top_random_s103``, ``top_random_s113``,
-       ``top_random_1k_twelve_s301``
-     - Seeds of the sweep (Random test) that fail, kept as known failures:
-       STATE shows LOCK one cycle before OFFSET, and cells are wrong at 1K on
-       the twelve-tap channel once warm frames have run
+   * - ``top_random_s103``
+     - A seed of the sweep (Random test) whose STATE poll caught LOCK one
+       cycle before OFFSET (DR-54)
+   * - ``top_random_s113``, ``top_random_1k_twelve_s301``
+     - Seeds of the sweep that fail, kept as known failures: cells are wrong
+       at 1K on the twelve-tap channel once warm frames have run
    * - ``top_random_size_change_s513``, ``top_random_swreset_stall_s419``,
        ``top_random_cfo_edge_1k_small_s505``, ``top_random_stall_1k_s424``
      - Passing seeds of the sweep for what no other test covers: a size change
@@ -467,7 +470,8 @@ dropped), 6 GI 1/128 at 1K and 2K, and 12 fixed 1K, 2K or 4K on the twelve
 taps. Two faults of the core came out, and their seeds stay in the test list
 as known failures:
 
-- STATE shows LOCK one cycle before OFFSET (``top_random_s103``).
+- STATE shows LOCK one cycle before OFFSET (``top_random_s103``, fixed as
+  DR-54).
 - At 1K on the twelve taps the cells from the second output frame on are
   wrong once warm frames have run, the P2 symbols most. 13 of the 15 runs
   that output 1K symbols on the twelve taps failed, a size change to 1K

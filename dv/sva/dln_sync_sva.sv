@@ -95,9 +95,13 @@ module dln_sync_sva (
   else $error("sync: fe update inside an FFT window");
 
   // TRACKING STROBES
-  sync_lock_is_tracking :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_lock == sync_tracking)
-  else $error("sync: lock and tracking differ");
+  sync_lock_in_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_lock |-> sync_tracking)
+  else $error("sync: lock outside tracking");
+
+  sync_lock_after_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_tracking && !sync_lock |-> $rose(sync_tracking))
+  else $error("sync: tracking without lock past its first cycle");
 
   sync_stop_with_lost :
   assert property (@(posedge clk) disable iff (!rst_n) sync_stop == sync_lock_lost)

@@ -889,7 +889,8 @@ module dln_sync #(
   assign sync_frame      = fr_start & (trk_mode_q == DLN_ST_TRACK);
   assign sync_pre_miss   = fr_miss;
   assign sync_state      = st_state_q;
-  assign sync_lock       = trk_on_q;
+  // shown with the state, a cycle after trk_on_q rises
+  assign sync_lock       = (st_state_q == DLN_ST_OFFSET) | (st_state_q == DLN_ST_TRACK);
   assign sync_lock_lost  = trk_end_q;
   assign sync_lock_cause = lock_cause_q;
   assign sync_stop       = trk_end_q;

@@ -230,6 +230,8 @@ module tb_sync;
   bit lock_seen = 0, lost_seen = 0, rate_seen = 0;
   longint lost_sample = -1;
   logic [2:0] state_trace[$];
+  logic [2:0] state_seen_q = ST_IDLE;
+  logic lock_q = 1'b0;
   real rate_expected;
   int rate_got;
   // preamble starts of the acquisition decodes that the estimate is taken from
@@ -697,6 +699,13 @@ module tb_sync;
         bank_tag = sync_adopt_bank;
         adoptions++;
       end
+
+      // LOCK exactly while OFFSET or TRACK, checked at every change of either
+      if (sync_lock != lock_q || sync_state != state_seen_q)
+        check(sync_lock == (sync_state == ST_OFFSET || sync_state == ST_TRACK), $sformatf(
+              "%s: LOCK %0b with state %0d at sample %0d", sc.name, sync_lock, sync_state, last_sample));
+      lock_q = sync_lock;
+      state_seen_q = sync_state;
 
       if (gi_peak && sync_state == ST_SYNC) sync_peaks++;
       if (sync_lock && !lock_seen) begin
