@@ -800,3 +800,27 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``unit_sync`` (LOCK checked against the state at every change of
        either, fails before the fix in every case that locks);
        ``top_random_s103``
+   * - DR-53
+     - 1K, G = 128, twelve taps, loops on, 5 warm frames
+       (``top_random_1k_twelve_s301``, and ``top_random_s113`` with G = 152).
+       The guard correlator locks the timing 11 to 14 samples after the first
+       path, and in tracking the preamble arrival moves it to the preamble
+       starts, 4 to 16 samples after the first path. The advance was
+       ``min(G/4, N/256, 32)``, only 4 samples at 1K, so the window started 1
+       to 10 samples after the first path and took samples of the next
+       symbol. Near the notches this cost about 8 dB on the P2 symbols for a
+       single sample and 14 dB for five (P2 at 6.3 against 20.0 dB, 714 wrong
+       cells). The warm frames only delayed the output to frames after the
+       arrival block that moved the timing 3 samples later; with no warm
+       frame and 16 frames the same seed fails from its first output frame.
+     - critical
+     - The advance is ``min(G/4, 32)`` at every size. The readout turn takes
+       out the slope of the advance, which the bound of ``N/256`` had limited
+       before it existed. Sizes from 8K up are unchanged. The specification's
+       FFT window section states the new rule and the measured timing.
+     - ``top_random_1k_twelve_s301`` (no wrong cell, P2 symbols 20.6 to
+       23.6 dB against 20.0 to 21.7 dB), ``top_random_s113`` (no wrong cell);
+       both keep CSI values outside their bound, 7 and 308, because the
+       reference receiver takes its timing at the first path (known
+       failures); ``unit_sync`` (window positions with the new advance,
+       fails before the fix); ``top_e2e_1k``

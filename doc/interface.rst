@@ -690,38 +690,41 @@ FFT window
 
 The symbol timing is the sample at which sync expects a symbol's useful part
 to start. Every FFT window starts ``A + B`` samples before it, with
-``A = min(floor(G / 4), N / 256, 32)`` and ``B`` = SYNC.BACKOFF, and the sum
+``A = min(floor(G / 4), 32)`` and ``B`` = SYNC.BACKOFF, and the sum
 is limited to ``G``. The window is ``N`` samples long, so it ends ``A + B``
-samples before the end of the useful part.
+samples before the end of the useful part. The advance depends on the guard
+alone, at every size:
 
 .. list-table::
    :header-rows: 1
 
-   * - Size
-     - Guard ``G``
+   * - Guard ``G``
      - Advance ``A``
-   * - 1K
-     - 8 (GI 1/128)
+   * - 8
      - 2
-   * - 1K
-     - 16 and above
+   * - 16
      - 4
-   * - 2K
-     - 32 and above
+   * - 32
      - 8
-   * - 8K
-     - 64
+   * - 64
      - 16
-   * - 8K to 32K
-     - 128 and above
+   * - 128 and above
      - 32
 
 We place the window early by default because the timing found from the
-preamble and the guard correlator lands a few samples after the first path on
-a channel with echoes (4 samples on the twelve-tap profile, up to 7 at 32K),
-and a window started there takes samples of the next symbol. A quarter of the
-guard covers that error and leaves the rest of the guard to the delay spread.
-SYNC.BACKOFF adds to ``A`` for channels with pre-echoes.
+preamble and the guard correlator lands several samples after the first path
+on a channel with echoes, and a window started there takes samples of the
+next symbol. In tracking the preamble arrival keeps the timing on the
+preamble starts, which on the twelve-tap profile land 4 to 16 samples after
+the first path, depending on the tap phases. At 1K with guards of 128 and 152
+we measured the timing 5 to 14 samples after the first path. Near a channel notch even one sample of the
+next symbol costs the equalized cells about 8 dB (1K, twelve taps, P2
+symbols at 11 dB against 19 dB for a window starting one sample after the
+first path). A quarter of the guard, up to 32 samples, covers that
+error and leaves the rest of the guard to the delay spread. The readout turn
+(below) takes out the slope that the advance gives the cells, so the advance
+is not scaled down with ``N``. SYNC.BACKOFF adds to ``A`` for channels with
+pre-echoes.
 
 A window that starts ``W = A + B`` samples ahead of the timing turns the cell
 of bin ``b`` by ``-2 pi (b - N/2) W / N``. The core turns every cell that it

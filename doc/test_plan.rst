@@ -263,8 +263,11 @@ Top-level tests
      - A seed of the sweep (Random test) whose STATE poll caught LOCK one
        cycle before OFFSET (DR-54)
    * - ``top_random_s113``, ``top_random_1k_twelve_s301``
-     - Seeds of the sweep that fail, kept as known failures: cells are wrong
-       at 1K on the twelve-tap channel once warm frames have run
+     - Seeds of the sweep at 1K on the twelve-tap channel whose windows
+       started after the first path with the old advance of 4 samples
+       (DR-53). They stay known failures on CSI values alone: the reference
+       receiver takes its timing at the first path, where the core's timing
+       lies 5 to 14 samples later
    * - ``top_random_size_change_s513``, ``top_random_swreset_stall_s419``,
        ``top_random_cfo_edge_1k_small_s505``, ``top_random_stall_1k_s424``
      - Passing seeds of the sweep for what no other test covers: a size change
@@ -475,9 +478,24 @@ as known failures:
 - At 1K on the twelve taps the cells from the second output frame on are
   wrong once warm frames have run, the P2 symbols most. 13 of the 15 runs
   that output 1K symbols on the twelve taps failed, a size change to 1K
-  among them (``top_random_s113``, ``top_random_1k_twelve_s301``). With no
-  warm frame the same seed comes within 1 dB of the reference receiver, and
-  with SYNC.BACKOFF of 8 no cell of it is wrong.
+  among them (``top_random_s113``, ``top_random_1k_twelve_s301``). The
+  window started after the first path (fixed as DR-53). The warm frames
+  only moved the output past an arrival block that put the timing later;
+  with no warm frame and 16 frames the same seed fails from its first
+  output frame.
+
+With the fix no cell of either seed is wrong, but CSI values still leave
+their bound, 7 in ``top_random_1k_twelve_s301`` and 308 in
+``top_random_s113``. The reference receiver places its timing at the first
+path, while the specification turns the core's cells against the core's own
+symbol timing, which it allows several samples after the first path. With
+linear interpolation over 6 carriers and a delay spread of 49 samples the
+two estimates differ by more than the arithmetic errors that the CSI bound
+covers. A noise-free NumPy model of the interpolation (200 draws of the
+tap phases) puts 0.18 % of the CSI values outside the bound at a timing 9
+samples late and 2.75 % at 14 samples, the timings of the two seeds. The
+reference receiver would have to take the core's timing, which no port
+shows, so both seeds stay listed.
 
 The rest of the failures were the testbench's and are fixed: the checkers of
 three internal streams did not leave out the edge a software reset acts on,

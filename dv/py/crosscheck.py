@@ -103,7 +103,7 @@ def compare_transform(name, observed, expected):
 
 def window_offset(n, guard, backoff):
     """W = A + B limited to G, from the specification's FFT window section."""
-    advance = min(guard // 4, n // 256, 32)
+    advance = min(guard // 4, 32)
     return min(advance + backoff, guard)
 
 

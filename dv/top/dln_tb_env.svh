@@ -1708,7 +1708,6 @@ class dln_env;
       int advance, lead;
       if (s.l != 0 || i == 0) continue;
       advance = s.cfg.g / 4;
-      if (s.cfg.n / 256 < advance) advance = s.cfg.n / 256;
       if (advance > 32) advance = 32;
       lead = (advance + s.cfg.backoff > s.cfg.g) ? s.cfg.g : advance + s.cfg.backoff;
       if (s.cfg.trk_search ? (s.end_rx - s.cfg.n + 1 - lead > at) : (tx.syms[i-1].end_rx - lead > at)) return s.frame;

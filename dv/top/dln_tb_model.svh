@@ -545,7 +545,6 @@ class dln_cfg;
   // start of the FFT window ahead of the symbol timing, A + B limited to G (FFT window)
   function int window_offset();
     int advance = g / 4;
-    if (n / 256 < advance) advance = n / 256;
     if (advance > 32) advance = 32;
     return (advance + backoff > g) ? g : advance + backoff;
   endfunction

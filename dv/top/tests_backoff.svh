@@ -25,7 +25,6 @@ endtask
 // window offset W = A + B, limited to G
 function automatic int backoff_offset(dln_cfg c, int backoff);
   int advance = c.g / 4;
-  if (c.n / 256 < advance) advance = c.n / 256;
   if (advance > 32) advance = 32;
   return (advance + backoff > c.g) ? c.g : advance + backoff;
 endfunction

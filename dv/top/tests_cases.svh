@@ -31,7 +31,6 @@ endfunction
 // window advance of a symbol, A + B limited to G
 function automatic int case_lead(dln_cfg c);
   int advance = c.g / 4;
-  if (c.n / 256 < advance) advance = c.n / 256;
   if (advance > 32) advance = 32;
   return (advance + c.backoff > c.g) ? c.g : advance + c.backoff;
 endfunction

@@ -81,8 +81,7 @@ module dln_sync #(
   localparam [3:0] MAX_LOG2 = FFT_MAX_LOG2[3:0];
   localparam [3:0] TOP_LOG2 = 4'd15;
   localparam [3:0] RATE_SETTLE = 4'd8;  // cycles for trk to add the rate before fe takes it
-  localparam [LEN_W-1:0] ADVANCE_MAX = 18'd32;  // fixed window advance from 8K up
-  localparam [3:0] ADVANCE_TOP_LOG2 = 4'd13;
+  localparam [LEN_W-1:0] ADVANCE_MAX = 18'd32;  // largest fixed window advance
 
   // CONFIGURATION FIELDS
   wire [     31:0] cfg_np2 = cfg_acq[32*DLN_A_NP2+:32];
@@ -98,9 +97,10 @@ module dln_sync #(
   // FRAME GEOMETRY
   // Lengths are registered from the adopted parameters, and the grid starts
   // one cycle after they are all known, so they are settled before use.
-  // The window starts min(G / 4, N / 256, 32) samples plus the backoff ahead
-  // of the timing, because the preamble timing lands a few samples after the
-  // first path on echo channels.
+  // The window starts min(G / 4, 32) samples plus the backoff ahead of the
+  // timing, because the timing lands up to about 14 samples after the first
+  // path on echo channels at every size. The readout turn removes the slope
+  // of the advance, so the advance is not scaled down with N.
   reg  [LEN_W-1:0] geo_n_q;  // N
   reg  [LEN_W-1:0] geo_b_req_q;  // advance plus backoff, at most G, as written
   reg  [LEN_W-1:0] geo_b_q;  // the same, in use by the grid
@@ -118,9 +118,8 @@ module dln_sync #(
   wire [LEN_W-1:0] fft_len = {{(LEN_W - 1) {1'b0}}, 1'b1} << gi_fft_log2;
   wire [LEN_W-1:0] guard_len = {{(LEN_W - 15) {1'b0}}, gi_guard_len};
   wire [LEN_W-1:0] backoff_req = {{(LEN_W - 16) {1'b0}}, cfg_backoff};
-  wire [LEN_W-1:0] advance_size = (gi_fft_log2 > ADVANCE_TOP_LOG2) ? ADVANCE_MAX : (fft_len >> 8);
   wire [LEN_W-1:0] advance_guard = guard_len >> 2;
-  wire [LEN_W-1:0] advance_len = (advance_guard < advance_size) ? advance_guard : advance_size;
+  wire [LEN_W-1:0] advance_len = (advance_guard < ADVANCE_MAX) ? advance_guard : ADVANCE_MAX;
   wire [LEN_W-1:0] backoff_sum = backoff_req + advance_len;
   wire [LEN_W-1:0] backoff_len = (backoff_sum > guard_len) ? guard_len : backoff_sum;
   wire [      2:0] size_slot = gi_fft_log2[2:0] - MIN_LOG2[2:0];

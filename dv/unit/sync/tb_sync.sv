@@ -635,7 +635,7 @@ module tb_sync;
   // window start ahead of the useful part
   function automatic int window_lead(input int log2, input int guard);
     int advance, lead;
-    advance = (guard / 4 < (1 << log2) / 256) ? guard / 4 : (1 << log2) / 256;
+    advance = guard / 4;
     if (advance > 32) advance = 32;
     lead = advance + lead_backoff;
     return (lead < guard) ? lead : guard;
