@@ -196,7 +196,10 @@ Top-level tests
        resets in mid-traffic
    * - ``top_model``
      - The reference model alone, with planted faults that the scoreboard
-       must catch, and the four estimator combinations (below)
+       must catch, and the four estimator combinations (below). A noiseless
+       draw on an echo channel must give pilot estimates equal to the true
+       channel only when its delay spread fits in ``G - W``, the condition
+       of the specification's FFT window section
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
      - The chain end to end on a flat channel, every cell compared, MER
        within 0.5 dB of the reference receiver

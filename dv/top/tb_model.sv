@@ -76,7 +76,7 @@ module tb_model;
     real st_re[], st_im[];
     bit sbits[384];
     int unsigned scr;
-    int k, bad;
+    int k, bad, spread;
     real prev;
     c.srandom(s);
     c.independent.rand_mode(0);
@@ -128,7 +128,12 @@ module tb_model;
     mer = 10.0 * $log10(sv / (se + 1e-300));
     expected = 10.0 * $log10(sv / (expected + 1e-300));
     $display("  reference receiver MER %0.2f dB, noise-only bound %0.2f dB", mer, expected);
+    spread = 0;
+    foreach (ch.delay[i]) if (ch.delay[i] > spread) spread = ch.delay[i];
     if (expect_clean && c.channel == CH_FLAT) tb_check(mer > 100.0, $sformatf("noiseless flat MER %0.1f dB", mer));
+    else if (expect_clean && spread > c.g - c.window_offset())
+      // the window then takes echoes of the previous symbol (FFT window)
+      $display("  delay spread %0d beyond G - W = %0d, no exactness check", spread, c.g - c.window_offset());
     else if (expect_clean) begin
       $display("  pilot LS against the true channel: %0.3g relative", rx.ls_err_max);
       tb_check(rx.ls_err_max < 1e-6, $sformatf("noiseless pilot estimate off the true channel by %0.3g", rx.ls_err_max));
