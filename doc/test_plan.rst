@@ -92,7 +92,9 @@ Unit tests
        ``backoff_write`` and ``backoff_write_down`` write SYNC.BACKOFF in
        mid-window in TRACK at 8K
        (0 to 48, 96 to 8): each window must land on the timing less its own
-       offset and carry that offset in its descriptor (DR-25). Each scenario
+       offset and carry that offset in its descriptor (DR-25). LOCK must
+       be set exactly while the state is OFFSET or TRACK, checked at every
+       change of either (DR-54). Each scenario
        starts with a software reset while the unit still works on the last
        scenario's stream, ``timing_miss`` with ``rst_n`` instead, and the
        stream starts again at once
@@ -194,7 +196,10 @@ Top-level tests
        resets in mid-traffic
    * - ``top_model``
      - The reference model alone, with planted faults that the scoreboard
-       must catch, and the four estimator combinations (below)
+       must catch, and the four estimator combinations (below). A noiseless
+       draw on an echo channel must give pilot estimates equal to the true
+       channel only when its delay spread fits in ``G - W``, the condition
+       of the specification's FFT window section
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
      - The chain end to end on a flat channel, every cell compared, MER
        within 0.5 dB of the reference receiver
@@ -257,11 +262,15 @@ Top-level tests
        ``top_random_small_s9``
      - ``top_random`` on more seeds, up to 8K on each build (other seeds on
        the small build, because a cap of 8K draws the same plan on both)
-   * - ``top_random_s103``, ``top_random_s113``,
-       ``top_random_1k_twelve_s301``
-     - Seeds of the sweep (Random test) that fail, kept as known failures:
-       STATE shows LOCK one cycle before OFFSET, and cells are wrong at 1K on
-       the twelve-tap channel once warm frames have run
+   * - ``top_random_s103``
+     - A seed of the sweep (Random test) whose STATE poll caught LOCK one
+       cycle before OFFSET (DR-54)
+   * - ``top_random_s113``, ``top_random_1k_twelve_s301``
+     - Seeds of the sweep at 1K on the twelve-tap channel whose windows
+       started after the first path with the old advance of 4 samples
+       (DR-53). They stay known failures on CSI values alone: the reference
+       receiver takes its timing at the first path, where the core's timing
+       lies 5 to 14 samples later
    * - ``top_random_size_change_s513``, ``top_random_swreset_stall_s419``,
        ``top_random_cfo_edge_1k_small_s505``, ``top_random_stall_1k_s424``
      - Passing seeds of the sweep for what no other test covers: a size change
@@ -467,13 +476,29 @@ dropped), 6 GI 1/128 at 1K and 2K, and 12 fixed 1K, 2K or 4K on the twelve
 taps. Two faults of the core came out, and their seeds stay in the test list
 as known failures:
 
-- STATE shows LOCK one cycle before OFFSET (``top_random_s103``).
+- STATE shows LOCK one cycle before OFFSET (``top_random_s103``, fixed as
+  DR-54).
 - At 1K on the twelve taps the cells from the second output frame on are
   wrong once warm frames have run, the P2 symbols most. 13 of the 15 runs
   that output 1K symbols on the twelve taps failed, a size change to 1K
-  among them (``top_random_s113``, ``top_random_1k_twelve_s301``). With no
-  warm frame the same seed comes within 1 dB of the reference receiver, and
-  with SYNC.BACKOFF of 8 no cell of it is wrong.
+  among them (``top_random_s113``, ``top_random_1k_twelve_s301``). The
+  window started after the first path (fixed as DR-53). The warm frames
+  only moved the output past an arrival block that put the timing later;
+  with no warm frame and 16 frames the same seed fails from its first
+  output frame.
+
+With the fix no cell of either seed is wrong, but CSI values still leave
+their bound, 7 in ``top_random_1k_twelve_s301`` and 308 in
+``top_random_s113``. The reference receiver places its timing at the first
+path, while the specification turns the core's cells against the core's own
+symbol timing, which it allows several samples after the first path. With
+linear interpolation over 6 carriers and a delay spread of 49 samples the
+two estimates differ by more than the arithmetic errors that the CSI bound
+covers. A noise-free NumPy model of the interpolation (200 draws of the
+tap phases) puts 0.18 % of the CSI values outside the bound at a timing 9
+samples late and 2.75 % at 14 samples, the timings of the two seeds. The
+reference receiver would have to take the core's timing, which no port
+shows, so both seeds stay listed.
 
 The rest of the failures were the testbench's and are fixed: the checkers of
 three internal streams did not leave out the edge a software reset acts on,
