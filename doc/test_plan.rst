@@ -270,6 +270,24 @@ Top-level tests
        echo), the carrier offset at the edge of the preamble search at 1K
        (31.66 preamble carriers), and stalls of up to 10 symbol periods at 1K
        with GI 1/128 (15 symbols dropped)
+   * - ``top_random_2k_twelve_small_s2010``,
+       ``top_random_swreset_1k_twelve_s2024``,
+       ``top_random_swreset_stall_1k_small_s2004``,
+       ``top_random_swreset_stall_2k_small_s2022``
+     - Seeds of the second sweep that fail, kept as known failures: cells
+       below the reference receiver at 2K on the twelve taps, CSI above its
+       bound on the P2 symbols at 1K on the twelve taps, and two faults of
+       the testbench with a software reset under ``+STALL_SYMS``
+   * - ``top_random_swreset_long_2k_s2007``,
+       ``top_random_stall_2k_twelve_s2003``,
+       ``top_random_size_change_stall_s2027``,
+       ``top_random_cfo_edge_stall_2k_twelve_s2032``
+     - Passing seeds of the second sweep for what no other test covers: a
+       software reset inside an output symbol on the long echo at 2K with
+       10 warm frames, stalls that drop symbols on the twelve taps at 2K
+       (6 dropped, 27.6 ppm), a size change from 4K to 1K under stalls that
+       drop symbols (13 dropped), and the offset at the edge of the preamble
+       search on the twelve taps at 2K under stalls that drop symbols
 
 Random test
 -----------
