@@ -499,6 +499,49 @@ the bench cut an APB transfer after its setup phase when a test ended, and
 the first version of ``+SIZE_CHANGE`` gave the larger size loop pilots in
 one quarter only and too few frames after the change.
 
+A second sweep followed the changes to the loop gains (rounded to nearest),
+the guard correlator's fraction, the empty-symbol beat, fdi's take-back and
+the reference receiver's window turn. It ran seeds 2001 to 2081 in the
+simulator, which no earlier run had used (the seeds of the first sweep in the
+test list lie between 103 and 513), and was weighted toward what changed.
+Every run had the loops on with warm frames. 46 runs were on the large build
+(40 capped at 8K, 4 at 4K and 2 at 2K) and 35 on the small build. They drew
+1K in 20 runs, 2K in 33, 4K in 17 and 8K in 11, the flat channel in 31, the
+long echo in 18 and the twelve taps in 32, and no backpressure in 14, the
+random sink in 15 and the stall mode in 52. 7 runs were plain draws, 58
+fixed the size and 37 the channel, and the stresses were a software reset in
+21, a size change in 10, the offset at the edge of the preamble search in 11,
+long stalls in 29 and GI 1/128 at 1K and 2K in 4. 66 runs passed and 15
+failed:
+
+- At 2K on the twelve taps two runs of 14 fall 2 to 5 dB under the reference
+  receiver, the P2 symbols most (``top_random_2k_twelve_small_s2010``, and
+  seed 2030). Both pass with SYNC.BACKOFF of 8, and seed 2010 still fails
+  with TRACK[23:20] at 0 and with the loops off, so at 2K the warm frames are
+  not needed for the fault.
+- At 1K on the twelve taps, three of the ten runs that output 1K symbols show
+  the fault of the first sweep (seeds 2005, 2011 and 2012). Two more, both
+  with Dp2 of 6, have CSI values of P2 symbols above the bound while their
+  MER is at or above the reference receiver's
+  (``top_random_swreset_1k_twelve_s2024``, and seed 2021). On those P2
+  symbols the reference receiver is 2.5 dB weaker than the core, and the
+  seed passes with no warm frame.
+- Nine runs with ``+SWRESET`` and ``+STALL_SYMS`` fail in the testbench. With
+  the stalls the scoreboard matches symbols by content and holds each
+  symbol's beats until its ``tlast``. A symbol that the reset cuts short is
+  then matched with the next one (``top_random_swreset_stall_1k_small_s2004``,
+  and seed 2047), and a reset drawn to fall inside an output symbol waits
+  for a state the scoreboard never shows, so it comes at the end of the input
+  (``top_random_swreset_stall_2k_small_s2022``, and seeds 2020, 2021, 2044,
+  2045, 2046 and 2048). With the scoreboard's restart matching the held
+  beats first, and the wait counting them, a copy of the bench passes all
+  nine but seed 2021, which then fails as seed 2024 does. The two tests stay
+  in the list of known failures until the bench is mended.
+
+Eight more seeds (2101 to 2108) were meant for Verilator, but the bench's
+Verilator build crashed in the C++ compiler after 50 minutes on a loaded
+machine, so none of them ran.
+
 With ``+SIZE_CHANGE`` the continual pilots off the grid are spread over the
 wider of the two bands, at the density of the wider one, and each format's
 TABLES holds the entries inside its own band. Lists made for the narrower band
@@ -508,9 +551,9 @@ rate loop never updates. The monitor polls STATE every 512 cycles, or every
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
-also runs in Verilator. It also runs seven seeds of a sweep of new seeds,
-three that fail and four that pass (above). ``make test-long`` runs seeds 1,
-6, 9 and 13 on the large build with the size left open.
+also runs in Verilator. It also runs fifteen seeds of the two sweeps of new
+seeds, seven that fail and eight that pass (above). ``make test-long`` runs
+seeds 1, 6, 9 and 13 on the large build with the size left open.
 
 Full-size runs
 --------------
