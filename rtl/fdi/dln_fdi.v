@@ -84,7 +84,19 @@ module dln_fdi #(
   wire [                  1:0] in_fifo_count;  // the handshake alone is used
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ch_ready = in_ready && !sw_rst;
+  // The input FIFO has room in reset, so its ready is gated by a flop that
+  // reset clears, to keep ch_ready low until the first cycle after reset.
+  reg in_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open_q <= 1'b0;
+    end else begin
+      in_open_q <= 1'b1;
+    end
+  end
+
+  assign ch_ready = in_ready && in_open_q && !sw_rst;
 
   dln_fifo #(
       .WIDTH(BEAT_W),
@@ -93,7 +105,7 @@ module dln_fdi #(
       .clk       (clk),
       .rst_n     (rst_n),
       .clr       (sw_rst),
-      .in_valid  (ch_valid && !sw_rst),
+      .in_valid  (ch_valid && ch_ready),
       .in_ready  (in_ready),
       .in_data   ({ch_empty, ch_abort, ch_last, ch_first, ch_desc, ch_csi, ch_q, ch_i}),
       .out_valid (head_valid),

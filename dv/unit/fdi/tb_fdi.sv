@@ -272,6 +272,9 @@ module tb_fdi;
       // the ready set here is the one the next rising edge sees
       m_axis_tready = !ready_hold_low && ($urandom_range(99, 0) < ready_pct);
       if (m_axis_tvalid && m_axis_tready) check_beat();
+    end else if (ch_ready) begin
+      $error("input ready in reset");
+      errors++;
     end
   end
 
