@@ -787,3 +787,22 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``top_case_cr4_stall_1k`` (fails before the fix); ``unit_fdi`` (a
        take-back that ends while the write is stalled, fails before the
        fix); ``top_case_cr4_1k``, ``top_case_cr4_8k``
+   * - DR-51
+     - The DR-50 case with a short symbol (40 to 90 data cells, fewer than
+       the beats that pmap, chest and fdi's input hold). The window taken
+       back was read out whole before the report and waits in the stream
+       ahead of fdi while fdi's read pass of the symbol before it is stalled
+       by the output. sync ends the take-back when tracking starts again (or
+       when a window with the same tag begins), fdi has not seen the symbol
+       yet, and once the output moves the symbol is written and output.
+     - major
+     - fdi keeps every take-back that sync announces until the named
+       symbol's last beat has passed its input or its stored copy is
+       dropped, so the take-back is applied whenever the symbol arrives. A
+       kept take-back also lapses after fdi's input has been empty for 256
+       cycles, because no beat read out before it can then still be on its
+       way and the next window with the same tag needs a whole fill first.
+     - ``unit_fdi`` (the take-back ends while the short symbol waits in
+       front of the input behind a stalled read pass; fails before the fix
+       with the symbol output, passes after it); no top-level run places a
+       whole symbol ahead of fdi across the end of a take-back

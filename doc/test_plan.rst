@@ -174,8 +174,10 @@ Unit tests
        across the software reset and is cleared by ``rst_n``); a symbol with
        no data cell, counted as a mismatch, and one abandoned after a late
        readout, whose empty beat ends the discard (DR-49); a take-back that
-       ends while its symbol's write is stalled (DR-50); ``ch_ready`` low in
-       every cycle that ``rst_n`` is low
+       ends while its symbol's write is stalled (DR-50), and one that ends
+       while its short symbol waits whole in front of the input behind a
+       stalled read pass (DR-51); ``ch_ready`` low in every cycle that
+       ``rst_n`` is low
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made

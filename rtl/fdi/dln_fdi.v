@@ -344,9 +344,30 @@ module dln_fdi #(
   wire new_writing = (fdi_state_q == ST_PASS) && (pass_wr_q || pass_new_ok_q);
   wire new_drop_taken = new_taken_q || (new_writing && new_take);
 
+  // sync ends a take-back when a window with the same tag begins or tracking
+  // starts again, whether or not the symbol has reached fdi. A short symbol
+  // can wait whole in the stream ahead of fdi behind an output stall past
+  // that point, so each take-back is kept here until its symbol's last beat
+  // is taken or its stored copy dropped. The input empty for KEEP_IDLE
+  // cycles also ends it, because nothing read out before it can then still
+  // be on its way, and the next window with the tag is at least a fill away.
+  localparam integer KEEP_IDLE = 256;
+  localparam integer KEEP_IDLE_W = $clog2(KEEP_IDLE) + 1;
+  localparam [KEEP_IDLE_W-1:0] KEEP_IDLE_END = KEEP_IDLE[KEEP_IDLE_W-1:0];
+  reg [2:0] keep_valid_q;
+  reg [TAKE_ID_W-1:0] keep_id_q[0:2];
+  reg [2:0] take_seen_q;  // sync's take-back as seen in the cycle before
+  reg [TAKE_ID_W-1:0] take_seen_id_q[0:2];
+  reg [KEEP_IDLE_W-1:0] keep_idle_q;
+  wire keep_expire = (keep_idle_q == KEEP_IDLE_END);
+  wire [TAKE_ID_W-1:0] head_id = {head_desc[DLN_DESC_BANK], head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W]};
+  wire head_passes = head_pop && (head_last || head_abort);
+  reg [2:0] take_new;
+  reg [2:0] keep_done;
+
   always @(*) begin
-    old_take = 1'b0;
-    new_take = 1'b0;
+    old_take   = 1'b0;
+    new_take   = 1'b0;
     for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
       if (sync_take_valid[take_k] && old_stored_q &&
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {old_bank_q, old_symidx_q})) begin
@@ -355,6 +376,49 @@ module dln_fdi #(
       if (sync_take_valid[take_k] &&
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {new_bank_q, new_symidx_q})) begin
         new_take = 1'b1;
+      end
+      if (keep_valid_q[take_k] && old_stored_q && (keep_id_q[take_k] == {old_bank_q, old_symidx_q})) begin
+        old_take = 1'b1;
+      end
+      if (keep_valid_q[take_k] && (keep_id_q[take_k] == {new_bank_q, new_symidx_q})) begin
+        new_take = 1'b1;
+      end
+      take_new[take_k] = sync_take_valid[take_k] && (!take_seen_q[take_k] ||
+          (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] != take_seen_id_q[take_k]));
+      keep_done[take_k] = keep_expire ||
+          (head_passes && (keep_id_q[take_k] == head_id)) ||
+          ((fdi_state_q == ST_STORED) && old_stored_q && (keep_id_q[take_k] == {old_bank_q, old_symidx_q}));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid_q <= 3'b000;
+      take_seen_q  <= 3'b000;
+      keep_idle_q  <= {KEEP_IDLE_W{1'b0}};
+      for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
+        keep_id_q[take_k]      <= {TAKE_ID_W{1'b0}};
+        take_seen_id_q[take_k] <= {TAKE_ID_W{1'b0}};
+      end
+    end else if (sw_rst) begin
+      keep_valid_q <= 3'b000;
+      take_seen_q  <= 3'b000;
+      keep_idle_q  <= {KEEP_IDLE_W{1'b0}};
+    end else begin
+      if (head_valid) begin
+        keep_idle_q <= {KEEP_IDLE_W{1'b0}};
+      end else if (!keep_expire) begin
+        keep_idle_q <= keep_idle_q + 1'b1;
+      end
+      for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
+        take_seen_q[take_k]    <= sync_take_valid[take_k];
+        take_seen_id_q[take_k] <= sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W];
+        if (take_new[take_k]) begin
+          keep_valid_q[take_k] <= 1'b1;
+          keep_id_q[take_k]    <= sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W];
+        end else if (keep_done[take_k]) begin
+          keep_valid_q[take_k] <= 1'b0;
+        end
       end
     end
   end

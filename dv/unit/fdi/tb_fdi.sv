@@ -859,6 +859,56 @@ module tb_fdi;
     end
   endtask
 
+  // TAKE-BACK THAT ENDS BEFORE ITS SYMBOL ARRIVES
+  // Symbol 0, a frame of its own, is read out under a stalled output, and
+  // the short symbol 1 waits whole in front of the input meanwhile. sync's
+  // take-back of symbol 1 ends before the output moves again, as it does when
+  // tracking starts again. Symbol 1 must still be dropped without a cell or a
+  // count, and symbol 2 comes out whole. Each of the three ends its bank's use
+  // once, symbol 1 when it is written.
+  task automatic take_back_waiting();
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int ends_before;
+    new_banks(10, 0);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    bank_cfg[1].cells_data = $urandom_range(90, 40);
+    bank_cfg[1].cells_p2 = bank_cfg[1].cells_data;
+    build_sequences(bank_cfg[1]);
+    load_bank(1);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    fork
+      begin
+        send_symbol(0, 0, 1, 1, 0, GOOD);
+        send_symbol(1, 0, 1, 0, 1, TAKEN);
+        send_symbol(2, 0, 0, 1, 1, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid || !m_axis_tvalid) begin
+          $error("waiting take-back: symbol 1 is not held at the input (last %0d)", last_sent);
+          errors++;
+        end
+        sync_take_id    = {26'd0, 1'b1, 12'd1};
+        sync_take_valid = 3'b001;
+        repeat (20) @(negedge clk);
+        sync_take_valid = 3'b000;
+        repeat (200) @(negedge clk);
+        ready_hold_low = 0;
+      end
+    join
+    drain("take-back ended before its symbol arrives");
+    if (ends_seen != ends_before + 3) begin
+      $error("waiting take-back: %0d symbol ends, expected 3", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   initial begin
     int nseg;
     if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
@@ -1019,6 +1069,7 @@ module tb_fdi;
     take_back(1'b0);
     take_back(1'b1);
     take_back_stalled();
+    take_back_waiting();
 
     // software reset while a beat waits
     new_banks(10, 0);
