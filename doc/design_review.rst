@@ -794,7 +794,10 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        ahead of fdi while fdi's read pass of the symbol before it is stalled
        by the output. sync ends the take-back when tracking starts again (or
        when a window with the same tag begins), fdi has not seen the symbol
-       yet, and once the output moves the symbol is written and output.
+       yet, and once the output moves the symbol is written and output. If a
+       later readout is found late instead, fdi discards the symbol taken
+       back with the late one and counts it as a drop, where a symbol taken
+       back is never counted.
      - major
      - fdi keeps every take-back that sync announces until the named
        symbol's last beat has passed its input or its stored copy is
@@ -802,7 +805,13 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        kept take-back also lapses after fdi's input has been empty for 256
        cycles, because no beat read out before it can then still be on its
        way and the next window with the same tag needs a whole fill first.
-     - ``unit_fdi`` (the take-back ends while the short symbol waits in
-       front of the input behind a stalled read pass; fails before the fix
-       with the symbol output, passes after it); no top-level run places a
-       whole symbol ahead of fdi across the end of a take-back
+       A symbol that a take-back names, live or kept, counts no drop when
+       fdi discards it after a late readout (Readout through a stall in the
+       specification).
+     - ``unit_fdi``: the take-back ends while the short symbol waits in
+       front of the input behind a stalled read pass (the symbol was output
+       before the fix); a take-back during a stalled exchange, then the late
+       report of the next symbol, and the same for a short symbol whose
+       take-back ended before the report (two drops counted before the fix,
+       one after it). No top-level run places a whole symbol ahead of fdi
+       across the end of a take-back

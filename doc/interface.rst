@@ -1603,7 +1603,9 @@ one carrier per 2 cycles. At the first sample where the check holds, symbol
 
 A warm symbol (Symbols before the output) that is abandoned, or that is
 still in the de-interleaver's input when a later symbol is abandoned, is
-taken and discarded in the same way but sets no flag and counts nothing. A
+taken and discarded in the same way but sets no flag and counts nothing. The
+same holds for a symbol already taken back (Preambles off the expected
+start), since a symbol taken back is never a drop. A
 symbol is checked only while its own readout runs, so a stall that ends
 before the check holds drops nothing. A symbol programmed with no cell never
 reaches its readout (Errors). An abandoned symbol whose carriers hold no
@@ -1955,7 +1957,8 @@ ends. A symbol ends on every path out of the symbol path:
 - the de-interleaver takes its last cell into the cell buffer, or for a warm
   symbol its last carrier, or for a symbol whose carriers hold no data cell
   the end of its readout;
-- it is dropped or abandoned (Errors; counted in CNT_DROP_SYM unless warm);
+- it is dropped or abandoned (Errors; counted in CNT_DROP_SYM unless warm
+  or taken back);
 - it is taken back (Preambles off the expected start) or, being warm, its
   readout is taken back by the next fill;
 - its configuration is refused, also for no carrier or no programmed cell;

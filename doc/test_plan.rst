@@ -176,8 +176,10 @@ Unit tests
        readout, whose empty beat ends the discard (DR-49); a take-back that
        ends while its symbol's write is stalled (DR-50), and one that ends
        while its short symbol waits whole in front of the input behind a
-       stalled read pass (DR-51); ``ch_ready`` low in every cycle that
-       ``rst_n`` is low
+       stalled read pass (DR-51); a symbol taken back and then dropped with
+       a late readout, counted as no drop, with the take-back in force at the
+       late report and with it ended before (DR-51); ``ch_ready`` low in
+       every cycle that ``rst_n`` is low
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made

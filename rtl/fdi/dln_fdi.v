@@ -158,6 +158,7 @@ module dln_fdi #(
   // taken and discarded at full rate, so that the readout meets its swap.
   reg abandon_q;
   reg [DLN_SYMIDX_W-1:0] abandon_sym_q;
+  reg head_taken;  // the head beat's symbol is taken back
 
   // CONTROL STATE
   reg [2:0] fdi_state_q;
@@ -309,13 +310,13 @@ module dln_fdi #(
   wire wr_short = step_wr && head_last && (pass_step_q != new_cells_q - 1'b1);
   wire wr_done_ok = step_wr && head_last && (pass_step_q == new_cells_q - 1'b1);
   wire pass_end = in_pass && !pass_wr_q && !pass_rd_left;
-  // A symbol already counted, or refused, ends here without a second count.
+  // A symbol already counted, refused or taken back ends here without a count.
   wire abandon_pop = abandon_q && head_valid;
   wire abandon_end = abandon_pop && (head_last || head_abort) &&
       (head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] == abandon_sym_q);
   wire abandon_counted = (fdi_state_q == ST_DISCARD) || ((fdi_state_q == ST_PASS) && pass_discard_q);
   wire abandon_drop = abandon_pop && head_last && (!head_abort || head_empty) && !abandon_counted &&
-      !head_warm;
+      !head_warm && !head_taken;
   wire empty_end = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid &&
       head_empty;
   wire own_drop = wr_excess || wr_short || abandon_drop || empty_end;
@@ -368,6 +369,7 @@ module dln_fdi #(
   always @(*) begin
     old_take   = 1'b0;
     new_take   = 1'b0;
+    head_taken = 1'b0;
     for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
       if (sync_take_valid[take_k] && old_stored_q &&
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {old_bank_q, old_symidx_q})) begin
@@ -377,11 +379,17 @@ module dln_fdi #(
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {new_bank_q, new_symidx_q})) begin
         new_take = 1'b1;
       end
+      if (sync_take_valid[take_k] && (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == head_id)) begin
+        head_taken = 1'b1;
+      end
       if (keep_valid_q[take_k] && old_stored_q && (keep_id_q[take_k] == {old_bank_q, old_symidx_q})) begin
         old_take = 1'b1;
       end
       if (keep_valid_q[take_k] && (keep_id_q[take_k] == {new_bank_q, new_symidx_q})) begin
         new_take = 1'b1;
+      end
+      if (keep_valid_q[take_k] && (keep_id_q[take_k] == head_id)) begin
+        head_taken = 1'b1;
       end
       take_new[take_k] = sync_take_valid[take_k] && (!take_seen_q[take_k] ||
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] != take_seen_id_q[take_k]));

@@ -909,6 +909,67 @@ module tb_fdi;
     end
   endtask
 
+  // TAKE-BACK, THEN A LATE READOUT
+  // Symbol 1 is taken back, then dropped with symbol 2 when the readout of
+  // symbol 2 is found late. A symbol taken back counts nothing, so only
+  // symbol 2 is a drop, and 0 and 3 come out whole. Without waiting, symbol 1
+  // is taken back while its exchange with symbol 0 is stalled and the
+  // take-back lasts through the late report. With waiting, the short symbol 1
+  // waits whole in front of the input behind symbol 0's stalled read pass,
+  // and its take-back ends before the late report.
+  task automatic take_back_abandoned(bit waiting);
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int late_bank = waiting ? 1 : 0;
+    int ends_before;
+    string what = waiting ? "take-back ended, then a late readout" : "take-back, then a late readout";
+    new_banks(10, 0);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    bank_cfg[1].cells_data = $urandom_range(90, 40);
+    bank_cfg[1].cells_p2 = bank_cfg[1].cells_data;
+    build_sequences(bank_cfg[1]);
+    load_bank(1);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    fork
+      begin
+        send_symbol(0, 0, 1, waiting, 0, GOOD);
+        send_symbol(1, 0, waiting, 0, late_bank, TAKEN);
+        send_symbol(2, 0, 0, 0, late_bank, ABANDON);
+        send_symbol(3, 0, 0, 1, late_bank, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid || !m_axis_tvalid) begin
+          $error("%s: symbol 1 is not held at the input (last %0d)", what, last_sent);
+          errors++;
+        end
+        sync_take_id    = {1'b0, 12'd9, late_bank[0], 12'd1, 13'd0};
+        sync_take_valid = 3'b010;
+        repeat (20) @(negedge clk);
+        if (waiting) sync_take_valid = 3'b000;
+        repeat (20) @(negedge clk);
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd2;
+        @(negedge clk);
+        pmap_late = 1'b0;
+        while (last_sent < 2) @(negedge clk);
+        repeat (200) @(negedge clk);
+        sync_take_valid = 3'b000;
+        ready_hold_low = 0;
+      end
+    join
+    drain(what);
+    if (ends_seen != ends_before + 4) begin
+      $error("%s: %0d symbol ends, expected 4", what, ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   initial begin
     int nseg;
     if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
@@ -1070,6 +1131,8 @@ module tb_fdi;
     take_back(1'b1);
     take_back_stalled();
     take_back_waiting();
+    take_back_abandoned(1'b0);
+    take_back_abandoned(1'b1);
 
     // software reset while a beat waits
     new_banks(10, 0);
