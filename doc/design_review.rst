@@ -815,3 +815,27 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        take-back ended before the report (two drops counted before the fix,
        one after it). No top-level run places a whole symbol ahead of fdi
        across the end of a take-back
+   * - DR-52
+     - A bank whose FDI.NR is out of range (9) or whose permutation has an
+       entry of ``Nr - 1`` or more, and a symbol of it whose readout pmap
+       aborts (taken back, or not finished at its swap), before or after its
+       first cell. fdi refuses the symbol at its first beat and ended its
+       bank's use there, and pmap ended it again with the drop. The same
+       refused symbol whose own readout is found late while fdi discards it
+       ended it at the refusal and again at its last beat, and by reading
+       so did a symbol with an extra cell abandoned after its mismatch. csr's use
+       count of the bank then falls one short, so an adoption can copy new
+       values into a bank that a symbol still reads, or the 4-bit count
+       wraps and every later adoption into the bank waits.
+     - critical
+     - fdi ends a refused symbol's use at its last beat instead of at the
+       refusal, and not at all when the symbol ends with pmap's abort beat,
+       since pmap's drop ends it then. A symbol that fdi has already ended
+       or refused is not ended again when a late readout discards the rest
+       of it. The specification's Shadow banks section states that a symbol
+       ends once.
+     - ``unit_fdi`` (a refused symbol aborted after some cells, one aborted
+       before its first cell, a refused one ended whole, and one abandoned
+       while it is discarded: 8 ends before the fix where 5 are expected,
+       5 after it). No test abandons a symbol after its extra cell, and no
+       top-level run meets a refused symbol with a pmap abort

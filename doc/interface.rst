@@ -1964,6 +1964,10 @@ ends. A symbol ends on every path out of the symbol path:
 - its configuration is refused, also for no carrier or no programmed cell;
 - it is discarded unread.
 
+A symbol ends once, also where two of these meet. A symbol that the
+de-interleaver refuses for its interleaver settings, and whose readout is then
+aborted, ends with the abort.
+
 A window that will never be read counts in no bank: the windows of the
 integer search, a warm window completed before its frame's verdict and
 adoption, and a held symbol discarded at the end of tracking. An adoption

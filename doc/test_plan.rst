@@ -178,8 +178,12 @@ Unit tests
        while its short symbol waits whole in front of the input behind a
        stalled read pass (DR-51); a symbol taken back and then dropped with
        a late readout, counted as no drop, with the take-back in force at the
-       late report and with it ended before (DR-51); ``ch_ready`` low in
-       every cycle that ``rst_n`` is low
+       late report and with it ended before (DR-51); symbols refused for
+       their interleaver settings whose readout pmap aborts after some cells
+       or before the first, which end their bank's use only with pmap's drop,
+       and one whose own readout is found late while it is discarded, which
+       ends it once (DR-52); ``ch_ready`` low in every cycle that ``rst_n``
+       is low
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made

@@ -86,7 +86,7 @@ module dln_fdi #(
 
   // The input FIFO has room in reset, so its ready is gated by a flop that
   // reset clears, to keep ch_ready low until the first cycle after reset.
-  reg in_open_q;
+  reg                          in_open_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,6 +164,7 @@ module dln_fdi #(
   reg [2:0] fdi_state_q;
   reg fdi_phase_q;
   reg fdi_flush_stop_q;
+  reg discard_refused_q;  // the symbol discarded was refused for its settings
 
   // next symbol
   reg [14:0] new_cells_q;
@@ -361,7 +362,9 @@ module dln_fdi #(
   reg [TAKE_ID_W-1:0] take_seen_id_q[0:2];
   reg [KEEP_IDLE_W-1:0] keep_idle_q;
   wire keep_expire = (keep_idle_q == KEEP_IDLE_END);
-  wire [TAKE_ID_W-1:0] head_id = {head_desc[DLN_DESC_BANK], head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W]};
+  wire [TAKE_ID_W-1:0] head_id = {
+    head_desc[DLN_DESC_BANK], head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W]
+  };
   wire head_passes = head_pop && (head_last || head_abort);
   reg [2:0] take_new;
   reg [2:0] keep_done;
@@ -439,10 +442,14 @@ module dln_fdi #(
 
   // A symbol ends here once it is written whole, dropped here, refused, found
   // empty or abandoned; a symbol that pmap aborted ends with pmap's drop
-  // instead.
-  wire abandon_last = abandon_pop && head_last && (!head_abort || head_empty) && !head_warm;
+  // instead. A refused symbol therefore ends at its last beat, not when it is
+  // refused, since pmap may still abort its readout.
+  wire refused_end = discard_pop && discard_refused_q && (head_last || head_abort) &&
+      (!head_abort || head_empty);
+  wire abandon_last = abandon_pop && head_last && (!head_abort || head_empty) && !head_warm &&
+      !abandon_counted;
   wire warm_last = head_pop && head_warm && head_last && (!head_abort || head_empty);
-  assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start || empty_end || abandon_last ||
+  assign fdi_end = wr_done_ok || wr_excess || wr_short || refused_end || empty_end || abandon_last ||
       warm_last;
   assign fdi_end_bank = (abandon_last || warm_last) ? head_desc[DLN_DESC_BANK] : new_bank_q;
 
@@ -496,6 +503,7 @@ module dln_fdi #(
       fdi_state_q       <= ST_IDLE;
       fdi_phase_q       <= 1'b0;
       fdi_flush_stop_q  <= 1'b0;
+      discard_refused_q <= 1'b0;
       old_stored_q      <= 1'b0;
       pass_rd_q         <= 1'b0;
       pass_wr_q         <= 1'b0;
@@ -515,22 +523,23 @@ module dln_fdi #(
       abandon_sym_q     <= {DLN_SYMIDX_W{1'b0}};
       new_taken_q       <= 1'b0;
     end else if (sw_rst) begin
-      fdi_state_q      <= ST_IDLE;
-      fdi_phase_q      <= 1'b0;
-      fdi_flush_stop_q <= 1'b0;
-      old_stored_q     <= 1'b0;
-      pass_rd_q        <= 1'b0;
-      pass_wr_q        <= 1'b0;
-      pass_new_ok_q    <= 1'b0;
-      pass_discard_q   <= 1'b0;
-      step_rd_s1       <= 1'b0;
-      step_wr_s1       <= 1'b0;
-      fdi_drop_sym     <= 1'b0;
-      fdi_count_err    <= 1'b0;
-      fdi_cfg_err      <= 1'b0;
-      drop_wait_q      <= 1'b0;
-      abandon_q        <= 1'b0;
-      new_taken_q      <= 1'b0;
+      fdi_state_q       <= ST_IDLE;
+      fdi_phase_q       <= 1'b0;
+      fdi_flush_stop_q  <= 1'b0;
+      discard_refused_q <= 1'b0;
+      old_stored_q      <= 1'b0;
+      pass_rd_q         <= 1'b0;
+      pass_wr_q         <= 1'b0;
+      pass_new_ok_q     <= 1'b0;
+      pass_discard_q    <= 1'b0;
+      step_rd_s1        <= 1'b0;
+      step_wr_s1        <= 1'b0;
+      fdi_drop_sym      <= 1'b0;
+      fdi_count_err     <= 1'b0;
+      fdi_cfg_err       <= 1'b0;
+      drop_wait_q       <= 1'b0;
+      abandon_q         <= 1'b0;
+      new_taken_q       <= 1'b0;
     end else begin
       fdi_phase_q   <= !fdi_phase_q;
       fdi_drop_sym  <= 1'b0;
@@ -611,8 +620,9 @@ module dln_fdi #(
           if (decide_skip) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
           end else if (bad_start) begin
-            fdi_cfg_err <= 1'b1;
-            fdi_state_q <= ST_DISCARD;
+            fdi_cfg_err       <= 1'b1;
+            discard_refused_q <= 1'b1;
+            fdi_state_q       <= ST_DISCARD;
           end else if (abort_only) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
           end else if (empty_end) begin
@@ -666,7 +676,8 @@ module dln_fdi #(
 
         ST_DISCARD: begin
           if (discard_pop && (head_last || head_abort)) begin
-            fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
+            discard_refused_q <= 1'b0;
+            fdi_state_q       <= old_stored_q ? ST_STORED : ST_IDLE;
           end
         end
 

@@ -255,6 +255,8 @@ module tb_fdi;
   localparam integer TAKEN = 9;  // whole on the stream, taken back by sync before its output
   localparam integer NODATA = 10;  // no data cell, only chest's empty beat: a count mismatch
   localparam integer NODATA_LATE = 11;  // the same, dropped after a late readout
+  localparam integer BADCFG_ABORT = 12;  // refused here, and aborted by pmap after some cells
+  localparam integer BADCFG_EMPTY = 13;  // refused here, and aborted by pmap before its first cell
   int    ends_seen = 0;
 
   // SINK
@@ -364,6 +366,8 @@ module tb_fdi;
       ABORT:   n = $urandom_range(cd, 0);
       WARM_ABORT: n = $urandom_range(cd, 0);
       EMPTY:   n = 0;
+      BADCFG_ABORT: n = $urandom_range(cd - 1, 1);
+      BADCFG_EMPTY: n = 0;
       NODATA:  n = 0;
       NODATA_LATE: n = 0;
       default: n = cd;
@@ -381,6 +385,9 @@ module tb_fdi;
       end
     end else if (kind == BADCFG) begin
       expected_cfg_errs++;
+    end else if (kind == BADCFG_ABORT || kind == BADCFG_EMPTY) begin
+      expected_cfg_errs++;
+      expected_drops.push_back(cd);
     end else if (kind == ABANDON || kind == NODATA_LATE) begin
       expected_drops.push_back(cd);
     end else if (kind == WARM || kind == WARM_ABORT || kind == TAKEN) begin
@@ -392,10 +399,11 @@ module tb_fdi;
 
     for (int p = 0; p < n; p++) begin
       if (stop_drive) return;
-      put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT), (p == 0), desc, cells[p]);
+      put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT) && (kind != BADCFG_ABORT), (p == 0),
+               desc, cells[p]);
     end
     last_sent = l;
-    if ((kind == ABORT || kind == EMPTY) && !stop_drive) begin
+    if ((kind == ABORT || kind == EMPTY || kind == BADCFG_ABORT || kind == BADCFG_EMPTY) && !stop_drive) begin
       pmap_report_q.push_back(cd);
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
@@ -970,6 +978,45 @@ module tb_fdi;
     end
   endtask
 
+  // REFUSED SYMBOLS THAT END ELSEWHERE
+  // Symbols of a bank whose Nr is out of range are refused here. One whose
+  // readout pmap aborts, before or after its first cell, ends its bank's use
+  // with pmap's drop and never here. One whose own readout is found late while
+  // it is discarded ends here once. The refused symbols output nothing, and
+  // the frame around them comes out whole.
+  task automatic refused_ends();
+    int ends_before;
+    new_banks(10, 0);
+    bank_cfg[1] = bank_cfg[0];
+    bank_cfg[1].nr = 9;
+    load_bank(1);
+    gap_pct = 0;
+    ready_pct = 100;
+    ends_before = ends_seen;
+    send_symbol(0, 1, 1, 0, 0, GOOD);
+    send_symbol(1, 0, 0, 0, 1, BADCFG_ABORT);
+    send_symbol(2, 0, 0, 0, 1, BADCFG_EMPTY);
+    send_symbol(3, 0, 0, 0, 1, BADCFG);
+    fork
+      send_symbol(4, 0, 0, 0, 1, BADCFG);
+      begin
+        while (!(u_dut.fdi_state_q == 3'd5 && ch_desc[DLN_DESC_SYM_LSB+:12] == 12'd4)) @(negedge clk);
+        repeat ($urandom_range(200, 20)) @(negedge clk);
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd4;
+        @(negedge clk);
+        pmap_late = 1'b0;
+      end
+    join
+    send_symbol(5, 0, 0, 0, 0, GOOD);
+    send_symbol(6, 0, 0, 1, 0, GOOD);
+    drain("refused symbols that end elsewhere");
+    if (ends_seen != ends_before + 5) begin
+      $error("refused symbols: %0d symbol ends, expected 5", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   initial begin
     int nseg;
     if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
@@ -1133,6 +1180,7 @@ module tb_fdi;
     take_back_waiting();
     take_back_abandoned(1'b0);
     take_back_abandoned(1'b1);
+    refused_ends();
 
     // software reset while a beat waits
     new_banks(10, 0);
