@@ -823,11 +823,11 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        bank's use there, and pmap ended it again with the drop. The same
        refused symbol whose own readout is found late while fdi discards it
        ended it at the refusal and again at its last beat, and by reading
-       so did a symbol with an extra cell abandoned after its mismatch. csr's use
-       count of the bank then falls one short, so an adoption can copy new
-       values into a bank that a symbol still reads, or the 4-bit count
-       wraps and every later adoption into the bank waits.
-     - critical
+       so did a symbol with an extra cell abandoned after its mismatch.
+       csr's use count of the bank then falls one short, so an adoption can
+       copy new values into a bank that a symbol still reads, or the 4-bit
+       count wraps and every later adoption into the bank waits.
+     - major
      - fdi ends a refused symbol's use at its last beat instead of at the
        refusal, and not at all when the symbol ends with pmap's abort beat,
        since pmap's drop ends it then. A symbol that fdi has already ended

@@ -895,10 +895,11 @@ preamble is known, its windows may carry preamble samples on the old timing:
   already been read out whole and measured like any other. The take-back
   stays in force for a symbol until the next window with the same symbol
   index and bank begins, so a later symbol is never taken for it. A symbol
-  read out whole before that stays taken back wherever it waits, in the
-  stream ahead of the de-interleaver or in its write into the cell buffer,
-  however long the output stalls, and also when tracking starts again
-  before it reaches the de-interleaver.
+  read out whole before the report stays taken back wherever it waits, in
+  the stream ahead of the de-interleaver or in its write into the cell
+  buffer, however long the output stalls, also when the take-back has ended
+  (tracking started again, or the next window with its tag began) before
+  the symbol reaches the de-interleaver.
 
 Whatever the decode, the windows taken back never reach the output. A window
 behind ``P`` escapes only when the de-interleaver has begun its output at the
