@@ -830,12 +830,15 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - major
      - fdi ends a refused symbol's use at its last beat instead of at the
        refusal, and not at all when the symbol ends with pmap's abort beat,
-       since pmap's drop ends it then. A symbol that fdi has already ended
+       since pmap's drop ends it then. A refused symbol with an extra cell
+       ends at that cell, because pmap leaves such a symbol to fdi also when
+       it aborts it. A symbol that fdi has already ended
        or refused is not ended again when a late readout discards the rest
        of it. The specification's Shadow banks section states that a symbol
        ends once.
      - ``unit_fdi`` (a refused symbol aborted after some cells, one aborted
-       before its first cell, a refused one ended whole, and one abandoned
-       while it is discarded: 8 ends before the fix where 5 are expected,
-       5 after it). No test abandons a symbol after its extra cell, and no
-       top-level run meets a refused symbol with a pmap abort
+       before its first cell, one with an extra cell and then aborted, one
+       abandoned while it is discarded and one ended whole: 9 ends before
+       the fix where 6 are expected, 6 after it). No test abandons a symbol
+       after its extra cell, and no top-level run meets a refused symbol
+       with a pmap abort

@@ -181,8 +181,9 @@ Unit tests
        late report and with it ended before (DR-51); symbols refused for
        their interleaver settings whose readout pmap aborts after some cells
        or before the first, which end their bank's use only with pmap's drop,
-       and one whose own readout is found late while it is discarded, which
-       ends it once (DR-52); ``ch_ready`` low in every cycle that ``rst_n``
+       one with an extra cell, which ends it at that cell, and one whose own
+       readout is found late while it is discarded, which ends it once
+       (DR-52); ``ch_ready`` low in every cycle that ``rst_n``
        is low
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables

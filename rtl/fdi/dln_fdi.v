@@ -165,6 +165,7 @@ module dln_fdi #(
   reg fdi_phase_q;
   reg fdi_flush_stop_q;
   reg discard_refused_q;  // the symbol discarded was refused for its settings
+  reg [14:0] discard_count_q;  // its cells taken so far
 
   // next symbol
   reg [14:0] new_cells_q;
@@ -443,9 +444,11 @@ module dln_fdi #(
   // A symbol ends here once it is written whole, dropped here, refused, found
   // empty or abandoned; a symbol that pmap aborted ends with pmap's drop
   // instead. A refused symbol therefore ends at its last beat, not when it is
-  // refused, since pmap may still abort its readout.
-  wire refused_end = discard_pop && discard_refused_q && (head_last || head_abort) &&
-      (!head_abort || head_empty);
+  // refused, since pmap may still abort its readout. pmap leaves a symbol with
+  // an extra cell to fdi, so a refused one ends at that cell.
+  wire refused_extra = discard_pop && discard_refused_q && !head_abort && (discard_count_q == new_cells_q);
+  wire refused_end = refused_extra || (discard_pop && discard_refused_q && (head_last || head_abort) &&
+      (!head_abort || head_empty));
   wire abandon_last = abandon_pop && head_last && (!head_abort || head_empty) && !head_warm &&
       !abandon_counted;
   wire warm_last = head_pop && head_warm && head_last && (!head_abort || head_empty);
@@ -504,6 +507,7 @@ module dln_fdi #(
       fdi_phase_q       <= 1'b0;
       fdi_flush_stop_q  <= 1'b0;
       discard_refused_q <= 1'b0;
+      discard_count_q   <= 15'd0;
       old_stored_q      <= 1'b0;
       pass_rd_q         <= 1'b0;
       pass_wr_q         <= 1'b0;
@@ -622,6 +626,7 @@ module dln_fdi #(
           end else if (bad_start) begin
             fdi_cfg_err       <= 1'b1;
             discard_refused_q <= 1'b1;
+            discard_count_q   <= 15'd0;
             fdi_state_q       <= ST_DISCARD;
           end else if (abort_only) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
@@ -678,6 +683,11 @@ module dln_fdi #(
           if (discard_pop && (head_last || head_abort)) begin
             discard_refused_q <= 1'b0;
             fdi_state_q       <= old_stored_q ? ST_STORED : ST_IDLE;
+          end else if (refused_extra) begin
+            discard_refused_q <= 1'b0;
+          end
+          if (discard_pop && !head_abort) begin
+            discard_count_q <= discard_count_q + 1'b1;
           end
         end
 

@@ -257,6 +257,7 @@ module tb_fdi;
   localparam integer NODATA_LATE = 11;  // the same, dropped after a late readout
   localparam integer BADCFG_ABORT = 12;  // refused here, and aborted by pmap after some cells
   localparam integer BADCFG_EMPTY = 13;  // refused here, and aborted by pmap before its first cell
+  localparam integer BADCFG_EXTRA = 14;  // refused here, an extra cell, then aborted by pmap, which counts nothing
   int    ends_seen = 0;
 
   // SINK
@@ -368,6 +369,7 @@ module tb_fdi;
       EMPTY:   n = 0;
       BADCFG_ABORT: n = $urandom_range(cd - 1, 1);
       BADCFG_EMPTY: n = 0;
+      BADCFG_EXTRA: n = cd + $urandom_range(3, 1);
       NODATA:  n = 0;
       NODATA_LATE: n = 0;
       default: n = cd;
@@ -383,7 +385,7 @@ module tb_fdi;
         e.tlast = (q == cd - 1);
         expected_q.push_back(e);
       end
-    end else if (kind == BADCFG) begin
+    end else if (kind == BADCFG || kind == BADCFG_EXTRA) begin
       expected_cfg_errs++;
     end else if (kind == BADCFG_ABORT || kind == BADCFG_EMPTY) begin
       expected_cfg_errs++;
@@ -399,15 +401,15 @@ module tb_fdi;
 
     for (int p = 0; p < n; p++) begin
       if (stop_drive) return;
-      put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT) && (kind != BADCFG_ABORT), (p == 0),
-               desc, cells[p]);
+      put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT) && (kind != BADCFG_ABORT) &&
+               (kind != BADCFG_EXTRA), (p == 0), desc, cells[p]);
     end
     last_sent = l;
     if ((kind == ABORT || kind == EMPTY || kind == BADCFG_ABORT || kind == BADCFG_EMPTY) && !stop_drive) begin
       pmap_report_q.push_back(cd);
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
-    if (kind == WARM_ABORT && !stop_drive) begin
+    if ((kind == WARM_ABORT || kind == BADCFG_EXTRA) && !stop_drive) begin
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
     if ((kind == NODATA || kind == NODATA_LATE) && !stop_drive) begin
@@ -981,9 +983,11 @@ module tb_fdi;
   // REFUSED SYMBOLS THAT END ELSEWHERE
   // Symbols of a bank whose Nr is out of range are refused here. One whose
   // readout pmap aborts, before or after its first cell, ends its bank's use
-  // with pmap's drop and never here. One whose own readout is found late while
-  // it is discarded ends here once. The refused symbols output nothing, and
-  // the frame around them comes out whole.
+  // with pmap's drop and never here. One with an extra cell ends here at that
+  // cell, also when pmap aborts it afterwards, since pmap leaves such a symbol
+  // to fdi. One whose own readout is found late while it is discarded ends
+  // here once. The refused symbols output nothing, and the frame around them
+  // comes out whole.
   task automatic refused_ends();
     int ends_before;
     new_banks(10, 0);
@@ -996,7 +1000,7 @@ module tb_fdi;
     send_symbol(0, 1, 1, 0, 0, GOOD);
     send_symbol(1, 0, 0, 0, 1, BADCFG_ABORT);
     send_symbol(2, 0, 0, 0, 1, BADCFG_EMPTY);
-    send_symbol(3, 0, 0, 0, 1, BADCFG);
+    send_symbol(3, 0, 0, 0, 1, BADCFG_EXTRA);
     fork
       send_symbol(4, 0, 0, 0, 1, BADCFG);
       begin
@@ -1008,11 +1012,12 @@ module tb_fdi;
         pmap_late = 1'b0;
       end
     join
-    send_symbol(5, 0, 0, 0, 0, GOOD);
-    send_symbol(6, 0, 0, 1, 0, GOOD);
+    send_symbol(5, 0, 0, 0, 1, BADCFG);
+    send_symbol(6, 0, 0, 0, 0, GOOD);
+    send_symbol(7, 0, 0, 1, 0, GOOD);
     drain("refused symbols that end elsewhere");
-    if (ends_seen != ends_before + 5) begin
-      $error("refused symbols: %0d symbol ends, expected 5", ends_seen - ends_before);
+    if (ends_seen != ends_before + 6) begin
+      $error("refused symbols: %0d symbol ends, expected 6", ends_seen - ends_before);
       errors++;
     end
   endtask
