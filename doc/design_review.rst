@@ -787,19 +787,61 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``top_case_cr4_stall_1k`` (fails before the fix); ``unit_fdi`` (a
        take-back that ends while the write is stalled, fails before the
        fix); ``top_case_cr4_1k``, ``top_case_cr4_8k``
-   * - DR-54
-     - 8K, GI 1/128, twelve taps, loops on, STATE polled every 512 cycles
-       (``top_random_s103``). sync set STATE.LOCK from its tracking flag but
-       showed the state from a register loaded from that flag a cycle later,
-       so a read in the cycle of the lock returned SYNC with LOCK set
-       (0x0053cd14), where the specification sets LOCK and OFFSET together.
-     - minor
-     - LOCK is formed from the registered state (OFFSET or TRACK), so it
-       rises and falls in the same cycle as the state. The LOCK interrupt
-       comes one cycle later than before, together with the state.
-     - ``unit_sync`` (LOCK checked against the state at every change of
-       either, fails before the fix in every case that locks);
-       ``top_random_s103``
+   * - DR-51
+     - The DR-50 case with a short symbol (40 to 90 data cells, fewer than
+       the beats that pmap, chest and fdi's input hold). The window taken
+       back was read out whole before the report and waits in the stream
+       ahead of fdi while fdi's read pass of the symbol before it is stalled
+       by the output. sync ends the take-back when tracking starts again (or
+       when a window with the same tag begins), fdi has not seen the symbol
+       yet, and once the output moves the symbol is written and output. If a
+       later readout is found late instead, fdi discards the symbol taken
+       back with the late one and counts it as a drop, where a symbol taken
+       back is never counted.
+     - major
+     - fdi keeps every take-back that sync announces until the named
+       symbol's last beat has passed its input or its stored copy is
+       dropped, so the take-back is applied whenever the symbol arrives. A
+       kept take-back also lapses after fdi's input has been empty for 256
+       cycles, because no beat read out before it can then still be on its
+       way and the next window with the same tag needs a whole fill first.
+       A symbol that a take-back names, live or kept, counts no drop when
+       fdi discards it after a late readout (Readout through a stall in the
+       specification).
+     - ``unit_fdi``: the take-back ends while the short symbol waits in
+       front of the input behind a stalled read pass (the symbol was output
+       before the fix); a take-back during a stalled exchange, then the late
+       report of the next symbol, and the same for a short symbol whose
+       take-back ended before the report (two drops counted before the fix,
+       one after it). No top-level run places a whole symbol ahead of fdi
+       across the end of a take-back
+   * - DR-52
+     - A bank whose FDI.NR is out of range (9) or whose permutation has an
+       entry of ``Nr - 1`` or more, and a symbol of it whose readout pmap
+       aborts (taken back, or not finished at its swap), before or after its
+       first cell. fdi refuses the symbol at its first beat and ended its
+       bank's use there, and pmap ended it again with the drop. The same
+       refused symbol whose own readout is found late while fdi discards it
+       ended it at the refusal and again at its last beat, and by reading
+       so did a symbol with an extra cell abandoned after its mismatch.
+       csr's use count of the bank then falls one short, so an adoption can
+       copy new values into a bank that a symbol still reads, or the 4-bit
+       count wraps and every later adoption into the bank waits.
+     - major
+     - fdi ends a refused symbol's use at its last beat instead of at the
+       refusal, and not at all when the symbol ends with pmap's abort beat,
+       since pmap's drop ends it then. A refused symbol with an extra cell
+       ends at that cell, because pmap leaves such a symbol to fdi also when
+       it aborts it. A symbol that fdi has already ended
+       or refused is not ended again when a late readout discards the rest
+       of it. The specification's Shadow banks section states that a symbol
+       ends once.
+     - ``unit_fdi`` (a refused symbol aborted after some cells, one aborted
+       before its first cell, one with an extra cell and then aborted, one
+       abandoned while it is discarded and one ended whole: 9 ends before
+       the fix where 6 are expected, 6 after it). No test abandons a symbol
+       after its extra cell, and no top-level run meets a refused symbol
+       with a pmap abort
    * - DR-53
      - 1K, G = 128, twelve taps, loops on, 5 warm frames
        (``top_random_1k_twelve_s301``, and ``top_random_s113`` with G = 152).
@@ -824,3 +866,16 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        reference receiver takes its timing at the first path (known
        failures); ``unit_sync`` (window positions with the new advance,
        fails before the fix); ``top_e2e_1k``
+   * - DR-54
+     - 8K, GI 1/128, twelve taps, loops on, STATE polled every 512 cycles
+       (``top_random_s103``). sync set STATE.LOCK from its tracking flag but
+       showed the state from a register loaded from that flag a cycle later,
+       so a read in the cycle of the lock returned SYNC with LOCK set
+       (0x0053cd14), where the specification sets LOCK and OFFSET together.
+     - minor
+     - LOCK is formed from the registered state (OFFSET or TRACK), so it
+       rises and falls in the same cycle as the state. The LOCK interrupt
+       comes one cycle later than before, together with the state.
+     - ``unit_sync`` (LOCK checked against the state at every change of
+       either, fails before the fix in every case that locks);
+       ``top_random_s103``

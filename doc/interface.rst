@@ -898,9 +898,11 @@ preamble is known, its windows may carry preamble samples on the old timing:
   already been read out whole and measured like any other. The take-back
   stays in force for a symbol until the next window with the same symbol
   index and bank begins, so a later symbol is never taken for it. A symbol
-  whose write into the cell buffer is under way while the take-back is in
-  force stays taken back when the write ends, however long the output
-  stalls.
+  read out whole before the report stays taken back wherever it waits, in
+  the stream ahead of the de-interleaver or in its write into the cell
+  buffer, however long the output stalls, also when the take-back has ended
+  (tracking started again, or the next window with its tag began) before
+  the symbol reaches the de-interleaver.
 
 Whatever the decode, the windows taken back never reach the output. A window
 behind ``P`` escapes only when the de-interleaver has begun its output at the
@@ -1605,7 +1607,9 @@ one carrier per 2 cycles. At the first sample where the check holds, symbol
 
 A warm symbol (Symbols before the output) that is abandoned, or that is
 still in the de-interleaver's input when a later symbol is abandoned, is
-taken and discarded in the same way but sets no flag and counts nothing. A
+taken and discarded in the same way but sets no flag and counts nothing. The
+same holds for a symbol already taken back (Preambles off the expected
+start), since a symbol taken back is never a drop. A
 symbol is checked only while its own readout runs, so a stall that ends
 before the check holds drops nothing. A symbol programmed with no cell never
 reaches its readout (Errors). An abandoned symbol whose carriers hold no
@@ -1957,11 +1961,16 @@ ends. A symbol ends on every path out of the symbol path:
 - the de-interleaver takes its last cell into the cell buffer, or for a warm
   symbol its last carrier, or for a symbol whose carriers hold no data cell
   the end of its readout;
-- it is dropped or abandoned (Errors; counted in CNT_DROP_SYM unless warm);
+- it is dropped or abandoned (Errors; counted in CNT_DROP_SYM unless warm
+  or taken back);
 - it is taken back (Preambles off the expected start) or, being warm, its
   readout is taken back by the next fill;
 - its configuration is refused, also for no carrier or no programmed cell;
 - it is discarded unread.
+
+A symbol ends once, also where two of these meet. A symbol that the
+de-interleaver refuses for its interleaver settings, and whose readout is then
+aborted, ends with the abort.
 
 A window that will never be read counts in no bank: the windows of the
 integer search, a warm window completed before its frame's verdict and

@@ -176,7 +176,17 @@ Unit tests
        across the software reset and is cleared by ``rst_n``); a symbol with
        no data cell, counted as a mismatch, and one abandoned after a late
        readout, whose empty beat ends the discard (DR-49); a take-back that
-       ends while its symbol's write is stalled (DR-50)
+       ends while its symbol's write is stalled (DR-50), and one that ends
+       while its short symbol waits whole in front of the input behind a
+       stalled read pass (DR-51); a symbol taken back and then dropped with
+       a late readout, counted as no drop, with the take-back in force at the
+       late report and with it ended before (DR-51); symbols refused for
+       their interleaver settings whose readout pmap aborts after some cells
+       or before the first, which end their bank's use only with pmap's drop,
+       one with an extra cell, which ends it at that cell, and one whose own
+       readout is found late while it is discarded, which ends it once
+       (DR-52); ``ch_ready`` low in every cycle that ``rst_n``
+       is low
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made

@@ -84,7 +84,19 @@ module dln_fdi #(
   wire [                  1:0] in_fifo_count;  // the handshake alone is used
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ch_ready = in_ready && !sw_rst;
+  // The input FIFO has room in reset, so its ready is gated by a flop that
+  // reset clears, to keep ch_ready low until the first cycle after reset.
+  reg                          in_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open_q <= 1'b0;
+    end else begin
+      in_open_q <= 1'b1;
+    end
+  end
+
+  assign ch_ready = in_ready && in_open_q && !sw_rst;
 
   dln_fifo #(
       .WIDTH(BEAT_W),
@@ -93,7 +105,7 @@ module dln_fdi #(
       .clk       (clk),
       .rst_n     (rst_n),
       .clr       (sw_rst),
-      .in_valid  (ch_valid && !sw_rst),
+      .in_valid  (ch_valid && ch_ready),
       .in_ready  (in_ready),
       .in_data   ({ch_empty, ch_abort, ch_last, ch_first, ch_desc, ch_csi, ch_q, ch_i}),
       .out_valid (head_valid),
@@ -146,11 +158,14 @@ module dln_fdi #(
   // taken and discarded at full rate, so that the readout meets its swap.
   reg abandon_q;
   reg [DLN_SYMIDX_W-1:0] abandon_sym_q;
+  reg head_taken;  // the head beat's symbol is taken back
 
   // CONTROL STATE
   reg [2:0] fdi_state_q;
   reg fdi_phase_q;
   reg fdi_flush_stop_q;
+  reg discard_refused_q;  // the symbol discarded was refused for its settings
+  reg [14:0] discard_count_q;  // its cells taken so far
 
   // next symbol
   reg [14:0] new_cells_q;
@@ -297,13 +312,13 @@ module dln_fdi #(
   wire wr_short = step_wr && head_last && (pass_step_q != new_cells_q - 1'b1);
   wire wr_done_ok = step_wr && head_last && (pass_step_q == new_cells_q - 1'b1);
   wire pass_end = in_pass && !pass_wr_q && !pass_rd_left;
-  // A symbol already counted, or refused, ends here without a second count.
+  // A symbol already counted, refused or taken back ends here without a count.
   wire abandon_pop = abandon_q && head_valid;
   wire abandon_end = abandon_pop && (head_last || head_abort) &&
       (head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] == abandon_sym_q);
   wire abandon_counted = (fdi_state_q == ST_DISCARD) || ((fdi_state_q == ST_PASS) && pass_discard_q);
   wire abandon_drop = abandon_pop && head_last && (!head_abort || head_empty) && !abandon_counted &&
-      !head_warm;
+      !head_warm && !head_taken;
   wire empty_end = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid &&
       head_empty;
   wire own_drop = wr_excess || wr_short || abandon_drop || empty_end;
@@ -332,9 +347,33 @@ module dln_fdi #(
   wire new_writing = (fdi_state_q == ST_PASS) && (pass_wr_q || pass_new_ok_q);
   wire new_drop_taken = new_taken_q || (new_writing && new_take);
 
+  // sync ends a take-back when a window with the same tag begins or tracking
+  // starts again, whether or not the symbol has reached fdi. A short symbol
+  // can wait whole in the stream ahead of fdi behind an output stall past
+  // that point, so each take-back is kept here until its symbol's last beat
+  // is taken or its stored copy dropped. The input empty for KEEP_IDLE
+  // cycles also ends it, because nothing read out before it can then still
+  // be on its way, and the next window with the tag is at least a fill away.
+  localparam integer KEEP_IDLE = 256;
+  localparam integer KEEP_IDLE_W = $clog2(KEEP_IDLE) + 1;
+  localparam [KEEP_IDLE_W-1:0] KEEP_IDLE_END = KEEP_IDLE[KEEP_IDLE_W-1:0];
+  reg [2:0] keep_valid_q;
+  reg [TAKE_ID_W-1:0] keep_id_q[0:2];
+  reg [2:0] take_seen_q;  // sync's take-back as seen in the cycle before
+  reg [TAKE_ID_W-1:0] take_seen_id_q[0:2];
+  reg [KEEP_IDLE_W-1:0] keep_idle_q;
+  wire keep_expire = (keep_idle_q == KEEP_IDLE_END);
+  wire [TAKE_ID_W-1:0] head_id = {
+    head_desc[DLN_DESC_BANK], head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W]
+  };
+  wire head_passes = head_pop && (head_last || head_abort);
+  reg [2:0] take_new;
+  reg [2:0] keep_done;
+
   always @(*) begin
-    old_take = 1'b0;
-    new_take = 1'b0;
+    old_take   = 1'b0;
+    new_take   = 1'b0;
+    head_taken = 1'b0;
     for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
       if (sync_take_valid[take_k] && old_stored_q &&
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {old_bank_q, old_symidx_q})) begin
@@ -343,6 +382,55 @@ module dln_fdi #(
       if (sync_take_valid[take_k] &&
           (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {new_bank_q, new_symidx_q})) begin
         new_take = 1'b1;
+      end
+      if (sync_take_valid[take_k] && (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == head_id)) begin
+        head_taken = 1'b1;
+      end
+      if (keep_valid_q[take_k] && old_stored_q && (keep_id_q[take_k] == {old_bank_q, old_symidx_q})) begin
+        old_take = 1'b1;
+      end
+      if (keep_valid_q[take_k] && (keep_id_q[take_k] == {new_bank_q, new_symidx_q})) begin
+        new_take = 1'b1;
+      end
+      if (keep_valid_q[take_k] && (keep_id_q[take_k] == head_id)) begin
+        head_taken = 1'b1;
+      end
+      take_new[take_k] = sync_take_valid[take_k] && (!take_seen_q[take_k] ||
+          (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] != take_seen_id_q[take_k]));
+      keep_done[take_k] = keep_expire ||
+          (head_passes && (keep_id_q[take_k] == head_id)) ||
+          ((fdi_state_q == ST_STORED) && old_stored_q && (keep_id_q[take_k] == {old_bank_q, old_symidx_q}));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid_q <= 3'b000;
+      take_seen_q  <= 3'b000;
+      keep_idle_q  <= {KEEP_IDLE_W{1'b0}};
+      for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
+        keep_id_q[take_k]      <= {TAKE_ID_W{1'b0}};
+        take_seen_id_q[take_k] <= {TAKE_ID_W{1'b0}};
+      end
+    end else if (sw_rst) begin
+      keep_valid_q <= 3'b000;
+      take_seen_q  <= 3'b000;
+      keep_idle_q  <= {KEEP_IDLE_W{1'b0}};
+    end else begin
+      if (head_valid) begin
+        keep_idle_q <= {KEEP_IDLE_W{1'b0}};
+      end else if (!keep_expire) begin
+        keep_idle_q <= keep_idle_q + 1'b1;
+      end
+      for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
+        take_seen_q[take_k]    <= sync_take_valid[take_k];
+        take_seen_id_q[take_k] <= sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W];
+        if (take_new[take_k]) begin
+          keep_valid_q[take_k] <= 1'b1;
+          keep_id_q[take_k]    <= sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W];
+        end else if (keep_done[take_k]) begin
+          keep_valid_q[take_k] <= 1'b0;
+        end
       end
     end
   end
@@ -355,10 +443,16 @@ module dln_fdi #(
 
   // A symbol ends here once it is written whole, dropped here, refused, found
   // empty or abandoned; a symbol that pmap aborted ends with pmap's drop
-  // instead.
-  wire abandon_last = abandon_pop && head_last && (!head_abort || head_empty) && !head_warm;
+  // instead. A refused symbol therefore ends at its last beat, not when it is
+  // refused, since pmap may still abort its readout. pmap leaves a symbol with
+  // an extra cell to fdi, so a refused one ends at that cell.
+  wire refused_extra = discard_pop && discard_refused_q && !head_abort && (discard_count_q == new_cells_q);
+  wire refused_end = refused_extra || (discard_pop && discard_refused_q && (head_last || head_abort) &&
+      (!head_abort || head_empty));
+  wire abandon_last = abandon_pop && head_last && (!head_abort || head_empty) && !head_warm &&
+      !abandon_counted;
   wire warm_last = head_pop && head_warm && head_last && (!head_abort || head_empty);
-  assign fdi_end = wr_done_ok || wr_excess || wr_short || bad_start || empty_end || abandon_last ||
+  assign fdi_end = wr_done_ok || wr_excess || wr_short || refused_end || empty_end || abandon_last ||
       warm_last;
   assign fdi_end_bank = (abandon_last || warm_last) ? head_desc[DLN_DESC_BANK] : new_bank_q;
 
@@ -412,6 +506,8 @@ module dln_fdi #(
       fdi_state_q       <= ST_IDLE;
       fdi_phase_q       <= 1'b0;
       fdi_flush_stop_q  <= 1'b0;
+      discard_refused_q <= 1'b0;
+      discard_count_q   <= 15'd0;
       old_stored_q      <= 1'b0;
       pass_rd_q         <= 1'b0;
       pass_wr_q         <= 1'b0;
@@ -431,22 +527,23 @@ module dln_fdi #(
       abandon_sym_q     <= {DLN_SYMIDX_W{1'b0}};
       new_taken_q       <= 1'b0;
     end else if (sw_rst) begin
-      fdi_state_q      <= ST_IDLE;
-      fdi_phase_q      <= 1'b0;
-      fdi_flush_stop_q <= 1'b0;
-      old_stored_q     <= 1'b0;
-      pass_rd_q        <= 1'b0;
-      pass_wr_q        <= 1'b0;
-      pass_new_ok_q    <= 1'b0;
-      pass_discard_q   <= 1'b0;
-      step_rd_s1       <= 1'b0;
-      step_wr_s1       <= 1'b0;
-      fdi_drop_sym     <= 1'b0;
-      fdi_count_err    <= 1'b0;
-      fdi_cfg_err      <= 1'b0;
-      drop_wait_q      <= 1'b0;
-      abandon_q        <= 1'b0;
-      new_taken_q      <= 1'b0;
+      fdi_state_q       <= ST_IDLE;
+      fdi_phase_q       <= 1'b0;
+      fdi_flush_stop_q  <= 1'b0;
+      discard_refused_q <= 1'b0;
+      old_stored_q      <= 1'b0;
+      pass_rd_q         <= 1'b0;
+      pass_wr_q         <= 1'b0;
+      pass_new_ok_q     <= 1'b0;
+      pass_discard_q    <= 1'b0;
+      step_rd_s1        <= 1'b0;
+      step_wr_s1        <= 1'b0;
+      fdi_drop_sym      <= 1'b0;
+      fdi_count_err     <= 1'b0;
+      fdi_cfg_err       <= 1'b0;
+      drop_wait_q       <= 1'b0;
+      abandon_q         <= 1'b0;
+      new_taken_q       <= 1'b0;
     end else begin
       fdi_phase_q   <= !fdi_phase_q;
       fdi_drop_sym  <= 1'b0;
@@ -527,8 +624,10 @@ module dln_fdi #(
           if (decide_skip) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
           end else if (bad_start) begin
-            fdi_cfg_err <= 1'b1;
-            fdi_state_q <= ST_DISCARD;
+            fdi_cfg_err       <= 1'b1;
+            discard_refused_q <= 1'b1;
+            discard_count_q   <= 15'd0;
+            fdi_state_q       <= ST_DISCARD;
           end else if (abort_only) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
           end else if (empty_end) begin
@@ -582,7 +681,13 @@ module dln_fdi #(
 
         ST_DISCARD: begin
           if (discard_pop && (head_last || head_abort)) begin
-            fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
+            discard_refused_q <= 1'b0;
+            fdi_state_q       <= old_stored_q ? ST_STORED : ST_IDLE;
+          end else if (refused_extra) begin
+            discard_refused_q <= 1'b0;
+          end
+          if (discard_pop && !head_abort) begin
+            discard_count_q <= discard_count_q + 1'b1;
           end
         end
 

@@ -255,6 +255,9 @@ module tb_fdi;
   localparam integer TAKEN = 9;  // whole on the stream, taken back by sync before its output
   localparam integer NODATA = 10;  // no data cell, only chest's empty beat: a count mismatch
   localparam integer NODATA_LATE = 11;  // the same, dropped after a late readout
+  localparam integer BADCFG_ABORT = 12;  // refused here, and aborted by pmap after some cells
+  localparam integer BADCFG_EMPTY = 13;  // refused here, and aborted by pmap before its first cell
+  localparam integer BADCFG_EXTRA = 14;  // refused here, an extra cell, then aborted by pmap, which counts nothing
   int    ends_seen = 0;
 
   // SINK
@@ -272,6 +275,9 @@ module tb_fdi;
       // the ready set here is the one the next rising edge sees
       m_axis_tready = !ready_hold_low && ($urandom_range(99, 0) < ready_pct);
       if (m_axis_tvalid && m_axis_tready) check_beat();
+    end else if (ch_ready) begin
+      $error("input ready in reset");
+      errors++;
     end
   end
 
@@ -361,6 +367,9 @@ module tb_fdi;
       ABORT:   n = $urandom_range(cd, 0);
       WARM_ABORT: n = $urandom_range(cd, 0);
       EMPTY:   n = 0;
+      BADCFG_ABORT: n = $urandom_range(cd - 1, 1);
+      BADCFG_EMPTY: n = 0;
+      BADCFG_EXTRA: n = cd + $urandom_range(3, 1);
       NODATA:  n = 0;
       NODATA_LATE: n = 0;
       default: n = cd;
@@ -376,8 +385,11 @@ module tb_fdi;
         e.tlast = (q == cd - 1);
         expected_q.push_back(e);
       end
-    end else if (kind == BADCFG) begin
+    end else if (kind == BADCFG || kind == BADCFG_EXTRA) begin
       expected_cfg_errs++;
+    end else if (kind == BADCFG_ABORT || kind == BADCFG_EMPTY) begin
+      expected_cfg_errs++;
+      expected_drops.push_back(cd);
     end else if (kind == ABANDON || kind == NODATA_LATE) begin
       expected_drops.push_back(cd);
     end else if (kind == WARM || kind == WARM_ABORT || kind == TAKEN) begin
@@ -389,14 +401,15 @@ module tb_fdi;
 
     for (int p = 0; p < n; p++) begin
       if (stop_drive) return;
-      put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT), (p == 0), desc, cells[p]);
+      put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT) && (kind != BADCFG_ABORT) &&
+               (kind != BADCFG_EXTRA), (p == 0), desc, cells[p]);
     end
     last_sent = l;
-    if ((kind == ABORT || kind == EMPTY) && !stop_drive) begin
+    if ((kind == ABORT || kind == EMPTY || kind == BADCFG_ABORT || kind == BADCFG_EMPTY) && !stop_drive) begin
       pmap_report_q.push_back(cd);
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
-    if (kind == WARM_ABORT && !stop_drive) begin
+    if ((kind == WARM_ABORT || kind == BADCFG_EXTRA) && !stop_drive) begin
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
     if ((kind == NODATA || kind == NODATA_LATE) && !stop_drive) begin
@@ -856,6 +869,159 @@ module tb_fdi;
     end
   endtask
 
+  // TAKE-BACK THAT ENDS BEFORE ITS SYMBOL ARRIVES
+  // Symbol 0, a frame of its own, is read out under a stalled output, and
+  // the short symbol 1 waits whole in front of the input meanwhile. sync's
+  // take-back of symbol 1 ends before the output moves again, as it does when
+  // tracking starts again. Symbol 1 must still be dropped without a cell or a
+  // count, and symbol 2 comes out whole. Each of the three ends its bank's use
+  // once, symbol 1 when it is written.
+  task automatic take_back_waiting();
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int ends_before;
+    new_banks(10, 0);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    bank_cfg[1].cells_data = $urandom_range(90, 40);
+    bank_cfg[1].cells_p2 = bank_cfg[1].cells_data;
+    build_sequences(bank_cfg[1]);
+    load_bank(1);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    fork
+      begin
+        send_symbol(0, 0, 1, 1, 0, GOOD);
+        send_symbol(1, 0, 1, 0, 1, TAKEN);
+        send_symbol(2, 0, 0, 1, 1, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid || !m_axis_tvalid) begin
+          $error("waiting take-back: symbol 1 is not held at the input (last %0d)", last_sent);
+          errors++;
+        end
+        sync_take_id    = {26'd0, 1'b1, 12'd1};
+        sync_take_valid = 3'b001;
+        repeat (20) @(negedge clk);
+        sync_take_valid = 3'b000;
+        repeat (200) @(negedge clk);
+        ready_hold_low = 0;
+      end
+    join
+    drain("take-back ended before its symbol arrives");
+    if (ends_seen != ends_before + 3) begin
+      $error("waiting take-back: %0d symbol ends, expected 3", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
+  // TAKE-BACK, THEN A LATE READOUT
+  // Symbol 1 is taken back, then dropped with symbol 2 when the readout of
+  // symbol 2 is found late. A symbol taken back counts nothing, so only
+  // symbol 2 is a drop, and 0 and 3 come out whole. Without waiting, symbol 1
+  // is taken back while its exchange with symbol 0 is stalled and the
+  // take-back lasts through the late report. With waiting, the short symbol 1
+  // waits whole in front of the input behind symbol 0's stalled read pass,
+  // and its take-back ends before the late report.
+  task automatic take_back_abandoned(bit waiting);
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int late_bank = waiting ? 1 : 0;
+    int ends_before;
+    string what = waiting ? "take-back ended, then a late readout" : "take-back, then a late readout";
+    new_banks(10, 0);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    bank_cfg[1].cells_data = $urandom_range(90, 40);
+    bank_cfg[1].cells_p2 = bank_cfg[1].cells_data;
+    build_sequences(bank_cfg[1]);
+    load_bank(1);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    fork
+      begin
+        send_symbol(0, 0, 1, waiting, 0, GOOD);
+        send_symbol(1, 0, waiting, 0, late_bank, TAKEN);
+        send_symbol(2, 0, 0, 0, late_bank, ABANDON);
+        send_symbol(3, 0, 0, 1, late_bank, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid || !m_axis_tvalid) begin
+          $error("%s: symbol 1 is not held at the input (last %0d)", what, last_sent);
+          errors++;
+        end
+        sync_take_id    = {1'b0, 12'd9, late_bank[0], 12'd1, 13'd0};
+        sync_take_valid = 3'b010;
+        repeat (20) @(negedge clk);
+        if (waiting) sync_take_valid = 3'b000;
+        repeat (20) @(negedge clk);
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd2;
+        @(negedge clk);
+        pmap_late = 1'b0;
+        while (last_sent < 2) @(negedge clk);
+        repeat (200) @(negedge clk);
+        sync_take_valid = 3'b000;
+        ready_hold_low = 0;
+      end
+    join
+    drain(what);
+    if (ends_seen != ends_before + 4) begin
+      $error("%s: %0d symbol ends, expected 4", what, ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
+  // REFUSED SYMBOLS THAT END ELSEWHERE
+  // Symbols of a bank whose Nr is out of range are refused here. One whose
+  // readout pmap aborts, before or after its first cell, ends its bank's use
+  // with pmap's drop and never here. One with an extra cell ends here at that
+  // cell, also when pmap aborts it afterwards, since pmap leaves such a symbol
+  // to fdi. One whose own readout is found late while it is discarded ends
+  // here once. The refused symbols output nothing, and the frame around them
+  // comes out whole.
+  task automatic refused_ends();
+    int ends_before;
+    new_banks(10, 0);
+    bank_cfg[1] = bank_cfg[0];
+    bank_cfg[1].nr = 9;
+    load_bank(1);
+    gap_pct = 0;
+    ready_pct = 100;
+    ends_before = ends_seen;
+    send_symbol(0, 1, 1, 0, 0, GOOD);
+    send_symbol(1, 0, 0, 0, 1, BADCFG_ABORT);
+    send_symbol(2, 0, 0, 0, 1, BADCFG_EMPTY);
+    send_symbol(3, 0, 0, 0, 1, BADCFG_EXTRA);
+    fork
+      send_symbol(4, 0, 0, 0, 1, BADCFG);
+      begin
+        while (!(u_dut.fdi_state_q == 3'd5 && ch_desc[DLN_DESC_SYM_LSB+:12] == 12'd4)) @(negedge clk);
+        repeat ($urandom_range(200, 20)) @(negedge clk);
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd4;
+        @(negedge clk);
+        pmap_late = 1'b0;
+      end
+    join
+    send_symbol(5, 0, 0, 0, 1, BADCFG);
+    send_symbol(6, 0, 0, 0, 0, GOOD);
+    send_symbol(7, 0, 0, 1, 0, GOOD);
+    drain("refused symbols that end elsewhere");
+    if (ends_seen != ends_before + 6) begin
+      $error("refused symbols: %0d symbol ends, expected 6", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   initial begin
     int nseg;
     if (!$value$plusargs("SEGMENTS=%d", nseg)) nseg = 14;
@@ -1016,6 +1182,10 @@ module tb_fdi;
     take_back(1'b0);
     take_back(1'b1);
     take_back_stalled();
+    take_back_waiting();
+    take_back_abandoned(1'b0);
+    take_back_abandoned(1'b1);
+    refused_ends();
 
     // software reset while a beat waits
     new_banks(10, 0);
