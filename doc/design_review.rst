@@ -787,3 +787,24 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``top_case_cr4_stall_1k`` (fails before the fix); ``unit_fdi`` (a
        take-back that ends while the write is stalled, fails before the
        fix); ``top_case_cr4_1k``, ``top_case_cr4_8k``
+   * - DR-55
+     - 1K random run with a software reset under stall backpressure, seed
+       2004 (``top_random_swreset_stall_s2004``, small build). The reset
+       comes after 91 beats of frame 6 l 6 were taken and with no beat
+       offered. The next beat is the first cell of frame 13 l 0, as the
+       specification's Resets section requires, but the bench reported that
+       the output restarts at symbol index 6 and that frame 12 l 6 was cut
+       short at cell 91. With stalls the scoreboard holds each symbol's
+       beats until its ``tlast`` to match it by content, and the reset left
+       the 91 held beats in place, so they were checked after it, in front
+       of frame 13 l 0, as one symbol.
+     - minor
+     - The testbench fault is in the scoreboard, and the core is unchanged.
+       At a reset the scoreboard first checks the beats it holds against the
+       received symbol whose start they match best, then applies the reset.
+       A beat offered at a software reset is checked as the next cell of
+       that symbol without being held.
+     - ``top_random_swreset_stall_s2004`` (both simulators);
+       ``top_model`` (a symbol cut after 12 held beats by a software reset,
+       its offered beat and a P2 symbol after it, fails before the fix with
+       the two errors of the random run)

@@ -431,13 +431,15 @@ class dln_sb;
     return -1;
   endfunction
 
-  function dln_sym nearest(int idx, int count);
+  // candidate whose cells are nearest to the held beats; a partial group (cut by a reset) matches on its start
+  function dln_sym nearest(int idx, int count, bit partial = 0);
     dln_sym best = null;
     real best_err = 0.0;
     foreach (tx.syms[i]) begin
       dln_sym s = tx.syms[i];
       real e = 0.0;
-      if (s.l != idx || s.seq <= last_seq || s.end_rx > drv.sent || s.cd != count) continue;
+      if (s.l != idx || s.seq <= last_seq || s.end_rx > drv.sent) continue;
+      if (partial ? (s.cd < count) : (s.cd != count)) continue;
       if (drv.sent - s.end_rx > max_lag_symbols * (s.cfg.n + s.cfg.g) + 2048 + max_lag_extra) continue;
       foreach (held_data[q]) begin
         e += ($signed(held_data[q][11:0]) / 512.0 - s.v_re[q]) ** 2;
@@ -468,6 +470,8 @@ class dln_sb;
 
   // a reset ends the current segment; the symbol in progress may stop
   function void restart(bit hard, bit cleared_optional = 1);
+    // beats taken before the reset belong to the symbol it cut, so they are checked before the state changes
+    if (held_data.size() > 0) check_held(1);
     if (hard) begin
       in_sym = 0;
       cur = null;
@@ -492,19 +496,28 @@ class dln_sb;
 
   function void beat(bit [31:0] data, bit [13:0] user, bit last);
     if (match_by_content && forced == null) begin
+      // the beat offered at a software reset continues the symbol checked at the reset
+      if (after_soft_reset && !user[12] && held_data.size() == 0) begin
+        beat_one(data, user, last);
+        return;
+      end
       held_data.push_back(data);
       held_user.push_back(user);
       held_last.push_back(last);
       if (!last) return;
-      forced = held_user[0][12] ? nearest(held_user[0][11:0], held_data.size()) : null;
-      foreach (held_data[q]) beat_one(held_data[q], held_user[q], held_last[q]);
-      forced = null;
-      held_data.delete();
-      held_user.delete();
-      held_last.delete();
+      check_held(0);
       return;
     end
     beat_one(data, user, last);
+  endfunction
+
+  function void check_held(bit partial);
+    forced = held_user[0][12] ? nearest(held_user[0][11:0], held_data.size(), partial) : null;
+    foreach (held_data[q]) beat_one(held_data[q], held_user[q], held_last[q]);
+    forced = null;
+    held_data.delete();
+    held_user.delete();
+    held_last.delete();
   endfunction
 
   function void beat_one(bit [31:0] data, bit [13:0] user, bit last);

@@ -379,6 +379,28 @@ module tb_model;
     $display("scoreboard planted faults: %0d cell errors, %0d field errors, %0d missing (messages above are expected)",
              sb.cell_errors, sb.field_errors, sb.missing_syms);
     n_errors = errors_before;
+
+    // A software reset cuts a symbol whose beats are held for matching by content: they are checked
+    // against that symbol, the beat offered at the reset completes it, and the output resumes at a P2
+    // symbol.
+    sb = new(tx, drv);
+    sb.match_by_content = 1;
+    errors_before = n_errors;
+    feed(sb, drv, tx.syms[c.nsym], 0, 0);
+    drv.sent = tx.syms[c.nsym+1].end_rx + 500;
+    for (int q = 0; q < 12; q++)
+      sb.beat(cell_word(tx.syms[c.nsym+1].m_re[q], tx.syms[c.nsym+1].m_im[q], tx.syms[c.nsym+1].h2[q], c.csi_shift),
+              {tx.syms[c.nsym+1].p2, q == 0, tx.syms[c.nsym+1].l[11:0]}, 1'b0);
+    sb.restart(0, 1);
+    sb.beat(cell_word(tx.syms[c.nsym+1].m_re[12], tx.syms[c.nsym+1].m_im[12], tx.syms[c.nsym+1].h2[12], c.csi_shift),
+            {tx.syms[c.nsym+1].p2, 1'b0, tx.syms[c.nsym+1].l[11:0]}, 1'b0);
+    feed(sb, drv, tx.syms[2*c.nsym], 0, 0);
+    tb_check(n_errors == errors_before && sb.field_errors == 0 && sb.cell_errors == 0, $sformatf(
+             "scoreboard across a software reset with held beats: %0d errors", n_errors - errors_before));
+    tb_check(sb.symbols == 2 && sb.last_seq == 2 * c.nsym && sb.cells == tx.syms[c.nsym].cd + 13 +
+             tx.syms[2*c.nsym].cd, $sformatf("scoreboard across a software reset: %0d symbols, %0d cells, last seq %0d",
+                                             sb.symbols, sb.cells, sb.last_seq));
+    $display("scoreboard software reset with held beats: %0d cells checked", sb.cells);
   endtask
 
   task automatic export_vectors();
