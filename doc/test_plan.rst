@@ -194,7 +194,8 @@ Top-level tests
        resets in mid-traffic
    * - ``top_model``
      - The reference model alone, with planted faults that the scoreboard
-       must catch, and the four estimator combinations (below)
+       must catch, a symbol cut by a software reset while its beats are held
+       for matching by content, and the four estimator combinations (below)
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
      - The chain end to end on a flat channel, every cell compared, MER
        within 0.5 dB of the reference receiver
@@ -270,6 +271,10 @@ Top-level tests
        echo), the carrier offset at the edge of the preamble search at 1K
        (31.66 preamble carriers), and stalls of up to 10 symbol periods at 1K
        with GI 1/128 (15 symbols dropped)
+   * - ``top_random_swreset_stall_s2004``
+     - A software reset at 1K on the small build under stalls, taken after
+       91 cells of a symbol with no beat offered, so the scoreboard holds part
+       of a symbol across the reset (DR-55)
 
 Random test
 -----------
