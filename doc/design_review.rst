@@ -804,7 +804,8 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        received symbol whose start they match best, then applies the reset.
        A beat offered at a software reset is checked as the next cell of
        that symbol without being held.
-     - ``top_random_swreset_stall_s2004`` (both simulators);
+     - ``top_random_swreset_stall_s2004`` (passes in the simulator; its
+       Verilator draw resets only at the end of the input, a known failure);
        ``top_model`` (a symbol cut after 12 held beats by a software reset,
        its offered beat and a P2 symbol after it, fails before the fix with
        the two errors of the random run)
