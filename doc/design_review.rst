@@ -879,3 +879,25 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
      - ``unit_sync`` (LOCK checked against the state at every change of
        either, fails before the fix in every case that locks);
        ``top_random_s103``
+   * - DR-55
+     - 1K random run with a software reset under stall backpressure, seed
+       2004 (``top_random_swreset_stall_s2004``, small build). The reset
+       comes after 91 beats of frame 6 l 6 were taken and with no beat
+       offered. The next beat is the first cell of frame 13 l 0, as the
+       specification's Resets section requires, but the bench reported that
+       the output restarts at symbol index 6 and that frame 12 l 6 was cut
+       short at cell 91. With stalls the scoreboard holds each symbol's
+       beats until its ``tlast`` to match it by content, and the reset left
+       the 91 held beats in place, so they were checked after it, in front
+       of frame 13 l 0, as one symbol.
+     - minor
+     - The testbench fault is in the scoreboard, and the core is unchanged.
+       At a reset the scoreboard first checks the beats it holds against the
+       received symbol whose start they match best, then applies the reset.
+       A beat offered at a software reset is checked as the next cell of
+       that symbol without being held.
+     - ``top_random_swreset_stall_s2004`` (passes in the simulator; its
+       Verilator draw resets only at the end of the input, a known failure);
+       ``top_model`` (a symbol cut after 12 held beats by a software reset,
+       its offered beat and a P2 symbol after it, fails before the fix with
+       the two errors of the random run)

@@ -206,8 +206,9 @@ Top-level tests
        resets in mid-traffic
    * - ``top_model``
      - The reference model alone, with planted faults that the scoreboard
-       must catch, and the four estimator combinations (below). A noiseless
-       draw on an echo channel must give pilot estimates equal to the true
+       must catch, a symbol cut by a software reset while its beats are
+       held for matching by content, and the four estimator combinations
+       (below). A noiseless draw on an echo channel must give pilot estimates equal to the true
        channel only when its delay spread fits in ``G - W``, the condition
        of the specification's FFT window section
    * - ``top_e2e_1k``, ``top_e2e_2k``, ``top_e2e_1k_small``
@@ -291,12 +292,12 @@ Top-level tests
        with GI 1/128 (15 symbols dropped)
    * - ``top_random_2k_twelve_small_s2010``,
        ``top_random_swreset_1k_twelve_s2024``,
-       ``top_random_swreset_stall_1k_small_s2004``,
        ``top_random_swreset_stall_2k_small_s2022``
      - Seeds of the second sweep that fail, kept as known failures: cells
        below the reference receiver at 2K on the twelve taps, CSI above its
-       bound on the P2 symbols at 1K on the twelve taps, and two faults of
-       the testbench with a software reset under ``+STALL_SYMS``
+       bound on the P2 symbols at 1K on the twelve taps, and a fault of the
+       testbench with a software reset drawn inside an output symbol under
+       ``+STALL_SYMS``
    * - ``top_random_swreset_long_2k_s2007``,
        ``top_random_stall_2k_twelve_s2003``,
        ``top_random_size_change_stall_s2027``,
@@ -307,6 +308,10 @@ Top-level tests
        (6 dropped, 27.6 ppm), a size change from 4K to 1K under stalls that
        drop symbols (13 dropped), and the offset at the edge of the preamble
        search on the twelve taps at 2K under stalls that drop symbols
+   * - ``top_random_swreset_stall_s2004``
+     - A software reset at 1K on the small build under stalls, taken after
+       91 cells of a symbol with no beat offered, so the scoreboard holds part
+       of a symbol across the reset (DR-55)
 
 Random test
 -----------
@@ -564,14 +569,14 @@ failed:
 - Nine runs with ``+SWRESET`` and ``+STALL_SYMS`` fail in the testbench. With
   the stalls the scoreboard matches symbols by content and holds each
   symbol's beats until its ``tlast``. A symbol that the reset cuts short is
-  then matched with the next one (``top_random_swreset_stall_1k_small_s2004``,
-  and seed 2047), and a reset drawn to fall inside an output symbol waits
-  for a state the scoreboard never shows, so it comes at the end of the input
+  then matched with the next one (seeds 2004 and 2047), and a reset drawn to
+  fall inside an output symbol waits for a state the scoreboard never shows,
+  so it comes at the end of the input
   (``top_random_swreset_stall_2k_small_s2022``, and seeds 2020, 2021, 2044,
-  2045, 2046 and 2048). With the scoreboard's restart matching the held
-  beats first, and the wait counting them, a copy of the bench passes all
-  nine but seed 2021, which then fails as seed 2024 does. The two tests stay
-  in the list of known failures until the bench is mended.
+  2045, 2046 and 2048). The scoreboard now checks the held beats at a reset
+  (DR-55, ``top_random_swreset_stall_s2004``). The wait does not count them
+  yet, so ``top_random_swreset_stall_2k_small_s2022`` stays in the list of
+  known failures.
 
 Eight more seeds (2101 to 2108) were meant for Verilator, but the bench's
 Verilator build crashed in the C++ compiler after 50 minutes on a loaded
