@@ -290,12 +290,14 @@ Top-level tests
        echo), the carrier offset at the edge of the preamble search at 1K
        (31.66 preamble carriers), and stalls of up to 10 symbol periods at 1K
        with GI 1/128 (15 symbols dropped)
-   * - ``top_random_2k_twelve_small_s2010``,
-       ``top_random_swreset_1k_twelve_s2024``,
+   * - ``top_random_2k_twelve_small_s2010``
+     - 2K, GI 1/16, twelve taps at 28.8 ppm on the small build: the window
+       advance of DR-53 at 2K (2 to 5 dB under the reference receiver and
+       wrong cells before it)
+   * - ``top_random_swreset_1k_twelve_s2024``,
        ``top_random_swreset_stall_2k_small_s2022``
-     - Seeds of the second sweep that fail, kept as known failures: cells
-       below the reference receiver at 2K on the twelve taps, CSI above its
-       bound on the P2 symbols at 1K on the twelve taps, and a fault of the
+     - Seeds of the second sweep that fail, kept as known failures: CSI
+       above its bound on the P2 symbols at 1K on the twelve taps, and a fault of the
        testbench with a software reset drawn inside an output symbol under
        ``+STALL_SYMS``
    * - ``top_random_swreset_long_2k_s2007``,
@@ -558,7 +560,9 @@ failed:
   receiver, the P2 symbols most (``top_random_2k_twelve_small_s2010``, and
   seed 2030). Both pass with SYNC.BACKOFF of 8, and seed 2010 still fails
   with TRACK[23:20] at 0 and with the loops off, so at 2K the warm frames are
-  not needed for the fault.
+  not needed for the fault. Since the window advance of DR-53 seed 2010
+  passes (18.28 against 18.12 dB, no wrong cell) and stays in the list as a
+  passing test.
 - At 1K on the twelve taps, three of the ten runs that output 1K symbols show
   the fault of the first sweep (seeds 2005, 2011 and 2012). Two more, both
   with Dp2 of 6, have CSI values of P2 symbols above the bound while their
