@@ -508,8 +508,9 @@ stall mode in 53. 46 runs were plain draws. The others added the stresses
 above: 20 the offset at the edge of the preamble search, 22 a software reset,
 24 a size change, 14 long stalls (up to 10 symbol periods, up to 18 symbols
 dropped), 6 GI 1/128 at 1K and 2K, and 12 fixed 1K, 2K or 4K on the twelve
-taps. Two faults of the core came out, and their seeds stay in the test list
-as known failures:
+taps. Two faults of the core came out, and their seeds stay in the test
+list (``top_random_s103`` passes in both simulators since its fix, the
+others are known failures on CSI values):
 
 - STATE shows LOCK one cycle before OFFSET (``top_random_s103``, fixed as
   DR-54).

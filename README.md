@@ -140,26 +140,28 @@ the tree this README ships with; other figures say when they were taken.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.31 ns to spare, 290,324 cells (estimate before layout) | `make synth` |
-| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.39 ns to spare, 306,312 cells (estimate before layout) | `make synth` |
-| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.95 / 28.95 dB against 29.01 / 29.11 / 29.14 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.94 against 29.13 dB; 28.61 against 28.79 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 19.16 against 19.16 dB; 20.75 against 20.96 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.81 against 16.20 dB; 19.44 against 19.60 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.73 / 21.57 / 18.47 dB against 28.91 / 21.85 / 18.73 dB; 28.75 / 19.85 / 22.93 dB against 28.93 / 19.97 / 23.12 dB | `make test` (`top_mer_loops_8k_*`) |
-| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 29.10 / 20.80 / 23.25 dB against 29.32 / 21.10 / 23.53 dB; 28.99 / 25.42 / 18.53 dB against 29.20 / 25.62 / 18.76 dB | `make test-long` (`top_mer_loops_32k_*`) |
-| Equalized-cell MER, 32K, GI 1/128, loops off, flat / twelve taps, seed 1 | within 0.5 dB | 28.87 / 23.69 dB against 29.31 / 24.10 dB, run on the tree of the guard correlator's scaling change, whose RTL is this tree's; the long echo misses (known issues) | `make test-long` (`top_mer_32k_flat_s1`, `top_mer_32k_twelve_s1`) |
-| Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.25 / 11.70 / 29.59 / 28.94 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
-| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 24 linear hold 224 long echo 18.16 against 18.21 dB, Dx 24 Dy 2 cubic filter 224 flat 29.25 against 29.51 dB; the two Dx 12, Dy 4 runs are within 0.5 dB over the run but miss on single symbols (known issues) | `make test-long` (`top_turn_32k_*`) |
-| SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.20 / 21.63 dB against 22.42 / 21.58 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00014 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
+| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.28 ns to spare, 295,211 cells (estimate before layout; worst path in the FFT butterfly) | `make synth` |
+| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.37 ns to spare, 309,496 cells (estimate before layout; worst path in pre's CORDIC) | `make synth` |
+| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.94 / 28.94 dB against 29.02 / 29.11 / 29.15 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.95 against 29.13 dB; 28.61 against 28.80 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 19.00 against 19.27 dB; 20.77 against 21.13 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.95 against 16.21 dB; 19.73 against 19.67 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.73 / 21.65 / 18.68 dB against 28.91 / 21.87 / 18.88 dB; 28.76 / 19.71 / 23.13 dB against 28.95 / 19.92 / 23.28 dB | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
+| Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.43 against 20.56 dB (FREQ_WORD at lock about 0 carrier, 0.006 before DR-47), on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window; the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
+| Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.24 / 11.79 / 29.60 / 28.95 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
+| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.33 dB under; Dx 12 Dy 4 linear hold 0 long echo misses on single symbols (known issues); the two Dx 24 runs not rerun since the loop-gain rounding; on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_turn_32k_*`) |
+| SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.19 / 21.55 dB against 22.40 / 21.44 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00013 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
 | Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,228 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| 32K at GI 1/128, last input sample to `tlast`, drained and in-place modes | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, on the tree of the guard correlator's scaling change (the drained run before that change's last RTL commit, the in-place run on it, whose RTL is this tree's) | `make test-long` (`top_rate_32k_*`) |
-| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.95 against 29.32 dB | `make test-long` (`top_loop_dr6_32k`) |
-| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off | `make test-long` (`top_case_dr13_32k`) |
-| Guard fraction at the front end's level, 32K long echo, guard 2,432 | within the frequency loop's pull-in | 0.00014 carrier (0.00134 before the correlator's scaling was restored) | `make test` (`unit_gi`) |
+| 32K at GI 1/128, last input sample to `tlast`, drained and in-place modes | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges; not rerun since | `make test-long` (`top_rate_32k_*`) |
+| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_loop_dr6_32k`) |
+| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_case_dr13_32k`) |
+| 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.91 against 21.21 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_round_loops_32k`) |
+| DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window; +45 ppm misses on 2 CSI values (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
+| Guard fraction at the front end's level, 32K long echo, guard 2,432 | within the frequency loop's pull-in | 0.00003 carrier (0.00014 before the best-match window of DR-47) | `make test` (`unit_gi`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
 | Resampler and derotator MER | 40 dB (unit threshold) | 41.7 to 47.6 dB | `make test` (`unit_fe`) |
 | Front-end headroom, full-scale corners at every rotation and delay | no output clipped | largest expected part 1,935 of 2,047, every output within 0.66 of the coefficients' interpolation of the derotated input, none clipped | `make test` (`unit_fe`) |
@@ -212,47 +214,63 @@ flat `make pnr` and `make gates`.
 ## Known issues
 
 Failing tests, each listed with its reason in `dv/known_failing.list` and
-reported by `make test` without failing it:
+reported by `make test` without failing it. No listed test hangs, and since
+the window advance change (DR-53) no listed test outputs a wrong cell in the
+simulator but `top_round_32k`, whose offset the specification leaves to the
+loops.
 
 In `make test`:
 
-- `top_turn_8k_dx24_dy2_cubic_hold_b0_long`,
-  `top_turn_8k_dx12_dy4_cubic_filter_b224_long`: 8K long echo, cubic
+- `top_turn_8k_dx12_dy4_cubic_filter_b224_long`,
+  `top_turn_8k_dx24_dy2_cubic_hold_b0_long`: 8K long echo, cubic
   interpolation, loops on. Every symbol is output with no wrong cell or CSI
-  value and the whole run is within 0.5 dB, but some symbols after the
-  settling point miss the per-symbol bound, by up to 0.65 dB (Dx 24, frame 14 l 0: 21.06 against 21.71 dB) and 0.87 dB (Dx 12, frame 15 l 8: 13.45 against 14.32 dB). At Dx 24
-  these are P2 symbols, at Dx 12, Dy 4 with the largest backoff data
-  symbols, where the echoes reach 137 samples past the guard. Source not
-  found. Before the cubic fix (DR-43) both hung with no cell output.
+  value and the whole run is within 0.5 dB, but single symbols after the
+  settling point miss the per-symbol bound, by up to 0.68 dB (Dx 12, four
+  data symbols) and 1.24 dB (Dx 24, one P2 symbol, frame 13 l 0: 21.13
+  against 22.38 dB). Source not found.
+- `top_random_1k_twelve_s301`, `top_random_s113` (1K, twelve taps, loops
+  on): no wrong cell since DR-53, but 7 and 308 CSI values miss the bound of
+  Cell output. The reference receiver times every symbol from the first
+  path, and the core's symbol timing lies 5 to 14 samples later on these
+  draws, which the specification allows; with linear interpolation over 6
+  carriers of a 49-sample spread the two estimates differ by more than the
+  arithmetic errors that the CSI bound covers. The check is stricter than
+  the specification, which only the architecture lead can settle.
+- `top_random_swreset_1k_twelve_s2024` (1K, twelve taps, Dp2 6, software
+  reset): no wrong cell, but 25 CSI values of P2 symbols after the reset,
+  near carriers 722 to 729, are above the bound. On those symbols the
+  reference receiver is 2.5 dB weaker than the core; which estimate is off
+  is not known.
+- `top_random_swreset_stall_2k_small_s2022`, and `top_random_swreset_stall_s2004`
+  in Verilator: testbench faults, not the core's. A reset drawn to fall
+  inside an output symbol waits for the scoreboard to be inside one, which
+  never shows under `+STALL_SYMS`, because the scoreboard holds a symbol's
+  beats until its `tlast`; the reset then comes at the end of the input and
+  the check of the cells after it fails. The wait must count the held beats.
 
 In `make test-long`:
 
-- `top_mer_32k_long_s1` (loops off): no wrong cell, but acquisition leaves
-  FREQ_WORD 0.006 carrier off on this channel with nothing to take it out;
-  core MER 19.60 dB against 20.61 dB (simulator). The loops-on runs on the
-  same channel pass.
 - `top_round_32k` (32K, GI 1/128, long echo, +20 ppm, loops off): the lock
   comes at frame 4, the clock estimate spans two frames with a drift under
   its 12-sample floor and stays 0, and with the loops off the 20 ppm are
   never taken out, so every cell is wrong from frame 6 (core MER -2.08 dB
-  against 18.59 dB). With the loops on (`top_round_loops_32k`) the cells are
-  right.
-- `top_round_loops_32k`: the MER after the settling point holds (20.85
-  against 21.10 dB) and no cell is wrong, but 148 CSI values miss the bound
-  of Cell output (first frame 5 l 1, carrier 5904: CSI 162 against 143.08,
-  allowed 124 to 161) while RATE_WORD enters TRACK 1.17 ppm off; source not
-  found (simulator).
-- `top_case_dr24_16k_p45`, `_m50` (16K, GI 1/128, twelve taps, +45 and
-  -50 ppm, clock estimate 0, both simulators): the guard of 128 is adopted
-  and the lock holds, and the runs are within 0.5 dB after the settling
-  point, but while the rate loop pulls in, 4 CSI values at carrier 11496
-  (p45) and one cell near the band edge (m50, frame 18 l 2, carrier 13272,
-  outside its tolerance of 0.291) miss in the early output frames.
-- `top_turn_32k_dx12_dy4_linear_hold_b0_long` (long echo) and
-  `top_turn_32k_dx12_dy4_cubic_filter_b0_flat`: no wrong cell or CSI and the
-  whole run within 0.5 dB (20.77 against 20.97 dB; 29.40 against 29.72 dB),
-  but 4 and 8 of the 72 symbols after the settling point miss the
-  per-symbol bound, by up to 0.85 and 0.56 dB; source not found.
+  against 18.66 dB). The specification's acquisition residuals give an
+  estimate of 0 there, and with the loops on (`top_round_loops_32k`) every
+  cell is right. Whether such a run is supported is for the architecture
+  lead.
+- `top_case_dr24_16k_p45` (16K, GI 1/128, twelve taps, +45 ppm, clock
+  estimate 0): the lock holds and the run is within 0.5 dB after the
+  settling point, but 2 CSI values at carrier 11496 of output frame 20 miss
+  the bound while the loops pull in. The specification gives no loop
+  accuracy before 60 pairs, so the check is stricter than it; for the
+  architecture lead. `top_case_dr24_16k_m50` now passes in the simulator
+  and stays listed until its Verilator run.
+- `top_turn_32k_dx12_dy4_linear_hold_b0_long`: no wrong cell or CSI and the
+  whole run within 0.5 dB (20.79 against 20.97 dB), but 3 of the symbols
+  after the settling point miss the per-symbol bound, by up to 1.13 dB.
+  Earlier probes put most of the extra error in the cells more than 25 dB
+  down in the notches, where the 12-bit front end and the transform's
+  buffers set the error floor.
 
 Not built or not run:
 
@@ -267,10 +285,13 @@ Not built or not run:
   1K, because the frame's verdict always comes after its only window, so
   every warm window there is discarded unread; both DR-22 tests check the
   outcome only.
-- `make test-long` was run in part on this tree (the runs named above with
-  their figures); the rest of it was last run on the tree before this
-  release's changes. KLayout's DRC and LVS and a gate-level run of the
-  routed netlist with delays were not run.
+- `make test-long` was run in part, in the simulator only (see Measured
+  results for which runs and on which tree); no Verilator run of the long
+  list was made. KLayout's DRC and LVS and a gate-level run of the routed
+  netlist with delays were not run.
+- The top-level Verilator runs of the newest tests were made only by the
+  final `.ci/run` (see Measured results); none of the random seeds of the
+  second sweep was run in Verilator outside it.
 
 Surviving mutants: of the 30 rows of `dv/mutants/mutants.tsv`, six are
 proved equivalent by `make mutants-equiv` and two are waived (M13, M17);
@@ -298,15 +319,24 @@ Weaknesses found by tests, probes, reviews or reasoning:
   12-bit input clips (3 samples in the 2K loop runs). The reference receiver
   sees the same clipped input, so the comparison holds, but the loss of
   about 0.3 dB on that symbol is real.
-- Except in the readout-turn runs, the reference receiver windows B ahead of
-  the first useful sample and does not turn, where the core windows A + B
-  ahead and turns each bin back. At the 32-sample backoff of the other runs
-  with Dx 3 or 6 the difference is small, and the check of the reference
-  against the true channel cannot show such a bias.
+- The reference receiver places and turns every window by its own offset,
+  as the core does, but times every symbol from the first path, and until
+  the loops settle it does not see their residual offsets, since it takes
+  the input with the offsets removed exactly. Both make its checks stricter
+  than the specification in places (the CSI misses listed above).
+- The preamble starts that the arrival average follows land up to 16
+  samples after the first path on the twelve-tap profile, where the FFT
+  window section of the specification measured 4.
+- The noiseless model check that pilot estimates equal the true channel
+  applies only where the delay spread fits in G - W, the specification's
+  condition (DR-53); one 2K draw with a spread of 49 against 48 fell
+  outside it.
 - On the twelve-tap profile single settled symbols fall up to 3 dB under the
   reference receiver with no register write (14 of 39 in the settled frames
   of `top_backoff_write_8k`), while each stretch of symbols holds; the
-  loops-on runs check the whole stretch after settling.
+  loops-on runs check the whole stretch after settling and only print the
+  worst single symbol (2.86 dB under in `top_mer_loops_8k_long_s1`, 1.32 dB
+  in `top_case_dr24_16k_m50`).
 - The clock estimate's drift floor of 12 samples makes it 0 at 32K for
   offsets under about 15 to 20 ppm, and at 8K and below with frames of a few
   symbols, so the rate loop starts from the whole offset. Firmware therefore
@@ -316,10 +346,18 @@ Weaknesses found by tests, probes, reviews or reasoning:
   out (`top_round_32k`).
 - A false detection off the expected start that takes the capture also
   takes back the windows behind it, so at 1K up to three windows can be lost
-  before its decode shows it was false. Under a long output stall a stored
-  symbol could outlive its take-back entry and escape (not tested). The
-  escape bounds at 2K and 4K in the specification come from estimated, not
-  measured, readout times.
+  before its decode shows it was false. fdi keeps a take-back until its
+  symbol has passed (DR-51), but found by reading and not tested: a kept
+  take-back whose symbol was discarded in the FFT lapses only after 256
+  idle input cycles, so a later symbol with the same tag could be dropped;
+  a new report that reuses one of the three take-back slots overwrites a
+  kept entry; and a take-back that names the stored symbol between fdi
+  taking the next symbol and starting the exchange lets the stored symbol
+  out. The escape bounds at 2K and 4K in the specification come from
+  estimated, not measured, readout times, and were not recomputed for the
+  larger 1K and 2K advance of DR-53.
+- pmap also ends the bank use of a symbol with an extra cell when it is
+  taken back, so that case ends it twice (found by reading, not tested).
 - The guard vote across a preamble from 16K (DR-37) has no unit case.
 - The CSI bound cites the resampler's 40 dB and the transform's 42 dB unit
   thresholds as error budgets, and the reference receiver's per-class check
@@ -329,11 +367,10 @@ Weaknesses found by tests, probes, reviews or reasoning:
   inside dln_sig, which cannot see the engine, skips the 16K and 32K bounds.
   The narrow decodes in 32K tracking land 68 cycles under their bound of
   5,500 cycles (seed 1 only).
-- About 30 checker properties are switched off by `disable iff` on the
-  software reset alone. Two of them (sig's transform request and the FFT's
-  preamble transform) fired in the cycle after a software reset that met a
-  request, and now leave that cycle out; any other that looks one cycle
-  ahead or back can trip the same way.
+- 32 checker properties are disabled on the sampled software reset, so
+  they leave out the cycle it acts in, where the two simulators read a
+  plain clause differently. `a_abandon_no_write` in the fdi checker was
+  seen to fire only on a fault of two lines.
 - The guard correlator's symbol peaks on the 32K long echo spread over 29
   samples where the unit case allows 32 (DR-42). `top_random_full_s9`
   (guard of 8,192 samples) passes on this tree, but before the correlator's
@@ -344,7 +381,11 @@ Weaknesses found by tests, probes, reviews or reasoning:
   mutant runs start from reset values, not from a random start.
 - Synthesis builds for 80 % of the period (`tools/README.rst`), and its
   estimate before layout shows no path over 12.5 ns; the plan's rule is met
-  by that estimate, with one path pipelined (pre's detector shift).
+  by that estimate, with one path pipelined (pre's detector shift). The
+  margin to the rule is small (0.16 ns on the large build) and moves by
+  about 0.15 ns with changes in other units, as synthesis spends spare time
+  on area; sync's sample-index compare, the worst path of an earlier run,
+  could be registered a cycle ahead if it comes back.
 - The Farrow branch filters are products by generated constants, which
   synthesis builds without a multiplier, where the plan asks for shifts and
   adds.
@@ -369,11 +410,9 @@ Weaknesses found by tests, probes, reviews or reasoning:
   covers only the first 40 or so output beats of a 64-cell symbol.
 - The late-readout check counts six cycles per fill sample and a margin of
   1,024 cycles, so a symbol can be abandoned a little earlier than it must.
-  A late symbol programmed with cells whose carriers hold no data cell gives
-  no cell, and fdi would then go on discarding until a later symbol with the
-  same index.
-- A configuration with no carriers ends a symbol with no beat and no drop,
-  so its bank counts as in use until a software reset.
+- A symbol taken back and then abandoned after a late readout counts no
+  drop (DR-51); the specification's Readout through a stall section was
+  changed to say so, where it counted every abandoned symbol.
 - A search that starts on a noise edge early in the correlation ramp can
   still hold the capture banks with a false decode while the real preamble
   arrives; it is then ignored and counted in CNT_PRE_BUSY.
