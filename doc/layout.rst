@@ -8,11 +8,11 @@ out unit by unit from the same config and constraints, each unit with its
 own macros. The tools that run each step and their versions are listed in
 ``tools/README.rst``.
 
-The small build can also be laid out with its eleven units kept as modules
-through synthesis and layout. Each unit is then built where it stands, with
-the ports of its text, and layout adds no port to a module. This costs some
-area, but lets the routed netlist be proved unit by unit where the whole is
-too large for one proof.
+The small build can also be laid out with its eleven units kept as modules.
+Each unit is then synthesized alone with the ports of its text, the top's
+own logic is synthesized with every unit a black box, and layout adds no
+port to a module. This costs some area, but lets the routed netlist be
+proved unit by unit where the whole is too large for one proof.
 
 Set-up
 ------
@@ -115,13 +115,13 @@ Results
 
 Every unit of the large build was laid out and proved on this tree's RTL
 with ``make pnr-unit`` (4 cores, on a machine shared with other jobs), each
-on its first attempt with the same config and SDC. dln_pre, dln_sig,
-dln_fft, dln_fdi and dln_csr were run before the last merges, which left
-their RTL unchanged; dln_fe, dln_gi, dln_sync, dln_pmap, dln_trk and
-dln_chest were run again after the merges that changed them. Each proof
-ran in two steps, the routed netlist against the synthesis netlist register
-by register and the synthesis netlist against the RTL with rst_n held low
-for 4 cycles, and both ended with exit 0.
+on its first attempt with the same config and SDC. dln_gi, dln_sync,
+dln_pmap, dln_chest, dln_trk and dln_fdi were run on this tree. dln_fe,
+dln_pre, dln_sig, dln_fft and dln_csr were run on an earlier tree, and
+their RTL has not changed since. Each proof ran in two steps, the routed
+netlist against the synthesis netlist register by register and the
+synthesis netlist against the RTL with rst_n held low for 4 cycles, and
+both ended with exit 0.
 
 .. list-table::
    :header-rows: 1
@@ -159,19 +159,19 @@ for 4 cycles, and both ended with exit 0.
      - 0, 0
      - proved
    * - dln_gi
-     - 38,216
+     - 40,623
      - 0
-     - 0.91
-     - 1.864 / 3.891
-     - 0.395 / 0.180
+     - 0.94
+     - 1.847 / 3.925
+     - 0.388 / 0.183
      - 0, 0
      - proved
    * - dln_sync
-     - 17,771
+     - 17,616
      - 0
      - 0.63
-     - 1.826 / 4.279
-     - 0.239 / 0.176
+     - 1.421 / 4.252
+     - 0.288 / 0.172
      - 0, 0
      - proved
    * - dln_fft
@@ -183,35 +183,35 @@ for 4 cycles, and both ended with exit 0.
      - 0, 0
      - proved
    * - dln_pmap
-     - 21,651
+     - 21,767
      - 3
      - 0.93
-     - 3.499 / 4.861
-     - 0.161 / 0.185
+     - 3.156 / 4.913
+     - 0.177 / 0.180
      - 0, 0
      - proved
    * - dln_chest
-     - 75,795
+     - 76,039
      - 6
      - 1.68
-     - 1.816 / 4.415
-     - 0.382 / 0.118
+     - 2.528 / 4.549
+     - 0.501 / 0.159
      - 0, 0
      - proved
    * - dln_trk
-     - 49,593
+     - 50,809
      - 4
-     - 1.25
-     - 2.337 / 4.556
-     - 0.670 / 0.147
+     - 1.26
+     - 1.268 / 4.595
+     - 0.398 / 0.155
      - 0, 0
      - proved
    * - dln_fdi
-     - 12,098
+     - 13,295
      - 17
-     - 2.71
-     - 3.567 / 4.586
-     - 0.675 / 0.137
+     - 2.72
+     - 3.270 / 4.466
+     - 0.688 / 0.119
      - 0, 0
      - proved
    * - dln_csr
@@ -223,8 +223,9 @@ for 4 cycles, and both ended with exit 0.
      - 0, 0
      - proved
 
-A unit took from 1 min 39 s (dln_csr) to 7 min 19 s (dln_fft) to lay out,
-synthesis of a unit under 20 s, and both proofs of a unit under 70 s.
+On the earlier runs a unit took from 1 min 39 s (dln_csr) to 7 min 19 s
+(dln_fft) to lay out, synthesis of a unit under 20 s, and both proofs of a
+unit under 70 s.
 
 dln_chest had ended with no answer in a single proof from the RTL to the
 routed netlist (8,478 points open after an hour with no reset named, 268
@@ -234,36 +235,9 @@ that the synthesis stages did not guide through the logic that layout had
 resized and rebuilt. Split at the synthesis netlist, both steps take about
 a minute.
 
-The small build was laid out again on this tree with its units kept
-(``make pnr-small-units``). It met every check on its first attempt:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells after layout
-     - Macros
-     - Die side (mm)
-     - Setup slack, slow / fast (ns)
-     - Hold slack, slow / fast (ns)
-     - Router DRC, unrouted nets
-   * - small build, units kept, this tree
-     - 394,750
-     - 62
-     - 3.97
-     - 2.872 / 7.332
-     - 0.598 / 0.096
-     - 0, 0
-
-Its module proofs were still running when these notes were written and
-are not counted. The figures and proofs below are from the same layout on
-the tree before the last merges.
-
-On the tree before the last merges, the small build was laid out with
-its units kept by the steps of ``make pnr-small-units``. Synthesis gave 297,313 cells (the flat build of the
-earlier RTL had 282,525) in 3 min 53 s with 2 threads, and layout took 13 min 11 s with 4 cores. It
-met every check, with the same hold repair at its buffer limit after the
-clock tree as the flat run:
+The small build was laid out on this tree with its units kept
+(``make pnr-small-units``), on its first attempt, in 10 min 30 s of layout
+with 4 cores:
 
 .. list-table::
    :header-rows: 1
@@ -276,58 +250,61 @@ clock tree as the flat run:
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
    * - small build, units kept
-     - 390,663
+     - 393,474
      - 62
-     - 3.96
-     - 3.008 / 7.443
-     - 0.320 / 0.099
+     - 3.97
+     - 0.181 / 6.194
+     - 0.587 / 0.122
      - 0, 0
 
-The routed netlist was proved whole against the synthesis netlist,
-register by register, in 12 s (exit 0). The synthesis netlist was then
-proved against the RTL module by module:
+Its setup slack at the slow corner is 0.181 ns, against 1.727 to 3.008 ns in
+the earlier layouts of the same build. The worst path runs from the APB
+address input (``paddr[4]``, with the SDC's input delay) through the
+register decode into sync's rate divider (``u_rate.rate_left_q``); it was
+not examined further. Registering that decode would give the margin back.
+
+Every proof of the same run ended with exit 0:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
-     - Synthesis netlist against RTL
+     - Synthesis netlist against RTL (time in the checker)
    * - dln_fe
-     - no answer (exit 2) in a budget of 5 minutes, 231 points open
+     - proved (4 min 17 s)
    * - dln_pre
-     - proved
+     - proved (52 s)
    * - dln_sig
-     - proved
+     - proved (8 s)
    * - dln_gi
-     - proved (4 min 12 s)
+     - proved (25 s)
    * - dln_sync
-     - proved
+     - proved (7 s)
    * - dln_fft
-     - proved
+     - proved (2 min 36 s)
    * - dln_pmap
-     - proved
+     - proved (1 min 15 s)
    * - dln_chest
-     - no answer (exit 2) in a budget of 5 minutes, 7,583 points open
+     - proved (40 s)
    * - dln_trk
-     - proved (2 min 29 s)
+     - proved (60 s)
    * - dln_fdi
-     - proved
-   * - dln_csr
-     - proved
-   * - dln_top, units as black boxes
      - proved (4 s)
+   * - dln_csr
+     - proved (7 s)
+   * - dln_top, units as black boxes
+     - proved (1 s)
+   * - whole routed netlist against the synthesis netlist, register by register
+     - proved (16 s)
 
-Each proof that passed took under 80 s in the checker, but for dln_gi and
-dln_trk.
-dln_chest's and dln_fe's modules were not decided: the stages of the unit
-synthesized alone did not lead the checker through the module as it was
-built in place, and large arithmetic cones stayed open (dln_chest's
-interpolator, dln_fe's CORDIC). The small build's routed netlist is
-therefore proved equal to its RTL for the top's own logic and the units
-marked proved, and not for the others. The claim that the module proofs
-add up to the whole rests on the kept module ports, and is not itself
-proved. A larger budget, or stages written for each kept module, may close
-them.
+An earlier version of the run built every unit in place inside one
+synthesis of the top. Its stages were flat, and the stages of each unit
+synthesized alone did not lead the checker through dln_chest's and
+dln_fe's modules as built in place (no answer in 5 minutes, and dln_fe
+none after an hour). Each unit is now synthesized alone with its own
+stages, which guide its proof, and the top with every unit a black box.
+The claim that the module proofs add up to the whole rests on the kept
+module ports, and is not itself proved.
 
 A routed module cannot be proved alone against its synthesis module. Output
 bits that the top leaves unconnected (bit 47 of ``sync_fill_desc``, for
@@ -335,16 +312,14 @@ example) are dead logic at the top, and layout removed their drivers inside
 the module, so the routed module leaves those outputs undriven. Keeping the
 module ports does not stop this, and the checker refuses to compare an
 undriven output (seven of the twelve modules). This is why the second step
-is made on the whole netlist, where it is quick. The first try of this
-layout set the option that keeps module ports by a variable that the stock
-flow does not read, and layout gave the modules new ports. It took 16 min
-50 s and met every check, with 394,056 cells.
+is made on the whole netlist, where it is quick.
 
-The gate-level runs (``make gates``) were not rerun on this tree. On the
-previous release's tree the reset check passed, with every control output
-known in and after reset. On the RTL before that release's changes,
-``top_e2e_1k`` passed on the small build's synthesis netlist with 25,573
-checks, no error and 686,813 cycles, the same figures as the RTL.
+``make gates`` was run on this tree. The reset check passed, with every
+control output known in and after reset, and ``top_e2e_1k`` passed on the
+small build's synthesis netlist with 25,573 checks, no error, 686,813
+cycles and an MER of 28.82 dB against 29.02 dB, the same figures as the
+RTL.
 
-Not run: the flat small build (``make pnr``) on this tree, KLayout's DRC and LVS on the merged GDS, and a gate-level run of
-the routed netlist with delays.
+Not run: the flat small build (``make pnr``) on this tree, KLayout's DRC
+and LVS on the merged GDS, and a gate-level run of the routed netlist with
+delays.

@@ -170,19 +170,20 @@ the tree this README ships with; other figures say when they were taken.
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,065, branches 97.8 % of 1,577, 36 of 36 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs) | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open | `make mutants`, `make mutants-equiv` |
-| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.872 / +7.332 ns, hold +0.598 / +0.096 ns; 394,750 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
-| Large build laid out unit by unit (all eleven units) | the same | every unit met on this tree's RTL, 0 unrouted, 0 DRC; worst setup +1.816 ns (dln_chest, slow), worst hold +0.118 ns (dln_chest, fast) | `make pnr-unit`, `make pnr-units` |
-| Routed netlist equal to its RTL | proved | every unit of the large build proved on this tree's RTL, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the module proofs of this tree's layout were still running when this README was written and are not counted; on the tree before the last merges the routed netlist was proved whole against its synthesis netlist, and the synthesis modules of nine units and the top's own logic against their RTL, with dln_chest and dln_fe ending with no answer | `make pnr-unit`, `make pnr-small-units` |
-| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed, 25,573 checks, MER 28.86 dB, on the RTL before the previous release's changes; not rerun on this tree | `make gates` |
-| Small build's synthesized netlist started from X | every control output known in and after reset | passed on the previous release's tree; not rerun on this tree | `make gates` (reset check) |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
+| Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC; worst setup +1.268 ns (dln_trk, slow), worst hold +0.119 ns (dln_fdi, fast); the six units whose RTL changed since the last release run on this tree, the other five on an earlier tree with the same RTL | `make pnr-unit`, `make pnr-units` |
+| Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL), on the trees named in the row above; the small build on this tree: the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes, all proved | `make pnr-unit`, `make pnr-small-units` |
+| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on this tree, 25,573 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
+| Small build's synthesized netlist started from X | every control output known in and after reset | passed on this tree | `make gates` (reset check) |
 
 The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
 The loops-off runs keep TRK at 0, so they measure the acquisition estimates
 and the fixed-point chain alone; the loops-on runs use the recommended TRK
 and warm frames and compare only the symbols after the specification's
-settling point. Where a run has an integer offset, and in the random and
-loop runs, the reference receiver takes the core's own 12-bit input with
+settling point. Where a run has an integer or a clock offset, and in the
+random and loop runs, the reference receiver takes the core's own 12-bit
+input with
 the offsets removed, so both see the same noise in every bin and the same
 clipped samples (DR-38, DR-39). The reference receiver's loss against the
 true channel is checked per cell class (held and interpolated carriers)
@@ -307,9 +308,13 @@ no work buffer after a software reset), so they hold inside the core.
 
 Weaknesses found by tests, probes, reviews or reasoning:
 
-- The small build's synthesis modules of dln_chest and dln_fe were not proved against their RTL (no answer in 5 minutes, on the tree before the last merges), and the module proofs of this tree's layout were not finished when this README was written; the claim that the module proofs add up to the whole rests on the kept module ports. The small build's clock skew after layout is about 1.8 ns, and
-  the hold repair after the clock tree stops at its buffer limit; the later
-  repair clears the remaining violations.
+- The claim that the small build's module proofs add up to the whole rests
+  on the kept module ports. The small build's setup slack after layout is
+  0.181 ns at the slow corner, on a path from the APB address input into
+  sync's rate divider, where earlier layouts had 1.7 to 3.0 ns. Its clock
+  skew after layout is about 1.8 ns, and the hold repair after the clock
+  tree stops at its buffer limit; the later repair clears the remaining
+  violations.
 - The front end's word update now lands 12 to 19 output samples after the
   strobe (the derotator sits before the resampler), so with G - A - B under
   20 samples (1K with a guard of 8 or 16, 2K with 16, or a large backoff)
