@@ -168,7 +168,7 @@ the tree this README ships with; other figures say when they were taken.
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,065, branches 97.8 % of 1,577, 36 of 36 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs) | `make coverage` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,065, branches 97.8 % of 1,577, 36 of 36 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs), on the previous release's tree | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open | `make mutants`, `make mutants-equiv` |
 | Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC; worst setup +1.268 ns (dln_trk, slow), worst hold +0.119 ns (dln_fdi, fast); the six units whose RTL changed since the last release run on this tree, the other five on an earlier tree with the same RTL | `make pnr-unit`, `make pnr-units` |
@@ -193,24 +193,26 @@ because the profiles' notches set the MER that even the true channel allows
 at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 `doc/layout.rst`.
 
-Run on this tree: `make lint`, `make elab`, `make test` in both simulators
-from a random start (179 runs pass, the 2 listed below fail), `make
-coverage`, `make formal` and `make mutants`, by `.ci/run` on a clean clone
-(exit 0 in about 47 minutes on a machine busy with layout and long runs; coverage 98.8 % of lines, 97.8 % of branches, 36 of 36 cover points; three proofs pass; 22 mutants killed, 6 proved equivalent, 2 waived); `make synth`; `make pnr-unit` for dln_fe, dln_gi, dln_sync,
-dln_pmap, dln_trk and dln_chest, and the layout of `make pnr-small-units`
-(its proofs unfinished). From `make test-long`, in the simulator only: the
-32K loops-on runs, `top_loop_dr6_32k`, `top_case_dr13_32k`, two of the 32K
-readout-turn runs and the runs listed below as passing or failing on this
-tree (`top_ext_32k`, `top_ext_32k_low`, `top_random_full_s9`, `_s13`,
-`top_hold_size_32k_8k`, `top_hold_bank_32k`, `top_intoff_32k_s1`,
-`top_intoff_32k_jump_s1` pass). Run on the tree of a change whose RTL is
-this tree's: `make pnr-unit` for dln_pre, dln_sig, dln_fft, dln_fdi and
-dln_csr, and the 32K loops-off runs named in the table. `make
-mutants-equiv` was run whole on the mutant change's own tree (it passes);
-the RTL of its units has not changed since. Not run on this tree: the rest
-of `make test-long` (the 16K runs but the two DR-24 cases, the 500-preamble
-runs and the Verilator half of the long list), `make mutants-equiv`, the
-flat `make pnr` and `make gates`.
+Run on this tree: `make lint`, `make elab` and `make test` in both
+simulators from a random start (194 runs pass, the 7 listed below fail),
+by `.ci/run` on a clean clone; `make formal` (three proofs pass) and `make
+mutants` (every row ends as its table says: 22 killed, 6 proved equivalent,
+2 waived), run on their own; `make synth`; `make pnr-small-units` with all
+its proofs; `make pnr-unit` for dln_gi, dln_sync, dln_pmap, dln_chest,
+dln_trk and dln_fdi; and `make gates`. The `.ci/run` on the clean clone had
+passed lint, elab and test and was still in `make coverage` when this
+README was written, so the coverage row is from an earlier tree (the unit
+and register tests of this tree's coverage set gave 98.8 % of 5,135 lines,
+97.4 % of 1,603 branches and 36 of 36 cover points without the top-level
+runs). Run on an earlier tree whose RTL for those units is this tree's:
+`make pnr-unit` for dln_fe, dln_pre, dln_sig, dln_fft and dln_csr. From
+`make test-long`, in the simulator only and on the tree before the last
+merges (named in the table rows): the known failures, the 32K loops-on
+runs of seed 1, `top_mer_32k_long_s1`, two of the 32K readout-turn runs,
+`top_loop_dr6_32k`, `top_case_dr13_32k` and `top_round_loops_32k`. Not run
+on this tree: the rest of `make test-long` and its Verilator half, `make
+mutants-equiv` (its units' RTL has not changed since it passed), and the
+flat `make pnr`.
 
 ## Known issues
 
