@@ -217,9 +217,11 @@ module tb_regs;
     add_reg("SIZE_MAP1", 16'h068, KindRw, 32'h0, 32'hFFFFFFFF, 32'hFFFFFFFF);
     add_reg("NP2", 16'h06C, KindRw, 32'h00111111, 32'h00FFFFFF, 32'hFFFFFFFF);
     add_reg("SYNC", 16'h070, KindRw, 32'h00000804, 32'hFFFFFFFF, 32'hFFFFFFFF);
-    add_reg("TRACK", 16'h074, KindRw, 32'h00020040, 32'h00FFFFFF, 32'hFFFFFFFF);
-    add_reg("TRK", 16'h078, KindRw, 32'h0, 32'hFFFFF33F, 32'hFFFFFFFF);
-    add_reg("MER_CTRL", 16'h07C, KindRw, 32'h0, 32'hFFFFFF0F, 32'hFFFFFFFF);
+    // the receiving mode: one warm frame, the loops on at the recommended shifts, the MER loss of
+    // lock at 15 dB (2072) for 4 pairs with 2 pairs averaged
+    add_reg("TRACK", 16'h074, KindRw, 32'h00120040, 32'h00FFFFFF, 32'hFFFFFFFF);
+    add_reg("TRK", 16'h078, KindRw, 32'h30162200, 32'hFFFFF33F, 32'hFFFFFFFF);
+    add_reg("MER_CTRL", 16'h07C, KindRw, 32'h04081801, 32'hFFFFFF0F, 32'hFFFFFFFF);
     add_reg("PILOT", 16'h100, KindRw, 32'h0, 32'h013F1F3F, 32'hFFFFFFFF);
     add_reg("CARRIERS", 16'h104, KindRw, 32'h0, 32'h7FFF7FFF, 32'hFFFFFFFF);
     add_reg("SPOFF", 16'h108, KindRw, 32'h0, 32'h00007FFF, 32'hFFFFFFFF);
@@ -349,6 +351,8 @@ module tb_regs;
   // APB DRIVER
   int max_table_wait = 0;
   int max_register_wait = 0;
+  int last_waits = 0;
+  bit in_reset_window = 1'b0;  // the next access starts in the first cycle after a release
 
   // Called on a falling edge; returns on the falling edge after the completing rising edge.
   task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
@@ -386,6 +390,7 @@ module tb_regs;
     end
     rdata = smp_prdata;
     err = smp_pslverr;
+    last_waits = waits;
     if (addr >= 16'h2000) begin
       if (waits > max_table_wait) max_table_wait = waits;
     end else if (waits > max_register_wait) max_register_wait = waits;
@@ -442,6 +447,10 @@ module tb_regs;
     apb_write(addr, data, strb, err);
     check(err === exp_err, $sformatf("write 0x%08h strb %b to %s (0x%04h): pslverr %b, expected %b",
                                      data, strb, reg_name[word_of(addr)], addr, err, exp_err));
+    // a CTRL write takes one wait state, every other register access none
+    if (addr < 16'h0400 && !in_reset_window)
+      check(last_waits == ((addr == AddrCtrl) ? 1 : 0), $sformatf("write to %s (0x%04h): %0d wait states",
+                                                                  reg_name[word_of(addr)], addr, last_waits));
     if (!exp_err) void'(model_write(addr, data, strb));
   endtask
 
@@ -623,6 +632,26 @@ module tb_regs;
     logic err;
     apb_write(AddrCtrl, {30'h0, 1'b1, reg_model[word_of(AddrCtrl)][0]}, 4'h1, err);
     check(err === 1'b0, "software reset write: pslverr");
+    check(last_waits == 1, $sformatf("software reset write: %0d wait states, expected 1", last_waits));
+  endtask
+
+  // A CTRL write, then a STATE read whose setup phase is in the cycle after the write's pready: the
+  // read sees the data path after the reset, in STATE (state_expected), LOCK and KNOWN.
+  task automatic ctrl_then_state(input logic [31:0] value, input logic [2:0] state_expected, input string what);
+    logic [31:0] data;
+    logic        err;
+    int          waits;
+    bit          aborted;
+    apb_access(1'b1, AddrCtrl, value, 4'h1, data, err, waits, aborted);
+    check(!aborted && err === 1'b0 && waits == 1, $sformatf("%s: CTRL write pslverr %b, %0d wait states, expected 1",
+                                                            what, err, waits));
+    void'(model_write(AddrCtrl, value, 4'h1));
+    apb_access(1'b0, AddrState, '0, 4'h0, data, err, waits, aborted);
+    check(!aborted && err === 1'b0 && waits == 0, $sformatf("%s: STATE read pslverr %b, %0d wait states", what,
+                                                            err, waits));
+    check(data[2:0] == state_expected && data[4] == 1'b0 && data[17:15] == 3'b000, $sformatf(
+          "%s: STATE 0x%08h in the access after pready, expected state %0d, LOCK 0 and KNOWN 0", what, data,
+          state_expected));
   endtask
 
   // Addresses that are no register and no table entry of this build.
@@ -1098,7 +1127,9 @@ module tb_regs;
         check(err === 1'b0 && data === IdValue, $sformatf(
               "first access after hardware reset: ID 0x%08h pslverr %b", data, err));
       end else if (choice == 1) begin
+        in_reset_window = 1'b1;
         reg_write(AddrInit, 32'($urandom));
+        in_reset_window = 1'b0;
         model_init_written();
         reg_check(AddrInit, "write in the first access after hardware reset");
       end else begin
@@ -1437,51 +1468,60 @@ module tb_regs;
     samples_stop();
     set_enable(1'b0);
 
-    // Preamble
-    s1 = $urandom_range(0, 7);
-    s2 = $urandom_range(0, 15);
-    build_preamble(s1, s2);
-    reg_write(AddrSigScr, 32'h0);
-    reg_write(AddrSizeMap0, 32'hBBBB_BBBB);
-    reg_write(AddrSizeMap1, 32'hBBBB_BBBB);
-    // Low noise around the preamble, about 20 dB below it. Setting ENABLE starts the data path as
-    // a software reset does, and detection is armed about 3,072 samples later, so the preamble
-    // waits twice that long.
-    for (int k = 0; k < PreLeadIn; k++) sample_queue.push_front(noise_sample());
-    for (int k = 0; k < 6000; k++) sample_queue.push_back(noise_sample());
-    foreach (sample_queue[k]) begin
-      if (k >= PreLeadIn && k < PreLeadIn + 2048) sample_queue[k] = add_noise(sample_queue[k]);
+    // Preamble, twice: after the first decode a software reset, after the second ENABLE cleared, each
+    // followed by an access in the cycle after the CTRL write's pready
+    for (int pass = 0; pass < 2; pass++) begin
+      s1 = $urandom_range(0, 7);
+      s2 = $urandom_range(0, 15);
+      build_preamble(s1, s2);
+      reg_write(AddrSigScr, 32'h0);
+      reg_write(AddrSizeMap0, 32'hBBBB_BBBB);
+      reg_write(AddrSizeMap1, 32'hBBBB_BBBB);
+      // Low noise around the preamble, about 20 dB below it. Setting ENABLE starts the data path as
+      // a software reset does, and detection is armed about 3,072 samples later, so the preamble
+      // waits twice that long.
+      for (int k = 0; k < PreLeadIn; k++) sample_queue.push_front(noise_sample());
+      for (int k = 0; k < 6000; k++) sample_queue.push_back(noise_sample());
+      foreach (sample_queue[k]) begin
+        if (k >= PreLeadIn && k < PreLeadIn + 2048) sample_queue[k] = add_noise(sample_queue[k]);
+      end
+      if (pass == 0) dump_preamble(s1, s2);
+      set_enable(1'b1);
+      reg_write(AddrIrqStatus, IrqAll);
+      for (int c = 1; c < 8; c++) reg_write(16'(AddrCntInOvf + 4 * c), 32'h0);
+      sample_mode = 3;
+      stop = cyc + 7 * (PreLeadIn + 2048) + 40000;
+      while (cyc < stop) busy_traffic(50, 1'b0);
+      samples_stop();
+      reg_read(AddrIrqStatus, data);
+      $display("INFO preamble S1 %0d S2 %0d: IRQ_STATUS 0x%03h", s1, s2, data);
+      check(data[1] === 1'b1 && data[2] === 1'b0 && data[9] === 1'b0, $sformatf(
+            "preamble S1 %0d S2 %0d: IRQ_STATUS 0x%03h, expected DECODED and neither DECODE_ERR nor WEAK",
+            s1, s2, data));
+      counters_match_status(data, "after the preamble");
+      reg_read(AddrPreFrac, data);
+      $display("INFO PRE_FRAC 0x%08h (%0.3f preamble carriers)", data, $itor($signed(data)) / 4194304.0);
+      reg_read(AddrPreIndex, data);
+      $display("INFO PRE_INDEX %0d, preamble sent as samples %0d to %0d after ENABLE", data,
+               PreLeadIn, PreLeadIn + 2047);
+      reg_read(AddrSigResult, data);
+      check(data[2:0] == 3'(s1) && data[7:4] == 4'(s2) && data[14:8] == 0 && data[24:16] == 0,
+            $sformatf("SIG_RESULT 0x%08h, expected S1 %0d S2 %0d and distances 0", data, s1, s2));
+      reg_read(AddrSigOffset, data);
+      check(data[6:0] == 0 && data[19:16] == 4'd11 && data[20] && data[21], $sformatf(
+            "SIG_OFFSET 0x%08h, expected offset 0, FFT log2 11, strong, size valid", data));
+      reg_read(AddrState, data);
+      check(data[2:0] == 3'd2 && data[15] && data[11:8] == 4'd11, $sformatf(
+            "STATE 0x%08h after the decode, expected GUARD with size 11 known", data));
+      irq_per_bit("after the preamble");
+      if (pass == 0) begin
+        ctrl_then_state(32'h3, 3'd1, "SOFT_RESET in GUARD");
+      end else begin
+        ctrl_then_state(32'h0, 3'd0, "ENABLE cleared in GUARD");
+        model_enable(1'b0);
+      end
+      set_enable(1'b0);
     end
-    dump_preamble(s1, s2);
-    set_enable(1'b1);
-    reg_write(AddrIrqStatus, IrqAll);
-    for (int c = 1; c < 8; c++) reg_write(16'(AddrCntInOvf + 4 * c), 32'h0);
-    sample_mode = 3;
-    stop = cyc + 7 * (PreLeadIn + 2048) + 40000;
-    while (cyc < stop) busy_traffic(50, 1'b0);
-    samples_stop();
-    reg_read(AddrIrqStatus, data);
-    $display("INFO preamble S1 %0d S2 %0d: IRQ_STATUS 0x%03h", s1, s2, data);
-    check(data[1] === 1'b1 && data[2] === 1'b0 && data[9] === 1'b0, $sformatf(
-          "preamble S1 %0d S2 %0d: IRQ_STATUS 0x%03h, expected DECODED and neither DECODE_ERR nor WEAK",
-          s1, s2, data));
-    counters_match_status(data, "after the preamble");
-    reg_read(AddrPreFrac, data);
-    $display("INFO PRE_FRAC 0x%08h (%0.3f preamble carriers)", data, $itor($signed(data)) / 4194304.0);
-    reg_read(AddrPreIndex, data);
-    $display("INFO PRE_INDEX %0d, preamble sent as samples %0d to %0d after ENABLE", data,
-             PreLeadIn, PreLeadIn + 2047);
-    reg_read(AddrSigResult, data);
-    check(data[2:0] == 3'(s1) && data[7:4] == 4'(s2) && data[14:8] == 0 && data[24:16] == 0,
-          $sformatf("SIG_RESULT 0x%08h, expected S1 %0d S2 %0d and distances 0", data, s1, s2));
-    reg_read(AddrSigOffset, data);
-    check(data[6:0] == 0 && data[19:16] == 4'd11 && data[20] && data[21], $sformatf(
-          "SIG_OFFSET 0x%08h, expected offset 0, FFT log2 11, strong, size valid", data));
-    reg_read(AddrState, data);
-    check(data[2:0] == 3'd2 && data[15] && data[11:8] == 4'd11, $sformatf(
-          "STATE 0x%08h after the decode, expected GUARD with size 11 known", data));
-    irq_per_bit("after the preamble");
-    set_enable(1'b0);
     check_all_tables("after busy traffic");
     $display("INFO largest table wait %0d, register wait %0d", max_table_wait, max_register_wait);
     done("busy_tables");

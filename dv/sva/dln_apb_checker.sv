@@ -23,10 +23,15 @@ module dln_apb_checker #(
     logic [15:0] word;
     word = {addr[15:2], 2'b00};
     is_register = (word <= 16'h0010) ||
-                  (word >= 16'h0040 && word <= 16'h0078) ||
+                  (word >= 16'h0040 && word <= 16'h007C) ||
                   (word >= 16'h0100 && word <= 16'h0140) ||
-                  (word >= 16'h0200 && word <= 16'h0228) ||
-                  (word >= 16'h0240 && word <= 16'h025C);
+                  (word >= 16'h0200 && word <= 16'h0230) ||
+                  (word >= 16'h0240 && word <= 16'h0268);
+  endfunction
+
+  // a CTRL write takes one wait state more than other register accesses
+  function automatic logic is_ctrl_write(input logic [15:0] addr, input logic write);
+    is_ctrl_write = write && ({addr[15:2], 2'b00} == 16'h0004);
   endfunction
 
   // AUXILIARY STATE
@@ -41,6 +46,7 @@ module dln_apb_checker #(
   logic [ 1:0] release_edges_q;  // rising edges since rst_n rose, saturating
   logic        window_setup_q;  // previous cycle was a setup phase in the reset window
   logic        window_stall_q;  // previous cycle stalled a register access of the reset window
+  logic        window_transfer_q;  // the current transfer's setup phase lay in the reset window
 
   // The first rising edge of a run is left out of the reset check, because a simulation that
   // starts from random state applies the reset on that edge.
@@ -57,7 +63,9 @@ module dln_apb_checker #(
   // The setup phases sampled on the second and third rising edges after rst_n rises lie in the
   // first two cycles after the release, where a register access may take one wait state.
   wire reset_window = (release_edges_q == 2'd1) || (release_edges_q == 2'd2);
-  wire window_first_stall = first_access && window_setup_q && is_register(paddr) && !pready;
+  wire window_first_stall = first_access && window_setup_q && is_register(paddr) && !is_ctrl_write(paddr, pwrite) &&
+      !pready;
+  wire ctrl_access = access && is_ctrl_write(paddr, pwrite);
   wire request_stable = (paddr == paddr_q) && (pwrite == pwrite_q) && (pwdata == pwdata_q) &&
       (pstrb == pstrb_q) && (pprot == pprot_q);
 
@@ -69,6 +77,7 @@ module dln_apb_checker #(
       release_edges_q <= '0;
       window_setup_q  <= 1'b0;
       window_stall_q  <= 1'b0;
+      window_transfer_q <= 1'b0;
       paddr_q         <= '0;
       pwrite_q        <= 1'b0;
       pwdata_q        <= '0;
@@ -79,6 +88,7 @@ module dln_apb_checker #(
       stall_q        <= stall;
       window_setup_q <= setup && reset_window;
       window_stall_q <= window_first_stall;
+      if (setup) window_transfer_q <= reset_window;
       paddr_q        <= paddr;
       pwrite_q       <= pwrite;
       pwdata_q       <= pwdata;
@@ -124,7 +134,11 @@ module dln_apb_checker #(
   wire rule_access_after_setup = !access || setup_q || stall_q;
   wire rule_no_strobe_on_read = !psel || pwrite || (pstrb == 4'h0);
   wire rule_no_setup_at_release = !setup || (release_edges_q != 2'd0);
-  wire rule_register_no_wait = !first_access || !is_register(paddr) || pready || window_setup_q;
+  wire rule_register_no_wait = !first_access || !is_register(paddr) || is_ctrl_write(paddr, pwrite) || pready ||
+      window_setup_q;
+  // a CTRL write completes with exactly one wait state, or with one or two in the reset window
+  wire rule_ctrl_one_wait = !ctrl_access || ((wait_count_q == 5'd0) ? !pready :
+                                             (wait_count_q == 5'd1) ? (pready || window_transfer_q) : pready);
   wire rule_window_one_wait = !window_stall_q || pready;
   wire rule_wait_bound = !stall || (wait_count_q != 5'(MAX_WAIT));
   wire rule_error_read_zero = !complete || pwrite || !pslverr || (prdata == 32'h0);
@@ -154,6 +168,9 @@ module dln_apb_checker #(
 
   resp_window_one_wait :
   assert property (@(posedge clk) !rst_n || rule_window_one_wait);
+
+  resp_ctrl_one_wait :
+  assert property (@(posedge clk) !rst_n || rule_ctrl_one_wait);
 
   resp_wait_bound :
   assert property (@(posedge clk) !rst_n || rule_wait_bound);
@@ -220,6 +237,13 @@ module dln_apb_checker #(
   else begin
     fail_count++;
     $error("APB: more than one wait state on a register access in the reset window");
+  end
+
+  resp_ctrl_one_wait :
+  assert property (@(posedge clk) !rst_n || rule_ctrl_one_wait)
+  else begin
+    fail_count++;
+    $error("APB: CTRL write not completed after its one wait state");
   end
 
   resp_wait_bound :
@@ -319,7 +343,7 @@ module dln_apb_checker #(
 
   sva_register_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((psel && !penable && !reset_window) ##1 (psel && penable && is_register(paddr)))
+      ((psel && !penable && !reset_window) ##1 (psel && penable && is_register(paddr) && !is_ctrl_write(paddr, pwrite)))
       |-> pready)
   else begin
     seq_fail_count++;
@@ -333,6 +357,24 @@ module dln_apb_checker #(
   else begin
     seq_fail_count++;
     $error("APB SVA: more than one wait state on a register access in the reset window");
+  end
+
+  sva_ctrl_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((psel && !penable && !reset_window) ##1 (psel && penable && is_ctrl_write(paddr, pwrite)))
+      |-> !pready ##1 pready)
+  else begin
+    seq_fail_count++;
+    $error("APB SVA: CTRL write without exactly one wait state");
+  end
+
+  sva_ctrl_window_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((psel && !penable && reset_window) ##1 (psel && penable && is_ctrl_write(paddr, pwrite))) |->
+      !pready ##[1:2] pready)
+  else begin
+    seq_fail_count++;
+    $error("APB SVA: CTRL write in the reset window without one or two wait states");
   end
 
   sva_wait_bound :
@@ -374,6 +416,9 @@ module dln_apb_checker #(
 
   cover_window_wait :
   cover property (@(posedge clk) disable iff (!rst_n) window_first_stall);
+
+  cover_ctrl_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) ctrl_access && !pready);
 `endif
 
 endmodule

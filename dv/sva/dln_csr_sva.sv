@@ -27,8 +27,8 @@ module dln_csr_sva (
     input logic [ 9:0] csr_irq_status_q,
     input logic [ 9:0] csr_irq_enable_q,
     input logic        csr_enable_q,
-    input logic        ctrl_soft_reset,
-    input logic        ctrl_disable
+    input logic        csr_soft_reset_q,
+    input logic        csr_ctrl_wait_q
 );
 
   // The first rising edge of a run is left out of the reset check, because a simulation that
@@ -100,12 +100,35 @@ module dln_csr_sva (
   else $error("csr: irq differs from status and enable");
 
   csr_sw_rst_source :
-  assert property (@(posedge clk) disable iff (!rst_n) sw_rst == (!csr_enable_q || ctrl_soft_reset || ctrl_disable))
+  assert property (@(posedge clk) disable iff (!rst_n) sw_rst == (!csr_enable_q || csr_soft_reset_q))
   else $error("csr: sw_rst differs from its sources");
 
   csr_soft_reset_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_soft_reset |=> !ctrl_soft_reset)
+  assert property (@(posedge clk) disable iff (!rst_n) csr_soft_reset_q |=> !csr_soft_reset_q)
   else $error("csr: software reset longer than one cycle");
+
+  // CTRL WRITE
+  csr_ctrl_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ctrl_wait_q |-> psel && penable && !pready)
+  else $error("csr: CTRL write wait cycle outside its access phase");
+
+  csr_ctrl_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ctrl_wait_q |=> pready && !pslverr)
+  else $error("csr: CTRL write not complete after one wait state");
+
+  csr_soft_reset_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_soft_reset_q |-> csr_ctrl_wait_q)
+  else $error("csr: software reset outside a CTRL write's wait cycle");
+
+  csr_enable_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_enable_q != $past(csr_enable_q) |-> csr_ctrl_wait_q)
+  else $error("csr: ENABLE changed outside a CTRL write's wait cycle");
+
+  cover_ctrl_soft_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_soft_reset_q && csr_enable_q);
+
+  cover_ctrl_disable :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_ctrl_wait_q && !csr_enable_q && $past(csr_enable_q));
 
   // SHADOW BANKS
   csr_adopt_free :
@@ -163,6 +186,6 @@ bind dln_csr dln_csr_sva u_csr_sva (
     .csr_irq_status_q(csr_irq_status_q),
     .csr_irq_enable_q(csr_irq_enable_q),
     .csr_enable_q    (csr_enable_q),
-    .ctrl_soft_reset (ctrl_soft_reset),
-    .ctrl_disable    (ctrl_disable)
+    .csr_soft_reset_q(csr_soft_reset_q),
+    .csr_ctrl_wait_q (csr_ctrl_wait_q)
 );

@@ -123,6 +123,8 @@ class dln_apb;
     // a setup phase in the cycle that begins with the first rising edge after
     // rst_n rises completes with one wait state (specification, Resets)
     reg_waits = (vif.edges_since_release == 1) ? 1 : 0;
+    // and a CTRL write with one more (APB4)
+    if (wr && addr == 'h004) reg_waits++;
     vif.psel = 1;
     vif.penable = 0;
     vif.pwrite = wr;
@@ -186,11 +188,15 @@ class dln_fw;
   dln_apb apb;
   bit verify;
   int warm_pairs;  // pairs that the warm frames give the loops before the output
+  bit trk_at_reset;  // TRK and MER_CTRL are left at their reset values, which must equal the configuration's
+  bit mer_ctrl_at_reset;
 
   function new(dln_apb a);
     apb = a;
     verify = 1;
     warm_pairs = 10;
+    trk_at_reset = 0;
+    mer_ctrl_at_reset = 0;
   endfunction
 
   // TRACK[23:20]: with the loops on, the whole warm frames that hold the recommended pairs of the frame's
@@ -245,8 +251,10 @@ class dln_fw;
     wr(A_NP2, np2);
     wr(A_SYNC, cfg.sync_lock_count | (8 << 8) | (cfg.backoff << 16));
     wr(A_TRACK, 32'h00020040 | (warm_frames(cfg) << 20));
-    wr(A_TRK, cfg.trk_range | (int'(cfg.trk_search) << 8) | cfg.trk_loops);
-    if (cfg.mer_ctrl != 0) wr(A_MER_CTRL, cfg.mer_ctrl);
+    if (trk_at_reset) apb.check(A_TRK, cfg.trk_range | (int'(cfg.trk_search) << 8) | cfg.trk_loops, 32'hFFFF_FFFF, "TRK at reset");
+    else wr(A_TRK, cfg.trk_range | (int'(cfg.trk_search) << 8) | cfg.trk_loops);
+    if (mer_ctrl_at_reset) apb.check(A_MER_CTRL, cfg.mer_ctrl, 32'hFFFF_FFFF, "MER_CTRL at reset");
+    else wr(A_MER_CTRL, cfg.mer_ctrl);
   endtask
 
   task load_banked(dln_cfg cfg);

@@ -166,7 +166,9 @@ module dln_csr #(
         DLN_A_SIG: acq_reset = 32'h0C50_2820;
         DLN_A_NP2: acq_reset = 32'h0011_1111;
         DLN_A_SYNC: acq_reset = 32'h0000_0804;
-        DLN_A_TRACK: acq_reset = 32'h0002_0040;
+        DLN_A_TRACK: acq_reset = DLN_TRACK_RESET;
+        DLN_A_TRK: acq_reset = DLN_TRK_RESET;
+        DLN_A_MER_CTRL: acq_reset = DLN_MER_CTRL_RESET;
         default: acq_reset = 32'h0000_0000;
       endcase
     end
@@ -232,6 +234,11 @@ module dln_csr #(
   reg  csr_started_q;
   wire apb_start = (apb_setup | (apb_access & ~csr_started_q)) & ~csr_pmap_req_q & ~csr_sig_req_q;
 
+  // A CTRL write is taken when it starts and completes with one wait state, in
+  // which its reset acts.
+  wire ctrl_start = apb_start & pwrite & (apb_word == DLN_REG_CTRL);
+  reg  csr_ctrl_wait_q;
+
   wire tbl_done = (csr_pmap_req_q & tbl_pmap_ack) | (csr_sig_req_q & tbl_sig_ack);
   wire [31:0] tbl_rdata = csr_pmap_req_q ? tbl_pmap_rdata : tbl_sig_rdata;
 
@@ -257,7 +264,7 @@ module dln_csr #(
         csr_started_q    <= 1'b1;
         csr_reg_access_q <= dec_now;
         if (dec_now) begin
-          csr_pready_q  <= 1'b1;
+          csr_pready_q  <= ~ctrl_start;
           csr_pslverr_q <= dec_err;
           csr_prdata_q  <= (pwrite || dec_err) ? 32'h0 : csr_read_value;
         end else begin
@@ -267,6 +274,8 @@ module dln_csr #(
           csr_tbl_addr_q  <= apb_word;
           csr_tbl_wdata_q <= pwdata;
         end
+      end else if (csr_ctrl_wait_q) begin
+        csr_pready_q <= 1'b1;
       end else if (tbl_done) begin
         csr_pmap_req_q <= 1'b0;
         csr_sig_req_q  <= 1'b0;
@@ -292,7 +301,6 @@ module dln_csr #(
   // REGISTER WRITE STROBES
   wire        wr_commit = apb_access & csr_pready_q & csr_reg_access_q & pwrite & ~csr_pslverr_q;
   wire [31:0] wr_bytes = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
-  wire        wr_ctrl = wr_commit & (apb_word == DLN_REG_CTRL);
   wire        wr_irq_status = wr_commit & (apb_word == DLN_REG_IRQ_STATUS);
   wire        wr_irq_enable = wr_commit & (apb_word == DLN_REG_IRQ_ENABLE);
   wire        wr_acq = wr_commit & dec_acq;
@@ -300,22 +308,26 @@ module dln_csr #(
   wire        wr_cnt = wr_commit & dec_cnt;
 
   // CONTROL
+  // The software reset and ENABLE leave csr from flops only, so that no APB
+  // input reaches another unit in the cycle it arrives.
   reg         csr_enable_q;
+  reg         csr_soft_reset_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_enable_q <= 1'b0;
-    end else if (wr_ctrl && pstrb[0]) begin
-      csr_enable_q <= pwdata[DLN_CTRL_ENABLE];
+      csr_ctrl_wait_q  <= 1'b0;
+      csr_enable_q     <= 1'b0;
+      csr_soft_reset_q <= 1'b0;
+    end else begin
+      csr_ctrl_wait_q  <= ctrl_start;
+      csr_soft_reset_q <= ctrl_start & pstrb[0] & pwdata[DLN_CTRL_SOFT_RESET];
+      if (ctrl_start && pstrb[0]) begin
+        csr_enable_q <= pwdata[DLN_CTRL_ENABLE];
+      end
     end
   end
 
-  // The reset acts in the write's own access cycle, so that an access in the
-  // next cycle already reads the state after it.
-  wire ctrl_soft_reset = wr_ctrl & pstrb[0] & pwdata[DLN_CTRL_SOFT_RESET];
-  wire ctrl_disable = wr_ctrl & pstrb[0] & ~pwdata[DLN_CTRL_ENABLE];
-
-  assign sw_rst = ~csr_enable_q | ctrl_soft_reset | ctrl_disable;
+  assign sw_rst = ~csr_enable_q | csr_soft_reset_q;
 
   // ACQUISITION REGISTERS
   reg [32*ACQ_REGS-1:0] csr_acq_q;

@@ -57,10 +57,15 @@ localparam integer DLN_A_SIZE_MAP0 = 9;  // S2 0..7, 4 bits each, log2 size or 0
 localparam integer DLN_A_SIZE_MAP1 = 10;  // S2 8..15
 localparam integer DLN_A_NP2 = 11;  // P2 symbols per frame, 4 bits per size, 1K in [3:0] to 32K in [23:20]
 localparam integer DLN_A_SYNC = 12;  // [7:0] lock count, reset 4; [15:8] tolerance in samples, reset 8; [31:16] window backoff, reset 0
-localparam integer DLN_A_TRACK = 13;  // [15:0] preamble tolerance, reset 64; [19:16] averaging shift, reset 2; [23:20] warm frames, reset 0
+localparam integer DLN_A_TRACK = 13;  // [15:0] preamble tolerance, reset 64; [19:16] averaging shift, reset 2; [23:20] warm frames, reset 1
 localparam integer DLN_A_TRACK_WARM_LSB = 20;  // [23:20] whole warm frames before the output
-localparam integer DLN_A_TRK = 14;  // [5:0] integer search range, reset 0; [8] search enable; [9] loop enable; loop shifts in [31:12]
+localparam integer DLN_A_TRK = 14;  // [5:0] integer search range; [8] search enable; [9] loop enable; loop shifts in [31:12]
 localparam integer DLN_A_MER_CTRL = 15;  // [3:0] averaging, 2^x symbols; [23:8] loss threshold; [31:24] loss count, 0 off
+
+// RECEIVING-MODE RESET VALUES
+localparam [31:0] DLN_TRACK_RESET = 32'h0012_0040;  // one warm frame
+localparam [31:0] DLN_TRK_RESET = 32'h3016_2200;  // loops on, Kpf 2, Kif 6, Kpr 1, Kir 0, Kc 3, search off
+localparam [31:0] DLN_MER_CTRL_RESET = 32'h0408_1801;  // 2 pairs averaged, loss at 2072 (15 dB) for 4 pairs
 
 // SYMBOL-PATH REGISTERS (live copy at DLN_SYM_BASE + 4w, adopted into a shadow bank at a preamble)
 localparam [15:0] DLN_SYM_BASE = 16'h0100;

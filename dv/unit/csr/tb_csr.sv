@@ -61,9 +61,9 @@ module tb_csr;
     add_reg(16'h068, RW, 32'h0, 32'hFFFF_FFFF);  // SIZE_MAP1
     add_reg(16'h06C, RW, 32'h0011_1111, 32'h00FF_FFFF);  // NP2
     add_reg(16'h070, RW, 32'h0000_0804, 32'hFFFF_FFFF);  // SYNC
-    add_reg(16'h074, RW, 32'h0002_0040, 32'h00FF_FFFF);  // TRACK
-    add_reg(16'h078, RW, 32'h0, 32'hFFFF_F33F);  // TRK
-    add_reg(16'h07C, RW, 32'h0, 32'hFFFF_FF0F);  // MER_CTRL
+    add_reg(16'h074, RW, 32'h0012_0040, 32'h00FF_FFFF);  // TRACK: one warm frame
+    add_reg(16'h078, RW, 32'h3016_2200, 32'hFFFF_F33F);  // TRK: loops on at the recommended shifts
+    add_reg(16'h07C, RW, 32'h0408_1801, 32'hFFFF_FF0F);  // MER_CTRL: 15 dB (2072) for 4 pairs, 2 averaged
     add_reg(16'h100, RW, 32'h0, 32'h013F_1F3F);  // PILOT
     add_reg(16'h104, RW, 32'h0, 32'h7FFF_7FFF);  // CARRIERS
     add_reg(16'h108, RW, 32'h0, 32'h0000_7FFF);  // SPOFF
@@ -382,7 +382,7 @@ module tb_csr;
     bit err;
     apb_write(addr, data, 4'hF, err);
     check(!err, $sformatf("write %h: unexpected pslverr", addr));
-    check(last_waits == 0 || addr >= 16'h2000, $sformatf(
+    check(last_waits == ((addr == 16'h004) ? 1 : 0) || addr >= 16'h2000, $sformatf(
           "write %h: %0d wait states", addr, last_waits));
   endtask
 
@@ -908,11 +908,10 @@ module tb_csr;
     check(bank_word(cfg_sym0, 4) == old0[4], "adoption after software reset touched bank 0");
     test_banks_in_use();
     // acquisition words reach cfg_acq
-    for (int w = 0; w < 15; w++) begin
+    for (int w = 0; w < 16; w++) begin
       check(cfg_acq[32*w+:32] == regs_reset(16'h040 + 16'(4 * w)), $sformatf("cfg_acq word %0d", w
             ));
     end
-    check(cfg_acq[32*15+:32] == 32'h0, "cfg_acq spare word");
   endtask
 
   function automatic logic [31:0] regs_mask(input logic [15:0] addr);
@@ -925,7 +924,71 @@ module tb_csr;
     return 32'h0;
   endfunction
 
-  // software reset: one cycle of sw_rst, registers kept, next access at once
+  // CTRL WRITES
+  // Every CTRL write completes with one wait state. sw_rst comes from csr's
+  // flops and acts in that wait cycle, so the stub units below clear at its
+  // end, and an access that starts after pready reads the state after the reset.
+  logic [2:0] state_seen[$];  // sw_rst, pready and penable at each edge of a traced write
+  bit trace_ctrl = 0;
+  bit units_follow = 0;
+
+  always @(posedge clk) begin
+    if (trace_ctrl) state_seen.push_back({sw_rst, pready, penable});
+    if (units_follow && sw_rst) begin
+      sync_state     <= 3'd0;
+      sync_lock      <= 1'b0;
+      gi_known       <= 3'b000;
+      gi_nsym        <= 12'hFFF;
+      gi_fft_log2    <= 4'd11;
+      gi_guard_entry <= 3'd0;
+    end
+  end
+
+  // the stub units in TRACK at 8K, guard entry 2, 20 symbols a frame
+  task automatic units_tracking();
+    @(negedge clk);
+    sync_state     = 3'd6;
+    sync_lock      = 1'b1;
+    gi_known       = 3'b111;
+    gi_nsym        = 12'd20;
+    gi_fft_log2    = 4'd13;
+    gi_guard_entry = 3'd2;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // a CTRL write whose next transfer reads STATE in the cycle after its pready;
+  // sw_rst expected at the setup, wait and completing edges
+  task automatic ctrl_write_then_state(input logic [31:0] value, input logic [3:0] strb, input logic [2:0] reset_at,
+                                       input logic [31:0] state_expected, input string what);
+    logic [31:0] data;
+    bit err;
+    state_seen.delete();
+    @(negedge clk);
+    trace_ctrl = 1;
+    apb_setup(1'b1, 16'h004, value, strb);
+    apb_finish(data, err);
+    trace_ctrl = 0;
+    check(!err, $sformatf("%s: CTRL write refused", what));
+    check(last_waits == 1, $sformatf("%s: CTRL write with %0d wait states", what, last_waits));
+    check(state_seen.size() == 3, $sformatf("%s: %0d edges traced", what, state_seen.size()));
+    if (state_seen.size() == 3) begin
+      check(state_seen[0][1:0] == 2'b00 && state_seen[1][1:0] == 2'b01 && state_seen[2][1:0] == 2'b11,
+            $sformatf("%s: pready and penable %b %b %b", what, state_seen[0][1:0], state_seen[1][1:0],
+                      state_seen[2][1:0]));
+      check({state_seen[0][2], state_seen[1][2], state_seen[2][2]} == reset_at, $sformatf(
+            "%s: sw_rst %b at the setup, wait and completing edges, expected %b", what,
+            {state_seen[0][2], state_seen[1][2], state_seen[2][2]}, reset_at));
+    end
+    apb_setup(1'b0, 16'h200, 32'h0, 4'h0);
+    apb_finish(data, err);
+    check(!err && last_waits == 0, $sformatf("%s: STATE read after the write refused or stalled", what));
+    check(data === state_expected, $sformatf("%s: STATE read in the cycle after pready = %h, expected %h", what,
+                                             data, state_expected));
+  endtask
+
+  // software reset: sw_rst for the wait cycle alone, registers kept; clearing
+  // ENABLE: sw_rst from the wait cycle on; setting it: sw_rst low from the
+  // wait cycle on
   task automatic test_soft_reset();
     int high_cycles;
     logic [31:0] data;
@@ -935,35 +998,52 @@ module tb_csr;
     check(!sw_rst, "sw_rst high while enabled");
     write_ok(16'h05C, 32'h0012_3456);
     pulse(fe_ovf);
+    units_follow = 1;
+
+    // STATE after the reset: SEARCH, nothing known, INIT's size and guard, 4,095 symbols
+    units_tracking();
+    check(sw_rst == 1'b0, "sw_rst high before the software reset");
+    ctrl_write_then_state(32'h3, 4'h1, 3'b010, 32'hFFF0_0B01, "SOFT_RESET");
     high_cycles = 0;
-    fork
-      begin
-        @(negedge clk);
-        apb_setup(1'b1, 16'h004, 32'h3, 4'hF);
-        apb_finish(data, err);
-        // the next transfer starts in the first cycle of the reset pulse
-        apb_setup(1'b0, 16'h05C, 32'h0, 4'h0);
-        apb_finish(data, err);
-        check(!err && data == (32'h0012_3456 & 32'h7DFF_7F3F), "access right after software reset");
-        check(last_waits == 0, "access right after software reset stalled");
-      end
-      begin
-        repeat (8) begin
-          @(posedge clk);
-          if (sw_rst) high_cycles++;
-        end
-      end
-    join
-    check(high_cycles == 1, $sformatf("software reset lasted %0d cycles", high_cycles));
+    repeat (8) begin
+      @(posedge clk);
+      if (sw_rst) high_cycles++;
+    end
+    check(high_cycles == 0, $sformatf("sw_rst high %0d cycles after the software reset", high_cycles));
     read_expect(16'h004, 32'h1, "CTRL after software reset");
-    read_expect(16'h008, 32'h1, "status kept across software reset");
+    // IN_OVF from the pulse and LOCK from the stub's rise into TRACK
+    read_expect(16'h008, 32'h9, "status kept across software reset");
     read_expect(16'h240, 32'h1, "counter kept across software reset");
-    write_ok(16'h004, 32'h0);
+    read_expect(16'h05C, 32'h0012_3456 & 32'h7DFF_7F3F, "register kept across software reset");
+
+    // a SOFT_RESET write without byte 0 does nothing
+    units_tracking();
+    ctrl_write_then_state(32'h3, 4'hE, 3'b000, 32'h0143_AD16, "SOFT_RESET without its byte");
+
+    // ENABLE cleared: STATE IDLE from the access after pready, sw_rst held
+    units_tracking();
+    ctrl_write_then_state(32'h0, 4'hF, 3'b011, 32'hFFF0_0B00, "ENABLE cleared");
+    repeat (4) @(negedge clk);
+    check(sw_rst, "sw_rst low while disabled");
+    read_expect(16'h004, 32'h0, "CTRL after ENABLE cleared");
+
+    // ENABLE set: the data path leaves reset in the wait cycle
+    ctrl_write_then_state(32'h1, 4'h1, 3'b100, 32'hFFF0_0B01, "ENABLE set");
+    check(!sw_rst, "sw_rst high after ENABLE set");
+
+    // ENABLE cleared together with SOFT_RESET
+    ctrl_write_then_state(32'h2, 4'h1, 3'b011, 32'hFFF0_0B00, "ENABLE cleared with SOFT_RESET");
+    units_follow = 0;
     @(negedge clk);
     check(sw_rst, "sw_rst low while disabled");
     write_ok(16'h008, 32'h3FF);
     write_ok(16'h240, 32'h0);
     write_ok(16'h05C, 32'h0C50_2820);
+    sync_state = 3'd0;
+    gi_known = 3'b000;
+    gi_nsym = '0;
+    gi_fft_log2 = '0;
+    gi_guard_entry = '0;
   endtask
 
   // hardware reset in mid-traffic: during a stalled table access, then an
@@ -1159,7 +1239,7 @@ module tb_csr;
     table_delay_max = TABLE_DELAY_MAX;
     random_phase  = 1;
     for (int n = 0; n < 3000; n++) begin
-      kind  = $urandom_range(0, 9);
+      kind  = $urandom_range(0, 10);
       write = $urandom_range(0, 1);
       case (kind)
         0, 1: word = 16'h008;
@@ -1168,11 +1248,14 @@ module tb_csr;
         4, 5, 6: word = 16'h240 + 16'(4 * $urandom_range(0, 7));
         7: word = 16'h2000 + 16'(4 * $urandom_range(0, CP_ENTRIES - 1));
         8: word = 16'h5000 + 16'(4 * $urandom_range(0, 255));
-        default: word = 16'h0200 + 16'(4 * $urandom_range(0, 10));
+        9: word = 16'h0200 + 16'(4 * $urandom_range(0, 10));
+        default: word = 16'h004;
       endcase
       // a write to IRQ_STATUS mostly clears few bits
       data = (word == 16'h008) ?
           (32'h1 << $urandom_range(0, 9)) | ($urandom & 32'h3FF & {32{n[0]}}) : $urandom;
+      // a CTRL write leaves the stub units disabled, as the rest of the traffic expects
+      if (word == 16'h004) data = data & ~32'h1;
       if ($urandom_range(0, 3) == 0) begin
         // back to back: the next setup phase follows the completion at once
         apb_setup(write, word, data, 4'($urandom_range(0, 15)));
@@ -1180,6 +1263,8 @@ module tb_csr;
       end else begin
         apb_access(write, word, data, 4'($urandom_range(0, 15)), data, err);
       end
+      if (write && word == 16'h004) check(last_waits == 1, $sformatf("random CTRL write with %0d wait states", last_waits));
+      if (!write && word < 16'h2000) check(last_waits == 0, $sformatf("random read of %h with %0d wait states", word, last_waits));
       if (write && (word == 16'h010 || word >= 16'h200 && word < 16'h240)) begin
         check(err, $sformatf("random write to read-only %h accepted", word));
       end else begin
