@@ -792,6 +792,8 @@ module tb;
 
 `include "tests_turn.svh"
 
+`include "tests_reset.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -866,6 +868,8 @@ module tb;
           "dr2_small_16k": t_full_dr2_small(14);
           "dr2_small_32k": t_full_dr2_small(15);
           "round_32k": t_full_round();
+          "round_mer_32k": t_round_mer();
+          "reset_mode_p40": t_reset_mode(13, 400);
           "acq": t_acq(CH_FLAT, 0, 1);
           "acq_twelve": t_acq(CH_TWELVE, 1, 0);
           "tables": t_tables();
