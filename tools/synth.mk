@@ -27,4 +27,4 @@ large small:
 	gatesyn tools/synth.tcl $(SYN_DIR)/$@/dln_top.v dln_top syn/dln_top.sdc rtl/dln_$@.f \
 	  -aim $(AIM) -lef $(TECH_LEF) -lib $(STD_LIB) $(SRAM_LIBS) \
 	  -src rtl/common/dln_ram_tiles.v rtl/common/dln_sram_macro.v > $(SYN_DIR)/$@/synth.log 2>&1
-	grep -E "FLOW-040|FLOW-046" $(SYN_DIR)/$@/synth.log
+	grep -E "FLOW-040|FLOW-046|^Endpoint .*, from " $(SYN_DIR)/$@/synth.log

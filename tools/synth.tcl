@@ -59,3 +59,10 @@ write_netlist $netlist
 
 # LATEST PATHS
 report_estimate -path_count 4
+
+# APB INPUTS
+# The latest path from an APB input, whole and as one line for the make log. It must end at a
+# register of csr, because no APB input may reach another unit in the cycle it arrives.
+set apb_inputs [get_ports {psel penable pwrite paddr[*] pwdata[*] pstrb[*]}]
+report_checks -path_count 1 -from $apb_inputs
+report_checks -path_count 1 -format end -from $apb_inputs
