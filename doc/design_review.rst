@@ -901,3 +901,64 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        ``top_model`` (a symbol cut after 12 held beats by a software reset,
        its offered beat and a P2 symbol after it, fails before the fix with
        the two errors of the random run)
+
+Review of the changes before release 1.0
+----------------------------------------
+
+One reviewer read the requirements, the plan with its changes before
+release 1.0, the specification and the RTL, and worked cases through the
+in-flight symbol table, the front-end update sample, the reference receiver
+and the loops-off range. The review of the closure landing found the APB
+path. Both continue the ids of the tables above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-60
+     - ``top_round_32k`` with TRK and MER_CTRL at their reset values, which
+       were 0: loops off and the MER loss of lock off. The clock estimate's
+       floor of 12 samples over the span at lock (two frames, 334,336
+       samples) is about 36 ppm, so at +20 ppm RATE_WORD stays 0, and every
+       cell from frame 6 on is wrong while LOCK stays set, with nothing
+       flagged.
+     - major
+     - TRK resets to the recommended shifts with LOOP_ENABLE set
+       (0x30162200), MER_CTRL to the recommended loss of lock (0x04081801,
+       15 dB for 4 pairs) and TRACK to one warm frame. Loops off is a
+       measurement mode whose clock-offset range the specification states
+       from the shortest span (Tracking loops, Loops off). The testbench
+       writes TRK and MER_CTRL in every test.
+     - ``top_round_mer_32k`` (long list: the same run with TRK written 0
+       and MER_CTRL at reset ends tracking with cause 4 and IRQ LOCK_LOST
+       within the detection time, and locks again);
+       ``top_reset_mode_p40_1k`` and ``top_reset_mode_p40_8k`` (40 ppm,
+       TRK and MER_CTRL left at reset, every cell checked);
+       ``unit_csr``, ``regs_large`` and ``regs_small`` (reset values);
+       ``top_round_loops_32k``
+   * - DR-61
+     - Small build after layout: a CTRL write drove the software reset
+       combinationally from ``paddr``, ``pwdata`` and ``pstrb`` into the
+       synchronous clear of every unit, the worst path of the build (0.181
+       ns of setup slack, from ``paddr[4]`` into sync's rate divider). An
+       input with 5 ns of external delay fanned out to the whole core in one
+       cycle.
+     - major
+     - The CTRL write is taken in its setup phase into csr's registers and
+       completes with one wait state. The software reset and ENABLE leave
+       csr from those registers and act in the wait cycle, so an access
+       after ``pready`` sees the result. No other output of csr depends on
+       an APB input in the same cycle. Other register accesses keep no wait
+       state.
+     - ``unit_csr`` and ``csr_small`` (wait state, ``sw_rst`` at each edge of
+       the write, STATE read in the cycle after ``pready`` for SOFT_RESET,
+       ENABLE cleared and set); ``regs_large`` and ``regs_small`` (the same
+       after a decode in GUARD); the bound checkers; the software-reset top
+       tests; make synth, which names the latest path from an APB input in
+       each build: it ends at a register of csr (``paddr[11]`` into SYNC in
+       the small build, ``paddr[2]`` into the read data in the large one)

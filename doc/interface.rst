@@ -1222,9 +1222,10 @@ following symbols back by part of the phase that the pair measured, so the
 held pilots of the channel estimate and the current symbol stay closer in
 phase while the frequency path settles.
 
-TRK resets to 0, so the loops are off until firmware sets LOOP_ENABLE and the
-shifts. We recommend Kpf = 2, Kif = 6, Kpr = 1, Kir = 0 and Kc = 3 (TRK =
-0x30162200 plus the search fields); the figures below hold for these values.
+We recommend Kpf = 2, Kif = 6, Kpr = 1, Kir = 0 and Kc = 3 (TRK =
+0x30162200 plus the search fields), and TRK resets to these shifts with
+LOOP_ENABLE set and the integer search off, so the core leaves reset in the
+receiving mode. The figures below hold for these values.
 The rate path needs no integral, because RATE_WORD already integrates the
 rate error and the clock offset is constant. With these gains we recommend
 ``TRACK[23:20] = min(15, ceil(10 / (L - NP2 - 1)))`` for frames of ``L``
@@ -1234,7 +1235,10 @@ symbols give the loops 10 pairs before the output. The rule applies for
 gives the loops and the MER no pair, and the field should then be 0. At Kpr = 1
 each pair takes out 0.3 to 0.4 of the rate residual, so 10 pairs leave less
 than 1/30 of it, below 1 ppm from a rate estimate of 0 at 30 ppm, and the
-frequency path settles in about as many pairs. With the loops off the field stays 0.
+frequency path settles in about as many pairs. TRACK[23:20] resets to 1, one
+warm frame, which gives the 10 pairs with frames of ``NP2 + 11`` symbols or
+more. Firmware sets the rule's value for shorter frames. With the loops off
+the field should be 0.
 
 .. list-table::
    :header-rows: 1
@@ -1323,6 +1327,45 @@ longer span would need more acquisition time: at 4K with frames of about
 30,000 samples, a 5 ppm estimate on the twelve-tap channel needs about 20
 frames of preamble starts.
 
+Loops off
+~~~~~~~~~
+
+With TRK.LOOP_ENABLE clear the core is in a measurement mode that firmware
+chooses. Pairs are still measured for the MER and the loss of lock, but the
+words move only by the acquisition estimates. Nothing then takes out a clock
+offset whose drift over the span ``S`` at lock is below the estimate's floor
+of 12 samples, and a span below 2^18 samples gives no estimate at all. The
+shortest span that the lock rule allows sets the largest offset left whole,
+``12 / S``. ``P0`` and ``P1`` are whole frames apart and ``S`` is at least
+2^18 samples for a nonzero estimate, so the offset left whole can reach
+45.8 ppm in any format. After the anchor the controller takes a frame for the
+guard interval and one for the symbol count, and then SYNC.LOCK_COUNT symbol
+measurements, so with its reset value of 4 and fewer than 4 symbols after the
+preamble the lock comes a frame later. At 32K with GI 1/128
+(``F = 33,024 * L + 2,048``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbols a frame ``L``
+     - Shortest span with an estimate
+     - Clock offset left whole
+   * - 3
+     - 3 frames, 303,360 samples
+     - below 39.6 ppm
+   * - 5
+     - 2 frames, 334,336 samples
+     - below 35.9 ppm
+
+At 8K and below, with frames of a few symbols, the span is under the floor
+and every clock offset stays whole. The measurement mode's clock-offset range
+is therefore an offset of 0, and the figures of Cell output with the loops off
+are given for that range only. An offset that stays whole turns the pilots of
+consecutive symbols apart. Where that raises the quarter ratio above the
+threshold (at MER_CTRL's reset value of 15 dB, about 0.65 sample of drift a
+symbol, which is 20 ppm at 32K with GI 1/128), the MER loss of lock ends
+tracking with its cause and interrupt, and acquisition starts again.
+
 Pilot-based MER
 ~~~~~~~~~~~~~~~
 
@@ -1382,9 +1425,10 @@ recorded.
      - none
      - reset value; LOCK_CAUSE is kept across a software reset
 
-For the MER cause, each measured pair whose quarter ratio is above the
-threshold adds one to a count and a measured pair at or below it clears the
-count. Skipped pairs and warm pairs
+MER_CTRL resets to the recommended setting: a threshold of 2,072 (15 dB)
+for 4 pairs, with the MER averaged over 2 pairs. For the MER cause, each
+measured pair whose quarter ratio is above the threshold adds one to a count
+and a measured pair at or below it clears the count. Skipped pairs and warm pairs
 leave it. The count clears when tracking ends. When it reaches MER_CTRL[31:24]
 (0 turns the check off), tracking ends at the first sample of the next guard
 interval, as for a timing miss: STATE.LOCK clears, IRQ bit LOCK_LOST is set,
@@ -1620,7 +1664,8 @@ APB4
 ----
 
 The slave follows AMBA APB4. Register accesses complete with no wait state
-(``pready`` high in the first access cycle). Table accesses complete within 16
+(``pready`` high in the first access cycle), except a write to CTRL, which
+completes with one wait state (Resets). Table accesses complete within 16
 wait states. ``pslverr`` is set for an address that is neither a register nor a
 table entry, for a write to a read-only register, and for a table index at or
 above the build's list length. A failed write changes nothing, and a failed read
@@ -1647,7 +1692,8 @@ Register map
      - CTRL
      - RW
      - 0
-     - [0] ENABLE; [1] SOFT_RESET, write 1 to reset, reads 0
+     - [0] ENABLE; [1] SOFT_RESET, write 1 to reset, reads 0. A write
+       takes one wait state
    * - 0x008
      - IRQ_STATUS
      - W1C
@@ -1729,7 +1775,7 @@ Register map
    * - 0x074
      - TRACK
      - RW
-     - 0x00020040
+     - 0x00120040
      - [15:0] TOLERANCE in samples; [19:16] arrival averaging, 2^x measured
        preambles.
        At lock the preamble of the accepted decode is measured against the
@@ -1737,11 +1783,11 @@ Register map
        frame on. The first preamble measured after lock is a block of one
        preamble too, and later preambles are averaged in blocks of 2^x
        (Preambles in tracking); [23:20] whole warm frames before the output,
-       0 to 15 (Symbols before the output)
+       0 to 15 (Symbols before the output, Filters)
    * - 0x078
      - TRK
      - RW
-     - 0
+     - 0x30162200
      - [5:0] integer search range in carriers, up to 32; [8] SEARCH_ENABLE;
        [9] LOOP_ENABLE; [15:12] frequency proportional shift; [19:16]
        frequency integral shift; [23:20] rate proportional shift; [27:24]
@@ -1749,10 +1795,10 @@ Register map
    * - 0x07C
      - MER_CTRL
      - RW
-     - 0
+     - 0x04081801
      - [3:0] MER averaging, 2^x measured pairs, 0 to 8; [23:8]
        LOSS_THRESHOLD in MER units; [31:24] LOSS_COUNT in measured pairs, 0
-       turns the MER loss of lock off (Tracking loops)
+       turns the MER loss of lock off (Tracking loops, Loss of lock)
    * - 0x100
      - PILOT
      - RW, banked
@@ -2118,13 +2164,16 @@ and ``irq`` are low, and input samples are ignored. The release of ``rst_n``
 passes a two-stage synchronizer, so the core leaves reset at the second rising
 edge of ``clk`` after ``rst_n`` rises. An APB access may start in the cycle
 that begins with the first rising edge of ``clk`` after ``rst_n`` rises. If
-its setup phase falls in that cycle, it completes with one wait state; later
-register accesses have none.
+its setup phase falls in that cycle, it completes with one wait state more
+than the APB4 section gives (one for a register access, two for a CTRL write).
 
-A software reset (CTRL.SOFT_RESET written with 1) acts in the access cycle of
-that write, so an access that starts in the next cycle sees its result. It clears
-acquisition, tracking, the offset words, every in-flight symbol and the
-output buffer, and returns the state to SEARCH (or IDLE when ENABLE is 0). It
+A CTRL write is taken in its setup phase and completes with one wait state.
+The software reset and ENABLE reach the data path from registers in the
+control unit only, so no APB input reaches another unit in the cycle in which
+it arrives. A software reset (CTRL.SOFT_RESET written with 1) acts in the wait
+cycle of that write, so an access that starts after its ``pready`` sees the
+result. It clears acquisition, tracking, the offset words, every in-flight
+symbol and the output buffer, and returns the state to SEARCH (or IDLE when ENABLE is 0). It
 keeps every register, counter, status bit and table. The APB port keeps
 working. An output beat already offered stays offered until taken.
 
@@ -2136,8 +2185,9 @@ counted. Whether a frame start in TRACK whose preamble window is still open at
 the software reset counts in CNT_FRAMES is left open.
 
 Clearing CTRL.ENABLE has the same effect on the data path as a software reset,
-from the access cycle of that write, and holds it there until ENABLE is set
-again. ENABLE is 0 after a reset, so the data path is held in this state from
+from the wait cycle of that write, and holds it there until ENABLE is set
+again. Setting ENABLE releases the data path in the wait cycle of that
+write. ENABLE is 0 after a reset, so the data path is held in this state from
 the first cycle after ``rst_n`` rises.
 
 Build limits

@@ -23,7 +23,7 @@ task automatic t_reset_mode(int lg, int ppm_tenths);
   dln_cfg c = loop_cfg(lg);
   dln_cfg list[$] = '{c};
   int unsigned cause;
-  string what = $sformatf("receiving mode at %0dK, %0.1f ppm", 1 << (lg - 10), ppm_tenths / 10.0);
+  string what = $sformatf("receiving mode at %0dK, %0.1f ppm", 1 << (c.fft_log2 - 10), ppm_tenths / 10.0);
   c.ppm_tenths = ppm_tenths;
   c.cfo_frac_milli = 180;
   loops_at_reset(c);
