@@ -797,9 +797,9 @@ not yet named at the write: window ``l+1`` for a write that completes before
 the front end produces sample ``s_l + N - 64``, and window ``l+2`` for one
 that completes after it. A move likewise waits for the first frame start
 whose gap is named after its block completes. The front end produces output
-sample ``i`` about 10 input samples after input sample ``i`` arrives, because
-the interpolator needs 8 samples ahead and the derotator and the input FIFO
-add a few cycles. The new window starts earlier or later by the change in
+sample ``i`` after input sample ``i + 8`` arrives, because the interpolator
+needs 8 samples ahead, and with the input at one sample per 6 to 8 cycles
+before input sample ``i + 13`` arrives. The new window starts earlier or later by the change in
 ``W`` while the timing stays where it is, and its readout turn and an
 integer search on it use its own ``W``. No window is turned with a ``W``
 other than the one that placed it. The preamble arrival and the window moves

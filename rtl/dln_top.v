@@ -122,6 +122,7 @@ module dln_top #(
   wire [  DLN_DESC_W-1:0] sync_fill_desc;
   wire                    sync_tracking;
   wire                    sync_fe_update;
+  wire [            15:0] sync_fe_sample;
   wire                    sync_rate_valid;
   wire [            23:0] sync_rate_est;
   wire                    sync_adopt;
@@ -345,6 +346,7 @@ module dln_top #(
       .trk_rate_word (trk_rate_word),
       .sync_tracking (sync_tracking),
       .sync_fe_update(sync_fe_update),
+      .sync_fe_sample(sync_fe_sample),
       .fe_valid      (fe_valid),
       .fe_i          (fe_i),
       .fe_q          (fe_q),
@@ -491,6 +493,7 @@ module dln_top #(
       .sync_fill_desc (sync_fill_desc),
       .sync_tracking  (sync_tracking),
       .sync_fe_update (sync_fe_update),
+      .sync_fe_sample (sync_fe_sample),
       .sync_rate_valid(sync_rate_valid),
       .sync_rate_est  (sync_rate_est),
       .sync_adopt     (sync_adopt),

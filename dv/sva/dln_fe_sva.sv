@@ -16,7 +16,13 @@ module dln_fe_sva (
     input logic [15:0] rot_y,
     input logic        out_take,
     input logic [17:0] interp_i,
-    input logic [17:0] interp_q
+    input logic [17:0] interp_q,
+    input logic        name,
+    input logic        walk,
+    input logic        turn_armed,
+    input logic        turn_now,
+    input logic        rate_wait,
+    input logic        rate_now
 );
 
   // HEADROOM
@@ -102,6 +108,25 @@ module dln_fe_sva (
   a_index_restart :
   assert property (p_index_restart);
 
+  // WORD UPDATES
+  // The walk to the update sample ends, and the input sample K is turned, before output m
+  // is launched, since that output already holds input K + 7. Each name is applied before
+  // the next one.
+  property p_turn_before_rate;
+    @(posedge clk) disable iff (!rst_n) rate_now |-> !walk && !turn_armed;
+  endproperty
+  a_turn_before_rate :
+  assert property (p_turn_before_rate);
+
+  property p_name_after_update;
+    @(posedge clk) disable iff (!rst_n) name |-> !rate_wait && !walk && !turn_armed;
+  endproperty
+  a_name_after_update :
+  assert property (p_name_after_update);
+
+  c_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_now);
+
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) fe_ovf);
   c_extra_output :
@@ -126,5 +151,11 @@ bind dln_fe dln_fe_sva u_fe_sva (
     .rot_y         (fe_rot_y),
     .out_take      (fe_out_take),
     .interp_i      (fe_t_i_q),
-    .interp_q      (fe_t_q_q)
+    .interp_q      (fe_t_q_q),
+    .name          (fe_name),
+    .walk          (fe_walk_q),
+    .turn_armed    (fe_turn_armed_q),
+    .turn_now      (fe_turn_now),
+    .rate_wait     (fe_rate_wait_q),
+    .rate_now      (fe_rate_now)
 );

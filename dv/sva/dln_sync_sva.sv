@@ -9,6 +9,8 @@ module dln_sync_sva (
     input logic [47:0] sync_fill_desc,
     input logic        sync_tracking,
     input logic        sync_fe_update,
+    input logic [15:0] sync_fe_sample,
+    input logic [31:0] smp_index_q,
     input logic        sync_rate_valid,
     input logic        sync_adopt,
     input logic        sync_adopt_bank,
@@ -88,11 +90,41 @@ module dln_sync_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sync_fill_valid && !filled_q |-> rate_seen_q)
   else $error("sync: first fill before the rate estimate");
 
-  // UPDATES OUTSIDE WINDOWS
+  // UPDATE SAMPLES OUTSIDE WINDOWS
+  // The named sample lies at least 62 samples ahead, so the front end can find its input
+  // sample in time, and no window writes it.
+  logic        named_q;
+  logic [15:0] named_sample_q;
+  wire  [15:0] named_lead = sync_fe_sample - smp_index_q[15:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named_q        <= 1'b0;
+      named_sample_q <= '0;
+    end else if (sw_rst || !sync_tracking) begin
+      named_q <= 1'b0;
+    end else if (sync_fe_update) begin
+      named_q        <= 1'b1;
+      named_sample_q <= sync_fe_sample;
+    end
+  end
+
+  sync_update_in_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_fe_update |-> sync_tracking)
+  else $error("sync: fe update outside tracking");
+
+  sync_update_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_fe_update |-> !named_lead[15] && (named_lead >= 16'd62))
+  else $error("sync: update sample %0d named only %0d samples ahead", sync_fe_sample, named_lead);
+
   sync_update_outside_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync_fe_update |-> !sync_fill_valid && (!in_window_q || sync_fill_done))
-  else $error("sync: fe update inside an FFT window");
+      named_q && sync_fill_valid |-> $past(smp_index_q[15:0]) != named_sample_q)
+  else $error("sync: update sample %0d written into an FFT window", named_sample_q);
+
+  cover_update :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_fe_update && in_window_q);
 
   // TRACKING STROBES
   sync_lock_in_tracking :
@@ -187,6 +219,8 @@ bind dln_sync dln_sync_sva u_sync_sva (
     .sync_fill_desc (sync_fill_desc),
     .sync_tracking  (sync_tracking),
     .sync_fe_update (sync_fe_update),
+    .sync_fe_sample (sync_fe_sample),
+    .smp_index_q    (smp_index_q),
     .sync_rate_valid(sync_rate_valid),
     .sync_adopt     (sync_adopt),
     .sync_adopt_bank(sync_adopt_bank),

@@ -11,6 +11,7 @@ module dln_fe (
     input  wire [23:0] trk_rate_word,
     input  wire        sync_tracking,
     input  wire        sync_fe_update,
+    input  wire [15:0] sync_fe_sample,
     output reg         fe_valid,
     output reg  [11:0] fe_i,
     output reg  [11:0] fe_q,
@@ -36,28 +37,110 @@ module dln_fe (
   localparam [3:0] FILL_TAPS = 4'd9;  // window fill before output 0, which sits on input 0
   localparam [2:0] SLOT_GAP = 3'd5;  // launches at least 6 cycles apart
   localparam integer PHASES = 8;
+  localparam integer COUNT_W = 16;  // sample counts, compared modulo 2^16
 
   // OFFSET WORDS
-  // While tracking, the words move only at the update strobe, which sync places in a guard interval.
-  reg [ DLN_FREQ_W-1:0] fe_freq_q;
-  reg [DLN_PHASE_W-1:0] fe_phase_q;
-  reg [ DLN_RATE_W-1:0] fe_rate_q;
+  // While tracking, sync names an output m in the gap between two windows. The new rate
+  // word times the outputs after m, and the new frequency and phase words turn the inputs
+  // from K = floor(t_m) + 1 on, the first input after the instant of output m.
+  reg  [   DLN_FREQ_W-1:0] fe_freq_q;
+  reg  [  DLN_PHASE_W-1:0] fe_phase_q;
+  reg  [   DLN_RATE_W-1:0] fe_rate_q;
+  reg  [   DLN_FREQ_W-1:0] fe_new_freq_q;
+  reg  [  DLN_PHASE_W-1:0] fe_new_phase_q;
+  reg  [   DLN_RATE_W-1:0] fe_new_rate_q;
+  reg  [      COUNT_W-1:0] fe_update_out_q;  // m
+  reg  [      COUNT_W-1:0] fe_update_in_q;  // K, once the walk has found it
+  reg                      fe_rate_wait_q;
+  reg                      fe_turn_armed_q;
+
+  // walk from the next output to m with the timing step of the resampler
+  reg                      fe_walk_q;
+  reg  [      COUNT_W-1:0] fe_walk_out_q;
+  reg  [      COUNT_W-1:0] fe_walk_base_q;
+  reg  [             31:0] fe_walk_frac_q;
+
+  reg  [      COUNT_W-1:0] fe_take_count_q;  // index of the next input sample
+  reg  [      COUNT_W-1:0] fe_launch_count_q;  // index of the next output
+  reg  [      COUNT_W-1:0] fe_base_q;  // floor(t) of the next output
+  reg  [             31:0] fe_frac_q;
+  wire                     fe_launch;
+  wire                     fe_take = in_valid && !sw_rst;
+
+  wire                     fe_name = sync_tracking && sync_fe_update;
+  wire                     fe_walk_end = fe_walk_q && (fe_walk_out_q == fe_update_out_q);
+  wire [             33:0] fe_walk_next = {2'b01, fe_walk_frac_q} +
+      {{10{fe_rate_q[DLN_RATE_W-1]}}, fe_rate_q};
+  wire                     fe_turn_now = fe_take && fe_turn_armed_q &&
+      (fe_take_count_q == fe_update_in_q);
+  wire                     fe_rate_now = fe_launch && fe_rate_wait_q &&
+      (fe_launch_count_q == fe_update_out_q);
+  wire [   DLN_FREQ_W-1:0] fe_freq_use = fe_turn_now ? fe_new_freq_q : fe_freq_q;
+  wire [  DLN_PHASE_W-1:0] fe_phase_use = fe_turn_now ? fe_new_phase_q : fe_phase_q;
+  wire [   DLN_RATE_W-1:0] fe_rate_use = fe_rate_now ? fe_new_rate_q : fe_rate_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_freq_q  <= {DLN_FREQ_W{1'b0}};
-      fe_phase_q <= {DLN_PHASE_W{1'b0}};
-      fe_rate_q  <= {DLN_RATE_W{1'b0}};
-    end else if (!sync_tracking || sync_fe_update) begin
-      fe_freq_q  <= trk_freq_word;
-      fe_phase_q <= trk_phase_word;
-      fe_rate_q  <= trk_rate_word;
+      fe_freq_q       <= {DLN_FREQ_W{1'b0}};
+      fe_phase_q      <= {DLN_PHASE_W{1'b0}};
+      fe_rate_q       <= {DLN_RATE_W{1'b0}};
+      fe_new_freq_q   <= {DLN_FREQ_W{1'b0}};
+      fe_new_phase_q  <= {DLN_PHASE_W{1'b0}};
+      fe_new_rate_q   <= {DLN_RATE_W{1'b0}};
+      fe_update_out_q <= {COUNT_W{1'b0}};
+      fe_update_in_q  <= {COUNT_W{1'b0}};
+      fe_rate_wait_q  <= 1'b0;
+      fe_turn_armed_q <= 1'b0;
+      fe_walk_q       <= 1'b0;
+      fe_walk_out_q   <= {COUNT_W{1'b0}};
+      fe_walk_base_q  <= {COUNT_W{1'b0}};
+      fe_walk_frac_q  <= 32'd0;
+    end else if (!sync_tracking || sw_rst) begin
+      fe_freq_q       <= trk_freq_word;
+      fe_phase_q      <= trk_phase_word;
+      fe_rate_q       <= trk_rate_word;
+      fe_rate_wait_q  <= 1'b0;
+      fe_turn_armed_q <= 1'b0;
+      fe_walk_q       <= 1'b0;
+    end else begin
+      if (fe_turn_now) begin
+        fe_freq_q       <= fe_new_freq_q;
+        fe_phase_q      <= fe_new_phase_q;
+        fe_turn_armed_q <= 1'b0;
+      end
+      if (fe_rate_now) begin
+        fe_rate_q      <= fe_new_rate_q;
+        fe_rate_wait_q <= 1'b0;
+      end
+
+      if (fe_walk_end) begin
+        fe_walk_q       <= 1'b0;
+        fe_update_in_q  <= fe_walk_base_q + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        fe_turn_armed_q <= 1'b1;
+      end else if (fe_walk_q) begin
+        fe_walk_out_q  <= fe_walk_out_q + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        fe_walk_base_q <= fe_walk_base_q + {{(COUNT_W - 2) {1'b0}}, fe_walk_next[33:32]};
+        fe_walk_frac_q <= fe_walk_next[31:0];
+      end
+
+      // a new name replaces an update still waiting, which sync never gives
+      if (fe_name) begin
+        fe_new_freq_q   <= trk_freq_word;
+        fe_new_phase_q  <= trk_phase_word;
+        fe_new_rate_q   <= trk_rate_word;
+        fe_update_out_q <= sync_fe_sample;
+        fe_rate_wait_q  <= 1'b1;
+        fe_turn_armed_q <= 1'b0;
+        fe_walk_q       <= 1'b1;
+        fe_walk_out_q   <= fe_launch_count_q;
+        fe_walk_base_q  <= fe_base_q;
+        fe_walk_frac_q  <= fe_frac_q;
+      end
     end
   end
 
   // INPUT SAMPLE AND ITS PHASE
   // The accumulator steps once per sample taken, so the frequency word counts per input sample.
-  wire                          fe_take = in_valid && !sw_rst;
   reg                           fe_in_valid_s0;
   reg signed [DLN_SAMPLE_W-1:0] fe_in_i_s0;
   reg signed [DLN_SAMPLE_W-1:0] fe_in_q_s0;
@@ -66,15 +149,18 @@ module dln_fe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_in_valid_s0 <= 1'b0;
-      fe_phi_q       <= {DLN_FREQ_W{1'b0}};
+      fe_in_valid_s0  <= 1'b0;
+      fe_phi_q        <= {DLN_FREQ_W{1'b0}};
+      fe_take_count_q <= {COUNT_W{1'b0}};
     end else if (sw_rst) begin
-      fe_in_valid_s0 <= 1'b0;
-      fe_phi_q       <= {DLN_FREQ_W{1'b0}};
+      fe_in_valid_s0  <= 1'b0;
+      fe_phi_q        <= {DLN_FREQ_W{1'b0}};
+      fe_take_count_q <= {COUNT_W{1'b0}};
     end else begin
       fe_in_valid_s0 <= in_valid;
       if (in_valid) begin
-        fe_phi_q <= fe_phi_q + fe_freq_q;
+        fe_phi_q        <= fe_phi_q + fe_freq_use;
+        fe_take_count_q <= fe_take_count_q + {{(COUNT_W - 1) {1'b0}}, 1'b1};
       end
     end
   end
@@ -83,7 +169,7 @@ module dln_fe (
     if (fe_take) begin
       fe_in_i_s0  <= in_i;
       fe_in_q_s0  <= in_q;
-      fe_angle_s0 <= -$signed(fe_phi_q[DLN_FREQ_W-1-:DLN_PHASE_W] + fe_phase_q);
+      fe_angle_s0 <= -$signed(fe_phi_q[DLN_FREQ_W-1-:DLN_PHASE_W] + fe_phase_use);
     end
   end
 
@@ -183,33 +269,38 @@ module dln_fe (
   // OUTPUT TIMING
   // pending counts input samples still to enter the window before the next output.
   reg  [     3:0] fe_pending_q;
-  reg  [    31:0] fe_frac_q;
   reg  [     2:0] fe_gap_q;
   reg  [PHASES:1] fe_phase_sr_q;
 
-  wire            fe_launch = (fe_pending_q == 4'd0) && (fe_gap_q == 3'd0) && !sw_rst;
+  assign fe_launch   = (fe_pending_q == 4'd0) && (fe_gap_q == 3'd0) && !sw_rst;
   assign fe_fifo_pop = fe_fifo_out_valid && (fe_pending_q != 4'd0) && !sw_rst;
 
-  wire [33:0] fe_time_next = {2'b01, fe_frac_q} + {{10{fe_rate_q[DLN_RATE_W-1]}}, fe_rate_q};
+  wire [33:0] fe_time_next = {2'b01, fe_frac_q} + {{10{fe_rate_use[DLN_RATE_W-1]}}, fe_rate_use};
   wire [ 3:0] fe_step = {2'b00, fe_time_next[33:32]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_pending_q  <= FILL_TAPS;
-      fe_frac_q     <= 32'd0;
-      fe_gap_q      <= 3'd0;
-      fe_phase_sr_q <= {PHASES{1'b0}};
+      fe_pending_q      <= FILL_TAPS;
+      fe_frac_q         <= 32'd0;
+      fe_base_q         <= {COUNT_W{1'b0}};
+      fe_launch_count_q <= {COUNT_W{1'b0}};
+      fe_gap_q          <= 3'd0;
+      fe_phase_sr_q     <= {PHASES{1'b0}};
     end else if (sw_rst) begin
-      fe_pending_q  <= FILL_TAPS;
-      fe_frac_q     <= 32'd0;
-      fe_gap_q      <= 3'd0;
-      fe_phase_sr_q <= {PHASES{1'b0}};
+      fe_pending_q      <= FILL_TAPS;
+      fe_frac_q         <= 32'd0;
+      fe_base_q         <= {COUNT_W{1'b0}};
+      fe_launch_count_q <= {COUNT_W{1'b0}};
+      fe_gap_q          <= 3'd0;
+      fe_phase_sr_q     <= {PHASES{1'b0}};
     end else begin
       fe_phase_sr_q <= {fe_phase_sr_q[PHASES-1:1], fe_launch};
       if (fe_launch) begin
-        fe_pending_q <= fe_step;
-        fe_frac_q    <= fe_time_next[31:0];
-        fe_gap_q     <= SLOT_GAP;
+        fe_pending_q      <= fe_step;
+        fe_frac_q         <= fe_time_next[31:0];
+        fe_base_q         <= fe_base_q + {{(COUNT_W - 4) {1'b0}}, fe_step};
+        fe_launch_count_q <= fe_launch_count_q + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        fe_gap_q          <= SLOT_GAP;
       end else begin
         if (fe_fifo_pop) begin
           fe_pending_q <= fe_pending_q - 4'd1;

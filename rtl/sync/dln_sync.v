@@ -49,6 +49,7 @@ module dln_sync #(
     // STATUS AND STROBES
     output wire        sync_tracking,
     output wire        sync_fe_update,
+    output wire [15:0] sync_fe_sample,
     output wire        sync_rate_valid,
     output wire [23:0] sync_rate_est,
     output wire        sync_adopt,
@@ -202,9 +203,15 @@ module dln_sync #(
 
   // WINDOW OFFSET
   // A running grid takes a new offset only where it places the next window,
-  // which moves by the change so that the timing does not.
-  wire [LEN_W-1:0] b_next = (~grd_run_q | grd_advance) ? geo_b_req_q : geo_b_q;
-  wire [LEN_W-1:0] b_move = geo_b_q - geo_b_req_q;
+  // which moves by the change so that the timing does not. In tracking the
+  // offset and the move are those taken when the gap before it was named.
+  wire             gap_named;
+  wire [LEN_W-1:0] gap_shift;
+  wire [     15:0] gap_move;
+  wire             gap_rate;
+  wire [LEN_W-1:0] b_place = gap_named ? gap_shift : geo_b_req_q;
+  wire [LEN_W-1:0] b_next = (~grd_run_q | grd_advance) ? b_place : geo_b_q;
+  wire [LEN_W-1:0] b_move = geo_b_q - b_place;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,7 +379,8 @@ module dln_sync #(
     end
   end
 
-  wire [31:0] move_ext = grd_new_frame ? {{16{pa_move[15]}}, pa_move} : 32'd0;
+  wire [15:0] move_place = gap_named ? gap_move : pa_move;
+  wire [31:0] move_ext = grd_new_frame ? {{16{move_place[15]}}, move_place} : 32'd0;
   wire [31:0] end_ext = {{(32 - LEN_W) {1'b0}}, geo_end_q};
 
   // SIGNATURE CHECKS
@@ -443,6 +451,7 @@ module dln_sync #(
       .seed_tolerance(cfg_sync_tol),
       .avg_shift     (cfg_avg_shift),
       .new_frame     (grd_new_frame),
+      .move_taken    (move_place),
       .miss          (pa_miss),
       .move          (pa_move)
   );
@@ -637,8 +646,7 @@ module dln_sync #(
   reg         warm_ready_q;  // the words of TRACK have reached the front end
   reg         ds_bank_q;
   reg  [ 3:0] warm_frames_q;  // whole warm frames begun
-  reg         upd_pending_q;  // window done, update due at the next guard
-  reg         upd_q;
+  reg         upd_pending_q;  // window done, guard start still to come
 
   wire        fl_write = smp_valid_q & fl_enable_q & trk_on_q & grd_run_q & win_inside;
   wire        fl_begin = fl_write & (win_offset == 32'd0);
@@ -647,9 +655,9 @@ module dln_sync #(
   wire        out_next = fl_out_q | (out_frame & (warm_frames_q >= cfg_warm_frames));
   wire        sym_p2 = {8'd0, grd_sym_q} < {16'd0, geo_np2_q};
   wire        sym_pair = ({8'd0, grd_sym_q} > {16'd0, geo_np2_q}) & fl_pair_q;
-  wire        fl_arm = trk_on_q & rate_ready_q & grd_advance & ~fl_enable_q;
+  wire        fl_arm = trk_on_q & gap_named & gap_rate & grd_advance & ~fl_enable_q;
 
-  // update strobe at the first sample of the next guard interval
+  // first sample of the next guard interval
   wire [31:0] lead_ext = {{(32 - LEN_W) {1'b0}}, geo_lead_q};
   wire        guard_reached = $signed(win_offset) >= $signed(32'd0 - lead_ext);
   wire        upd_due = upd_pending_q & smp_valid_q & ~grd_advance & guard_reached;
@@ -685,6 +693,34 @@ module dln_sync #(
 
   wire        ds_open = fr_open[ds_bank_q] | mh_hold;
 
+  // FRONT-END UPDATE SAMPLE
+  dln_sync_gap #(
+      .LEN_W(LEN_W)
+  ) u_gap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (sw_rst | trk_lose),
+      .tracking     (trk_on_q),
+      .sample_valid (smp_valid_q),
+      .window_inside(grd_run_q & win_inside),
+      .window_offset(win_offset),
+      .window_start (grd_win_q),
+      .fft_len      (geo_n_q),
+      .guard_len    (guard_len),
+      .frame_last   (sym_last),
+      .advance      (grd_advance),
+      .shift_now    (geo_b_q),
+      .shift_request(geo_b_req_q),
+      .move_request (pa_move),
+      .rate_ready   (rate_ready_q),
+      .named        (gap_named),
+      .named_shift  (gap_shift),
+      .named_move   (gap_move),
+      .named_rate   (gap_rate),
+      .update       (sync_fe_update),
+      .update_sample(sync_fe_sample)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_enable_q   <= 1'b0;
@@ -709,7 +745,6 @@ module dln_sync #(
       ds_bank_q     <= 1'b0;
       warm_frames_q <= 4'd0;
       upd_pending_q <= 1'b0;
-      upd_q         <= 1'b0;
     end else if (sw_rst || trk_lose || !trk_on_q) begin
       fl_enable_q   <= 1'b0;
       fl_out_q      <= 1'b0;
@@ -718,14 +753,12 @@ module dln_sync #(
       fl_last_q     <= 1'b0;
       fl_done_q     <= 1'b0;
       upd_pending_q <= 1'b0;
-      upd_q         <= 1'b0;
       warm_ready_q  <= 1'b0;
       warm_frames_q <= 4'd0;
     end else begin
-      upd_q <= upd_due;
       // A window that starts after the first update in TRACK sees the words
       // of the integer search, so its pilots can feed the loops.
-      if (upd_q && (trk_mode_q == DLN_ST_TRACK)) begin
+      if (sync_fe_update && (trk_mode_q == DLN_ST_TRACK)) begin
         warm_ready_q <= 1'b1;
       end
       if (grd_advance) begin
@@ -871,7 +904,6 @@ module dln_sync #(
   assign sync_fill_done  = fl_done_q;
   assign sync_fill_desc  = fl_desc_q;
   assign sync_tracking   = trk_on_q;
-  assign sync_fe_update  = upd_q;
   assign sync_rate_valid = rate_done & trk_on_q;
   assign sync_rate_est   = rate_word;
   assign sync_adopt      = fr_adopt;

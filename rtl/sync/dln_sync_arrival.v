@@ -16,7 +16,8 @@ module dln_sync_arrival (
     input  wire [15:0] tolerance,
     input  wire [ 7:0] seed_tolerance,
     input  wire [ 3:0] avg_shift,       // average over 2^avg_shift preambles
-    input  wire        new_frame,       // the pending move is taken
+    input  wire        new_frame,       // the grid moves at this frame start
+    input  wire [15:0] move_taken,      // by this much of the pending move
     output wire        miss,
     output wire [15:0] move             // whole samples, signed
 );
@@ -75,7 +76,7 @@ module dln_sync_arrival (
 
   wire [15:0] arr_limit = arr_seed2_q ? {8'd0, seed_tolerance} : tolerance;
   wire arr_over = arr_valid2_q & ({1'b0, arr_mag_q} > {{(DIST_W - 16) {1'b0}}, arr_limit});
-  wire [DIST_W-1:0] pd_move = new_frame ? {{(DIST_W - 16) {arr_move_q[15]}}, arr_move_q} :
+  wire [DIST_W-1:0] pd_move = new_frame ? {{(DIST_W - 16) {move_taken[15]}}, move_taken} :
       {DIST_W{1'b0}};
   wire [DIST_W-1:0] pd_err_now = pd_err_q - pd_move;
   wire              pd_hit = pd_valid_q & decode & (decode_index == pd_index_q);
@@ -97,7 +98,7 @@ module dln_sync_arrival (
   wire [ACC_W-1:0] acc_avg = $signed(acc_sum + acc_round) >>> block_shift;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] move_step = block_done ? acc_avg[15:0] : 16'd0;
-  wire [15:0] move_base = new_frame ? 16'd0 : arr_move_q;
+  wire [15:0] move_base = new_frame ? (arr_move_q - move_taken) : arr_move_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -29,6 +29,7 @@ module tb_fe;
   reg  [23:0] rate_word = 24'd0;
   reg         tracking = 1'b0;
   reg         fe_update = 1'b0;
+  reg  [15:0] fe_sample = 16'd0;
   wire        fe_valid;
   wire [11:0] fe_i;
   wire [11:0] fe_q;
@@ -47,6 +48,7 @@ module tb_fe;
       .trk_rate_word (rate_word),
       .sync_tracking (tracking),
       .sync_fe_update(fe_update),
+      .sync_fe_sample(fe_sample),
       .fe_valid      (fe_valid),
       .fe_i          (fe_i),
       .fe_q          (fe_q),
@@ -164,13 +166,99 @@ module tb_fe;
     return imag ? derot_im[k] : derot_re[k];
   endfunction
 
-  function automatic void exact_interp(input longint unsigned n, input longint rate, output real re,
-                                       output real im);
+  // Output times in units of 2^-32 input samples. The rate word of output n sets the step
+  // to output n + 1, so a rate update at output m starts a new piece there.
+  longint time_start_out[$];
+  longint time_start_t  [$];
+  longint time_rate     [$];
+
+  function automatic void time_reset(input longint rate);
+    time_start_out.delete();
+    time_start_t.delete();
+    time_rate.delete();
+    time_start_out.push_back(0);
+    time_start_t.push_back(0);
+    time_rate.push_back(rate);
+  endfunction
+
+  function automatic longint model_time(input longint unsigned n);
+    int p;
+    p = 0;
+    for (int i = 0; i < time_start_out.size(); i++) begin
+      if (longint'(n) >= time_start_out[i]) p = i;
+    end
+    return time_start_t[p] + (longint'(n) - time_start_out[p]) * (64'sd4294967296 + time_rate[p]);
+  endfunction
+
+  // Derotated input k under a word change at input K_alt, from the raw inputs and the phase
+  // accumulator at the model's own update sample. ALT_OLD keeps the old words throughout and
+  // ALT_NEW takes the new ones throughout.
+  localparam longint ALT_OLD = 64'sh7FFF_FFFF_FFFF_FFFF;
+  localparam longint ALT_NEW = -64'sh7FFF_FFFF_FFFF_FFFF;
+  real             raw_re      [$];
+  real             raw_im      [$];
+  longint          upd_in;  // K of the last update
+  longint unsigned upd_acc;  // phi_K
+  reg       [31:0] upd_old_freq;
+  reg       [15:0] upd_old_phase;
+  reg       [31:0] upd_new_freq;
+  reg       [15:0] upd_new_phase;
+  longint          alt_switch;
+
+  function automatic real alt_sample(input int k, input bit imag);
+    longint unsigned acc;
+    longint          lag;
+    reg       [15:0] phase;
+    real turns, angle, re, im;
+    if (k < 0 || k >= raw_re.size()) return 0.0;
+    lag = longint'(k) - upd_in;
+    if (longint'(k) < alt_switch) begin
+      acc   = upd_acc + longint'(lag) * longint'(upd_old_freq);
+      phase = upd_old_phase;
+    end else if (alt_switch == ALT_NEW) begin
+      acc   = upd_acc + longint'(lag) * longint'(upd_new_freq);
+      phase = upd_new_phase;
+    end else begin
+      acc = upd_acc + (alt_switch - upd_in) * longint'(upd_old_freq) +
+          (longint'(k) - alt_switch) * longint'(upd_new_freq);
+      phase = upd_new_phase;
+    end
+    acc   = acc & 64'hFFFF_FFFF;
+    turns = real'(acc) / TWO_32 + real'(phase) / 65536.0;
+    angle = -TWO_PI * turns;
+    re    = raw_re[k];
+    im    = raw_im[k];
+    return imag ? FE_GAIN * (re * $sin(angle) + im * $cos(angle)) :
+        FE_GAIN * (re * $cos(angle) - im * $sin(angle));
+  endfunction
+
+  function automatic void alt_interp(input longint unsigned n, output real re, output real im);
     longint t_fixed;
     longint k0;
     longint unsigned frac;
     real nu, even, odd;
-    t_fixed = longint'(n) * 64'sd4294967296 + longint'(n) * rate;
+    t_fixed = model_time(n);
+    k0 = t_fixed >>> 32;
+    frac = t_fixed & 64'hFFFF_FFFF;
+    nu = (real'(frac >> 14) - 131072.0) / 262144.0;
+    re = 0.0;
+    im = 0.0;
+    for (int m = 0; m < 8; m++) begin
+      even = coef[0][m] + nu * nu * coef[2][m];
+      odd  = nu * coef[1][m] + nu * nu * nu * coef[3][m];
+      re += (even + odd) * alt_sample(int'(k0) + 1 + m, 1'b0) +
+          (even - odd) * alt_sample(int'(k0) - m, 1'b0);
+      im += (even + odd) * alt_sample(int'(k0) + 1 + m, 1'b1) +
+          (even - odd) * alt_sample(int'(k0) - m, 1'b1);
+    end
+  endfunction
+
+  function automatic void exact_interp(input longint unsigned n, output real re, output real im);
+    longint t_fixed;
+    longint k0;
+    longint unsigned frac;
+    real nu, even, odd;
+    t_fixed = model_time(n);
     k0 = t_fixed >>> 32;
     frac = t_fixed & 64'hFFFF_FFFF;
     nu = (real'(frac >> 14) - 131072.0) / 262144.0;
@@ -194,7 +282,7 @@ module tb_fe;
 
   function automatic void exact_check(input longint unsigned n);
     real exp_re, exp_im, err;
-    exact_interp(n, model_rate, exp_re, exp_im);
+    exact_interp(n, exp_re, exp_im);
     if (abs_real(exp_re) > exact_peak) exact_peak = abs_real(exp_re);
     if (abs_real(exp_im) > exact_peak) exact_peak = abs_real(exp_im);
     err = abs_real(real'($signed(fe_i)) - exp_re);
@@ -213,12 +301,26 @@ module tb_fe;
   endfunction
 
   // OUTPUT CHECKS
+  longint unsigned in_count;
+
+  // inputs sent when an output appears, against its index
+  longint lag_min = 1 << 30;
+  longint lag_max = -(1 << 30);
+  real got_re[$];
+  real got_im[$];
+
   always @(posedge clk) begin
     if (fe_valid && (compare_on || exact_on)) begin
       if (fe_index != out_count[31:0]) begin
         $error("fe_index %0d, expected %0d", fe_index, out_count);
         errors++;
       end
+      if (longint'(in_count) - longint'(out_count) < lag_min)
+        lag_min = longint'(in_count) - longint'(out_count);
+      if (longint'(in_count) - longint'(out_count) > lag_max)
+        lag_max = longint'(in_count) - longint'(out_count);
+      got_re.push_back(real'($signed(fe_i)));
+      got_im.push_back(real'($signed(fe_q)));
       if (compare_on) ideal_check(out_count);
       if (exact_on) exact_check(out_count);
       out_count++;
@@ -226,16 +328,34 @@ module tb_fe;
   end
 
   // STIMULUS
-  longint unsigned in_count;
 
   function automatic logic [11:0] to_sample(input real value);
     return 12'($rtoi(value + ((value >= 0.0) ? 0.5 : -0.5)));
   endfunction
 
+  // the model's pending update: the words of input K on
+  bit              turn_pending = 1'b0;
+  longint          turn_in;
+  reg       [31:0] turn_freq;
+  reg       [15:0] turn_phase;
+
   task automatic send_sample(input logic [11:0] re, input logic [11:0] im);
     in_i     <= re;
     in_q     <= im;
     in_valid <= 1'b1;
+    if (turn_pending && longint'(in_count) == turn_in) begin
+      upd_in        = turn_in;
+      upd_acc       = model_acc;
+      upd_old_freq  = model_freq;
+      upd_old_phase = model_phase;
+      upd_new_freq  = turn_freq;
+      upd_new_phase = turn_phase;
+      model_freq    = turn_freq;
+      model_phase   = turn_phase;
+      turn_pending  = 1'b0;
+    end
+    raw_re.push_back(real'($signed(re)));
+    raw_im.push_back(real'($signed(im)));
     model_input(real'($signed(re)), real'($signed(im)));
     @(posedge clk);
     in_count++;
@@ -259,6 +379,90 @@ module tb_fe;
 
   task automatic drain();
     repeat (200) @(posedge clk);
+  endtask
+
+  // WORD UPDATE AT A NAMED SAMPLE
+  longint unsigned update_m;
+
+  task automatic name_update(input longint unsigned m, input logic [31:0] freq,
+                             input logic [15:0] phase, input longint rate);
+    longint t_m;
+    t_m          = model_time(m);
+    turn_in      = (t_m >>> 32) + 1;
+    turn_freq    = freq;
+    turn_phase   = phase;
+    turn_pending = 1'b1;
+    time_start_out.push_back(longint'(m));
+    time_start_t.push_back(t_m);
+    time_rate.push_back(rate);
+    fe_sample <= m[15:0];
+    fe_update <= 1'b1;
+    @(posedge clk);
+    fe_update <= 1'b0;
+  endtask
+
+  function automatic real alt_error(input longint unsigned n, input longint switch_in);
+    real re, im, err;
+    alt_switch = switch_in;
+    alt_interp(n, re, im);
+    err = abs_real(got_re[n] - re);
+    if (abs_real(got_im[n] - im) > err) err = abs_real(got_im[n] - im);
+    return err;
+  endfunction
+
+  // Outputs m - 8 and earlier must match the old words alone and m + 8 and later the new
+  // ones alone. The same outputs must miss a change one input early or late, or the case
+  // could not tell the named sample from its neighbours.
+  task automatic check_update(input longint unsigned m, input string name);
+    integer off_old, off_new, checked_old, checked_new, see_early, see_late;
+    longint t_m;
+    longint unsigned frac;
+    longint slack;
+    off_old     = 0;
+    off_new     = 0;
+    checked_old = 0;
+    checked_new = 0;
+    see_early   = 0;
+    see_late    = 0;
+    t_m         = model_time(m);
+    frac        = t_m & 64'hFFFF_FFFF;
+    slack       = 0;
+    for (int i = time_rate.size() - 2; i < time_rate.size(); i++) begin
+      if (8 * time_rate[i] > slack) slack = 8 * time_rate[i];
+      if (-8 * time_rate[i] > slack) slack = -8 * time_rate[i];
+    end
+    if (turn_pending) begin
+      $error("%s: input %0d not yet sent", name, turn_in);
+      errors++;
+    end
+    if (longint'(frac) < slack || longint'(frac) > 64'sd4294967296 - slack) begin
+      $error("%s: t_m too close to a whole sample for the case", name);
+      errors++;
+    end
+    for (longint unsigned n = m - 40; n <= m + 40; n++) begin
+      if (n <= m - 8) begin
+        checked_old++;
+        if (alt_error(n, ALT_OLD) > EXACT_TOL) begin
+          if (off_old < 3) $display("%s: output %0d is not the old words alone", name, n);
+          off_old++;
+        end
+      end
+      if (n >= m + 8) begin
+        checked_new++;
+        if (alt_error(n, ALT_NEW) > EXACT_TOL) begin
+          if (off_new < 3) $display("%s: output %0d is not the new words alone", name, n);
+          off_new++;
+        end
+      end
+      if (alt_error(n, upd_in - 1) > EXACT_TOL) see_early++;
+      if (alt_error(n, upd_in + 1) > EXACT_TOL) see_late++;
+    end
+    $display("%s: output %0d, input %0d; %0d outputs old alone, %0d new alone, %0d off; a change one input early or late misses %0d and %0d outputs",
+             name, m, upd_in, checked_old, checked_new, off_old + off_new, see_early, see_late);
+    if (off_old != 0 || off_new != 0 || see_early == 0 || see_late == 0) begin
+      $error("%s: word change not at the named sample", name);
+      errors++;
+    end
   endtask
 
   // full-scale blocks of 64 samples, alternating sign, overshoot past full scale
@@ -335,6 +539,12 @@ module tb_fe;
     skip_left   = SKIP;
     derot_re.delete();
     derot_im.delete();
+    raw_re.delete();
+    raw_im.delete();
+    got_re.delete();
+    got_im.delete();
+    time_reset(rate);
+    turn_pending = 1'b0;
     compare_on = 1'b1;
     exact_on   = 1'b1;
     @(posedge clk);
@@ -491,26 +701,35 @@ module tb_fe;
     drain();
     check_mer("derotation 0.1 cycles per sample");
 
-    // While tracking, a word moves only at the update strobe, and from the next input
-    // sample on. The exact model takes the new words from that sample.
-    start_segment(0, 32'h0100_0000, 16'h0000);
+    // While tracking, the words move only at a named output m. The model applies the rate
+    // word from output m and the other words from input K = floor(t_m) + 1 on. Words that
+    // change after the name wait for the next one.
+    start_segment(150000, 32'h0100_0000, 16'h0000);
     compare_on = 1'b0;
+    lag_min    = 1 << 30;
+    lag_max    = -(1 << 30);
     tracking <= 1'b1;
-    stream(1000);
-    freq_word  <= 32'h0500_0000;
-    phase_word <= 16'h2000;
-    stream(1000);
+    stream(300);
+    freq_word  <= 32'h0180_0000;
+    phase_word <= 16'h6000;
+    rate_word  <= -24'sd120000;
+    stream(200);
+    update_m = out_count + 100;
+    name_update(update_m, 32'h0180_0000, 16'h6000, -120000);
+    freq_word  <= 32'h00C0_0000;
+    phase_word <= 16'hA000;
+    rate_word  <= 24'sd60000;
+    stream(300);
+    check_update(update_m, "first update");
+    update_m = out_count + 1500;
+    name_update(update_m, 32'h00C0_0000, 16'hA000, 60000);
+    stream(1800);
     drain();
-    fe_update <= 1'b1;
-    @(posedge clk);
-    fe_update <= 1'b0;
-    model_freq  = 32'h0500_0000;
-    model_phase = 16'h2000;
-    stream(1000);
-    drain();
+    check_update(update_m, "second update");
     tracking <= 1'b0;
-    $display("words held until the update strobe: %0d outputs, worst error %0.3f, %0d off",
+    $display("words held until the named samples: %0d outputs, worst error %0.3f, %0d off",
              out_count, exact_worst, exact_errors);
+    $display("output n appeared with inputs up to n + %0d to n + %0d sent", lag_min - 1, lag_max - 1);
 
     // full-scale steps
     start_segment(214748, 32'h0, 16'h0);
@@ -562,6 +781,11 @@ module tb_fe;
     skip_left   = SKIP;
     derot_re.delete();
     derot_im.delete();
+    raw_re.delete();
+    raw_im.delete();
+    got_re.delete();
+    got_im.delete();
+    time_reset(model_rate);
     exact_on = 1'b1;
     stream(1);
     model_freq  = 32'h0200_0000;

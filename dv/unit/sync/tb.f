@@ -3,6 +3,7 @@ rtl/sync/dln_sync_nearest.v
 rtl/sync/dln_sync_arrival.v
 rtl/sync/dln_sync_frame.v
 rtl/sync/dln_sync_miss.v
+rtl/sync/dln_sync_gap.v
 rtl/sync/dln_sync_rate.v
 rtl/sync/dln_sync.v
 dv/sva/dln_sync_sva.sv

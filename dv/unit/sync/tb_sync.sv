@@ -69,6 +69,7 @@ module tb_sync;
     bit      false_busy;        // it finds the capture banks busy, else it decodes weak
     int      backoff_frame;     // SYNC.BACKOFF written in this frame's second window
     int      backoff_new;
+    int      backoff_at_end;    // written this many samples before that window ends, else mid-window
     int      false_early_from;  // from this frame a detection 40 samples early takes the
                                 // capture and decodes weak, and the real preamble is busy
     int      early;             // END_MISS: the ending preamble this many samples early, not late
@@ -105,6 +106,7 @@ module tb_sync;
   logic trk_mer_loss = 0;
 
   logic sync_fill_valid, sync_fill_done, sync_tracking, sync_fe_update, sync_rate_valid;
+  logic [15:0] sync_fe_sample;
   logic sync_adopt, sync_lock, sync_lock_lost, sync_stop;
   logic sync_adopt_bank, sync_tag, sync_tag_bank, sync_frame, sync_pre_miss;
   logic [1:0] sync_open, sync_discard;
@@ -155,6 +157,7 @@ module tb_sync;
       .sync_fill_desc (sync_fill_desc),
       .sync_tracking  (sync_tracking),
       .sync_fe_update (sync_fe_update),
+      .sync_fe_sample (sync_fe_sample),
       .sync_rate_valid(sync_rate_valid),
       .sync_rate_est  (sync_rate_est),
       .sync_adopt     (sync_adopt),
@@ -641,31 +644,29 @@ module tb_sync;
     return (lead < guard) ? lead : guard;
   endfunction
 
-  // A backoff written after lock places the first window placed after the write,
-  // at the end of the window then being filled.
+  // A backoff written after lock places the first window whose gap was not yet named at
+  // the write. The gap after window l is named at its sample s_l + N - 64.
   int lead_backoff = 0;
   longint backoff_write_at = -1;
-  longint win_end_prev = -1;
   int backoff_windows = 0;  // windows placed with the written backoff
 
-  // a sample inside the guard of some symbol and before its window, with
-  // the slack of the jitter and of a move not yet made
-  function automatic bit in_guard(input longint x);
-    int b, slack;
-    if (sc.ppm != 0.0) return 1;
-    if (sc.ending == END_SIZE && sc.end_frame >= 0 && x >= pre_start[sc.end_frame]) return 1;
-    slack = sc.gi_jitter + sc.gi_bias + 1 + ((sc.jump < 0) ? -sc.jump : sc.jump);
-    for (int k = 0; k < sc.frames; k++) begin
-      b = window_lead(frame_log2[k], frame_guard[k]);
-      // the late preamble that ends tracking moves the true guard away
-      if (sc.ending == END_MISS && k == sc.end_frame)
-        slack += (sc.early > 0) ? sc.early : sc.track_tol + 36;
-      for (int s = 0; s < frame_nsym[k]; s++) begin
-        if (x >= useful[k][s] - frame_guard[k] - slack && x < useful[k][s] - b + slack) return 1;
-      end
-    end
-    return 0;
+  // FRONT-END UPDATE SAMPLES
+  // The update sample of the gap after window l is m = e + floor(L / 2), where e is the
+  // first sample after the window, or after the preamble when the next window starts a
+  // frame, and L the samples from e to the next window's start.
+  longint name_at = -1;  // sample at the latest name
+  logic [15:0] name_sample;
+  longint prev_win_start = -1;  // the window before the current one, in this lock
+  int prev_win_log2;
+  int names_checked = 0;
+  longint gap_start, gap_middle;
+
+  // windows after a size-changing preamble keep the old size
+  function automatic bit size_changed(input int frame);
+    return sc.ending == END_SIZE && sc.end_frame >= 0 && frame >= sc.end_frame;
   endfunction
+  bit backoff_first = 0;
+  int backoff_frame_seen = -1, backoff_sym_seen = -1;  // first window with the written backoff
 
   function automatic void locate_window(input longint start, output int frame, output int sym,
                                         output int err);
@@ -730,8 +731,11 @@ module tb_sync;
       update_seen = sync_fe_update;
       if (sync_fe_update) begin
         fe_updates_gap++;
-        check(in_guard(last_sample), $sformatf(
-              "%s: fe update at sample %0d outside a guard interval", sc.name, last_sample));
+        name_at = last_sample;
+        name_sample = sync_fe_sample;
+        if (win_open && !size_changed(win_frame))
+          check(last_sample == win_start + (longint'(1) << frame_log2[win_frame]) - 64, $sformatf(
+                "%s: gap named at sample %0d, window from %0d", sc.name, last_sample, win_start));
       end
 
       if (sync_fill_valid) win_last = last_sample;
@@ -741,9 +745,30 @@ module tb_sync;
         if (sync_fill_addr == 0) begin
           win_start = last_sample;
           win_open  = 1;
-          if (backoff_write_at >= 0 && backoff_write_at < win_end_prev) lead_backoff = sc.backoff_new;
+          if (backoff_write_at >= 0 && name_at > backoff_write_at && lead_backoff != sc.backoff_new)
+          begin
+            lead_backoff = sc.backoff_new;
+            backoff_first = 1;
+          end
           locate_window(win_start, win_frame, win_sym, win_err);
-          if (windows_checked > 0) check(fe_updates_gap >= 1, "no fe update between windows");
+          if (backoff_first) begin
+            backoff_first = 0;
+            backoff_frame_seen = win_frame;
+            backoff_sym_seen = win_sym;
+          end
+          if (size_changed(win_frame)) prev_win_start = -1;
+          if (prev_win_start >= 0) begin
+            check(fe_updates_gap == 1, $sformatf("%s: %0d fe updates between two windows", sc.name,
+                  fe_updates_gap));
+            gap_start = prev_win_start + (longint'(1) << prev_win_log2) + ((win_sym == 0) ? PRE_LEN : 0);
+            gap_middle = gap_start + ((win_start - gap_start) >>> 1);
+            check(name_sample == 16'(gap_middle), $sformatf(
+                  "%s: update sample %0d, the gap from %0d to %0d has its middle at %0d", sc.name,
+                  name_sample, gap_start, win_start, gap_middle));
+            names_checked++;
+          end
+          prev_win_start = win_start;
+          prev_win_log2  = frame_log2[win_frame];
           fe_updates_gap = 0;
           if (out_armed && win_sym == 0 && !out_started) begin
             if (warm_frames_seen == sc.warm_frames) begin
@@ -767,7 +792,6 @@ module tb_sync;
       if (sync_fill_done) begin
         check_window_done();
         win_open = 0;
-        win_end_prev = last_sample;
       end
 
       if (trk_search_done) out_armed = 1;
@@ -777,6 +801,7 @@ module tb_sync;
         warm_armed  = 0;
         warm_frames_seen = 0;
         lost_sample = last_sample;
+        prev_win_start = -1;
         rate_anchor = -1;
         done_end.delete();
         done_id.delete();
@@ -970,8 +995,13 @@ module tb_sync;
   task automatic reset_models();
     lead_backoff = sc.backoff;
     backoff_write_at = -1;
-    win_end_prev = -1;
     backoff_windows = 0;
+    name_at = -1;
+    prev_win_start = -1;
+    names_checked = 0;
+    backoff_first = 0;
+    backoff_frame_seen = -1;
+    backoff_sym_seen = -1;
     stream_index = 0;
     last_sample = 0;
     ctl_log2 = 11;
@@ -1039,6 +1069,7 @@ module tb_sync;
 
   task automatic run_scenario(input scenario_t s);
     longint stop_at;
+    longint write_at;
     sc = s;
     $display("scenario %s", sc.name);
     build_timeline();
@@ -1061,7 +1092,11 @@ module tb_sync;
     stream_run = 1;
     stop_at = pre_start[sc.frames-1] - 10;
     if (sc.backoff_frame >= 0) begin
-      while (stream_index < useful[sc.backoff_frame][1] + (1 << sc.log2) / 2) @(negedge clk);
+      write_at = useful[sc.backoff_frame][1] + (1 << sc.log2) / 2;
+      if (sc.backoff_at_end > 0)
+        write_at = useful[sc.backoff_frame][1] - window_lead(sc.log2, sc.guard) + (1 << sc.log2) -
+            sc.backoff_at_end;
+      while (stream_index < write_at) @(negedge clk);
       cfg_acq[32*A_SYNC+16+:16] = 16'(sc.backoff_new);
       backoff_write_at = last_sample;
     end
@@ -1109,6 +1144,18 @@ module tb_sync;
     if (sc.early > 0 || sc.far_false_frame >= 0)
       check(mh_takes > 0, $sformatf("%s: no window taken back", sc.name));
     check(windows_output > 0, $sformatf("%s: no window reached the output", sc.name));
+    check(names_checked > 0, $sformatf("%s: %0d update samples checked", sc.name,
+          names_checked));
+    // a write before the name of the window being filled moves the next window, a write
+    // after it the one after that
+    if (sc.backoff_frame >= 0) begin
+      int first;
+      first = (sc.backoff_at_end > 0) ? 3 : 2;
+      check(backoff_frame_seen == sc.backoff_frame + first / sc.nsym &&
+            backoff_sym_seen == first % sc.nsym, $sformatf(
+            "%s: first window with the written backoff is frame %0d symbol %0d", sc.name,
+            backoff_frame_seen, backoff_sym_seen));
+    end
     if (sc.backoff_frame >= 0)
       check(backoff_windows > 2 * sc.nsym, $sformatf("%s: %0d windows placed with the written backoff",
             sc.name, backoff_windows));
@@ -1206,6 +1253,7 @@ module tb_sync;
     s.false_busy       = 0;
     s.backoff_frame    = -1;
     s.backoff_new      = 0;
+    s.backoff_at_end   = 0;
     s.false_early_from = -1;
     s.early            = 0;
     s.far_false_frame  = -1;
@@ -1461,6 +1509,19 @@ module tb_sync;
     s.name          = "backoff_write_down";
     s.backoff       = 96;
     s.backoff_new   = 8;
+    run_scenario(s);
+
+    // The same writes 32 samples before a window ends, after the gap behind it was named:
+    // the next window keeps its position and the one after takes the new backoff.
+    s.name           = "backoff_write_named";
+    s.frames         = 10;
+    s.backoff        = 0;
+    s.backoff_new    = 48;
+    s.backoff_at_end = 32;
+    run_scenario(s);
+    s.name           = "backoff_write_named_down";
+    s.backoff        = 96;
+    s.backoff_new    = 8;
     run_scenario(s);
 
     // 1K, GI 1/128: from frame 5 a detection 40 samples early takes the capture
