@@ -1011,12 +1011,11 @@ timing is output.
 Symbols before the output
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A symbol is warm when its window begins in TRACK, after the first
-``sync_fe_update`` given in TRACK and before the window of the symbol that
-starts the output. That update is the first to carry the words with the
-integer search's result, so every warm window is filled with the final
-acquisition words. With TRK.SEARCH_ENABLE at 0 it is the first update after
-lock. The symbols windowed before it, those of the integer search among them,
+A symbol is warm when its window follows the first gap named in TRACK (FFT
+window) and comes before the window of the symbol that starts the output.
+That gap's update is the first to carry the words with the integer search's
+result, so every warm window is filled with the final acquisition words.
+With TRK.SEARCH_ENABLE at 0 it is the first gap named after lock. The symbols windowed before it, those of the integer search among them,
 are discarded without a readout. So is a warm window completed while its
 frame would still hold its symbols (Held symbols), because its bank may not
 be adopted yet.
