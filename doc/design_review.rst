@@ -901,3 +901,63 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        ``top_model`` (a symbol cut after 12 held beats by a software reset,
        its offered beat and a P2 symbol after it, fails before the fix with
        the two errors of the random run)
+
+Review of the changes before release 1.0
+----------------------------------------
+
+One reviewer read the requirements, the plan with its changes before release
+1.0, the specification and the RTL, and worked cases through the in-flight
+symbol table, the front-end update sample, the reference receiver's change
+and the loops-off range. Its findings continue the ids of the tables above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-58
+     - The front end took new words two cycles after the first sample of a
+       guard reached sync, and they reached the outputs 12 to 19 samples
+       later, so with ``G - A - B`` under 20 (1K with ``G`` of 8 or 16, 2K
+       with 16, or a large backoff) the first samples of a window were made
+       with both sets of words. Naming an update sample in the gap instead
+       still fails while a backoff write can move the next window after the
+       name: 8K, GI 1/128 (``G = 64``, ``A = 16``), loops on, SYNC.BACKOFF
+       from 0 to 40 late in window ``l``'s fill. The sample for the gap after
+       ``l`` is named about 32 samples after ``l``'s end, but window ``l+1``,
+       placed with the new backoff, starts 24 samples after it, so its first
+       samples see both words. At 2K with ``G = 16`` any backoff increase
+       does this.
+     - major
+     - sync names the gap after window ``l`` 64 samples before the window
+       ends, with the update sample ``m = e + floor(L / 2)`` from the window
+       positions (FFT window). The front end applies the rate word from
+       output ``m`` and the frequency and phase words from input
+       ``floor(t_m) + 1``, which it finds by stepping its output timing
+       ahead from the name, so with ``L`` of 15 or more no window sample
+       sees both. The words are taken at the name, and later changes wait
+       for the next gap. From the name the next window's ``W`` and timing
+       move are fixed, so a SYNC.BACKOFF write or a move takes effect from
+       the first window whose gap was not yet named.
+     - ``unit_fe`` (two named updates with rate, frequency and phase
+       changes, against the unit's exact model: every output up to
+       ``m - 8`` made with the old words alone and every one from ``m + 8``
+       with the new alone, and a change one input early or late misses 18
+       or more outputs); ``unit_sync`` (the update sample of every gap
+       against the window positions and the name at ``s_l + N - 64``;
+       ``backoff_write_named`` and ``backoff_write_named_down``, a write 32
+       samples before a window ends moves the window after next, and fails
+       when the step to the next window takes SYNC.BACKOFF as written
+       instead of as named); the bound checkers of sync
+       (update sample ahead and outside every window) and fe (the input
+       sample turned before output ``m`` is launched); ``top_e2e_1k``,
+       ``top_e2e_2k``, ``top_case_dr23``, ``top_backoff_write_2k``,
+       ``top_backoff_write_8k`` and the six ``top_mer_loops_8k`` runs in the
+       simulator; ``top_release_loops_1k_g8``, ``top_release_loops_1k_g16``
+       and ``top_release_loops_2k_g16`` (every symbol within 0.5 dB of the
+       reference receiver on the core's windows and words, worst 0.31, 0.28
+       and 0.27 dB under), ``top_release_rr3_2k`` and ``top_release_rr3_8k``
