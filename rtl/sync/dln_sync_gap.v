@@ -35,9 +35,11 @@ module dln_sync_gap #(
   localparam [31:0] PRE_LEN = DLN_PRE_LEN;
 
   // NAMING POINT
+  // The grid passes every sample in tracking, so the name needs that exact sample. A lock
+  // later in the window leaves its gap unnamed, because the front end could not reach it.
   wire [31:0] lead_offset = {{(32 - LEN_W) {1'b0}}, fft_len - NAME_LEAD};
   wire        name_due = tracking & sample_valid & window_inside & ~named & ~advance &
-      (window_offset >= lead_offset);
+      (window_offset == lead_offset);
 
   // UPDATE SAMPLE
   // m = e + floor(L / 2), with e the first sample after the window, or after the
