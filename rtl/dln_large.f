@@ -23,6 +23,7 @@ rtl/sync/dln_sync_nearest.v
 rtl/sync/dln_sync_arrival.v
 rtl/sync/dln_sync_frame.v
 rtl/sync/dln_sync_miss.v
+rtl/sync/dln_sync_slots.v
 rtl/fft/dln_fft.v
 rtl/fft/dln_fft_butterfly.v
 rtl/fft/dln_fft_engine.v

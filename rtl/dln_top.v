@@ -132,8 +132,12 @@ module dln_top #(
   wire [             1:0] sync_discard;
   wire                    sync_miss_hold;
   wire                    sync_miss_discard;
-  wire [             2:0] sync_take_valid;
-  wire [            38:0] sync_take_id;
+  wire [   DLN_SLOTS-1:0] sync_slot_cancel;
+  wire [   DLN_SLOTS-1:0] fft_slot_free;
+  wire [   DLN_SLOTS-1:0] pmap_slot_free;
+  wire [   DLN_SLOTS-1:0] chest_slot_free;
+  wire [   DLN_SLOTS-1:0] fdi_slot_free;
+  wire                    pmap_own;
   wire                    sync_frame;
   wire                    sync_pre_miss;
   wire [             2:0] sync_state;
@@ -212,7 +216,7 @@ module dln_top #(
   wire [            23:0] ch_tap_est;
   wire                    ch_tap_first;
   wire                    ch_tap_last;
-  wire [DLN_DESC_STREAM_W-1:0] ch_tap_desc;
+  wire [            31:0] ch_tap_desc;  // the loops need no slot
   wire                    ch_tap_loop;
   wire                    chest_cfg_err;
 
@@ -484,6 +488,10 @@ module dln_top #(
       .trk_mer_loss   (trk_mer_loss),
       .fft_drop       (fft_drop),
       .csr_bank_busy  (csr_bank_busy),
+      .fft_slot_free  (fft_slot_free),
+      .pmap_slot_free (pmap_slot_free),
+      .chest_slot_free(chest_slot_free),
+      .fdi_slot_free  (fdi_slot_free),
       .sync_fill_valid(sync_fill_valid),
       .sync_fill_addr (sync_fill_addr),
       .sync_fill_data (sync_fill_data),
@@ -501,8 +509,7 @@ module dln_top #(
       .sync_discard   (sync_discard),
       .sync_miss_hold (sync_miss_hold),
       .sync_miss_discard(sync_miss_discard),
-      .sync_take_valid(sync_take_valid),
-      .sync_take_id   (sync_take_id),
+      .sync_slot_cancel(sync_slot_cancel),
       .sync_frame     (sync_frame),
       .sync_pre_miss  (sync_pre_miss),
       .sync_state     (sync_state),
@@ -528,8 +535,8 @@ module dln_top #(
       .sync_discard   (sync_discard),
       .sync_miss_hold (sync_miss_hold),
       .sync_miss_discard(sync_miss_discard),
-      .sync_take_valid(sync_take_valid),
-      .sync_take_id   (sync_take_id),
+      .sync_slot_cancel(sync_slot_cancel),
+      .pmap_own       (pmap_own),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -556,7 +563,8 @@ module dln_top #(
       .fft_tag        (fft_tag),
       .fft_tag_bank   (fft_tag_bank),
       .fft_untag      (fft_untag),
-      .fft_take       (fft_take)
+      .fft_take       (fft_take),
+      .fft_slot_free  (fft_slot_free)
   );
 
   dln_pmap #(
@@ -578,6 +586,7 @@ module dln_top #(
       .fft_work_abort   (fft_work_abort),
       .fft_drop         (fft_drop),
       .fft_take         (fft_take),
+      .sync_slot_cancel (sync_slot_cancel),
       .fft_rd_en        (fft_rd_en),
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
@@ -610,7 +619,9 @@ module dln_top #(
       .pmap_drop_held   (pmap_drop_held),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
-      .pmap_cfg_cause   (pmap_cfg_cause)
+      .pmap_cfg_cause   (pmap_cfg_cause),
+      .pmap_own         (pmap_own),
+      .pmap_slot_free   (pmap_slot_free)
   );
 
   dln_chest #(
@@ -649,7 +660,8 @@ module dln_top #(
       .ch_tap_last   (ch_tap_last),
       .ch_tap_desc   (ch_tap_desc),
       .ch_tap_loop   (ch_tap_loop),
-      .chest_cfg_err (chest_cfg_err)
+      .chest_cfg_err (chest_cfg_err),
+      .chest_slot_free(chest_slot_free)
   );
 
   dln_trk #(
@@ -724,8 +736,7 @@ module dln_top #(
       .pmap_late_sym  (pmap_late_sym),
       .pmap_drop_sym  (pmap_drop_sym),
       .pmap_drop_cells(pmap_drop_cells),
-      .sync_take_valid(sync_take_valid),
-      .sync_take_id   (sync_take_id),
+      .sync_slot_cancel(sync_slot_cancel),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),
@@ -736,7 +747,8 @@ module dln_top #(
       .fdi_count_err  (fdi_count_err),
       .fdi_cfg_err    (fdi_cfg_err),
       .fdi_end        (fdi_end),
-      .fdi_end_bank   (fdi_end_bank)
+      .fdi_end_bank   (fdi_end_bank),
+      .fdi_slot_free  (fdi_slot_free)
   );
 
 endmodule

@@ -13,7 +13,7 @@ module dln_chest_sva (
     input wire        ch_first,
     input wire        ch_last,
     input wire        ch_abort,
-    input wire [31:0] ch_desc,
+    input wire [32:0] ch_desc,
     input wire        chest_phase_q,
     input wire        f2_push,
     input wire        f2_anchor,

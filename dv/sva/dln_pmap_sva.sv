@@ -25,7 +25,7 @@ module dln_pmap_sva #(
     input logic        pm_first,
     input logic        pm_last,
     input logic        pm_abort,
-    input logic [31:0] pm_desc,
+    input logic [32:0] pm_desc,
     input logic        fft_drop,
     input logic        pmap_drop_sym,
     input logic [15:0] pmap_drop_cells,

@@ -15,5 +15,6 @@ dv/sva/dln_serial_product_sva.sv
 dv/sva/dln_sig_sva.sv
 dv/sva/dln_sig_engine_sva.sv
 dv/sva/dln_sync_sva.sv
+dv/sva/dln_slots_sva.sv
 dv/sva/dln_trk_sva.sv
 dv/top/tb.sv

@@ -19,7 +19,7 @@ module dln_chest #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire             pm_last,
     input  wire             pm_abort,
-    input  wire [     31:0] pm_desc,
+    input  wire [     32:0] pm_desc,
     output wire             ch_valid,
     input  wire             ch_ready,
     output wire [     11:0] ch_i,
@@ -29,7 +29,7 @@ module dln_chest #(
     output wire             ch_last,
     output wire             ch_abort,
     output wire             ch_empty,
-    output wire [     31:0] ch_desc,
+    output wire [     32:0] ch_desc,
     output reg              ch_tap_valid,
     output reg  [     14:0] ch_tap_carrier,
     output reg  [     23:0] ch_tap_est,
@@ -37,7 +37,8 @@ module dln_chest #(
     output reg              ch_tap_last,
     output reg  [     31:0] ch_tap_desc,
     output reg              ch_tap_loop,
-    output reg              chest_cfg_err
+    output reg              chest_cfg_err,
+    output reg  [      6:0] chest_slot_free
 );
 
   `include "dln_defs.vh"
@@ -378,6 +379,20 @@ module dln_chest #(
       .ch_desc      (ch_desc)
   );
 
+  // SLOT RELEASE
+  // A refused symbol never reaches fdi, so its slot ends with its last beat.
+  wire [DLN_SLOTS-1:0] skip_slot_hot = {{(DLN_SLOTS - 1) {1'b0}}, 1'b1} <<
+      fr_desc_q[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W];
+  wire skip_end = pm_skip && pm_valid && pm_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_slot_free <= {DLN_SLOTS{1'b0}};
+    end else begin
+      chest_slot_free <= skip_end ? skip_slot_hot : {DLN_SLOTS{1'b0}};
+    end
+  end
+
   // FRONT CONTROL
   integer entry_e;
 
@@ -568,7 +583,7 @@ module dln_chest #(
       ch_tap_est     <= {mantissa12(ls_h_q), mantissa12(ls_h_i)};
       ch_tap_first   <= fr_tap_first_q;
       ch_tap_last    <= f2_last_q;
-      ch_tap_desc    <= fr_desc_q;
+      ch_tap_desc    <= fr_desc_q[31:0];
       ch_tap_loop    <= (f2_type_q == DLN_CT_CP) && !f2_grid_q;
     end
 

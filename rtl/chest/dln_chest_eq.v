@@ -15,7 +15,7 @@ module dln_chest_eq (
     input  wire        item_abort,
     output wire        adv,
     // symbol of the oldest item
-    input  wire [31:0] sym_desc,
+    input  wire [32:0] sym_desc,
     input  wire [ 5:0] sym_csi_shift,
     output wire        sym_pop,
     // cell stream
@@ -28,7 +28,7 @@ module dln_chest_eq (
     output reg         ch_last,
     output reg         ch_abort,
     output reg         ch_empty,
-    output reg  [31:0] ch_desc
+    output reg  [32:0] ch_desc
 );
 
   localparam integer H_W = 16;

@@ -20,14 +20,13 @@ module dln_fdi #(
     input  wire             ch_last,
     input  wire             ch_abort,
     input  wire             ch_empty,
-    input  wire [     31:0] ch_desc,
+    input  wire [     32:0] ch_desc,
     input  wire             sync_stop,
     input  wire             pmap_late,
     input  wire [     11:0] pmap_late_sym,
     input  wire             pmap_drop_sym,
     input  wire [     15:0] pmap_drop_cells,
-    input  wire [      2:0] sync_take_valid,
-    input  wire [     38:0] sync_take_id,
+    input  wire [      6:0] sync_slot_cancel,
     output wire             m_axis_tvalid,
     input  wire             m_axis_tready,
     output wire [     31:0] m_axis_tdata,
@@ -38,7 +37,8 @@ module dln_fdi #(
     output reg              fdi_count_err,
     output reg              fdi_cfg_err,
     output wire             fdi_end,
-    output wire             fdi_end_bank
+    output wire             fdi_end_bank,
+    output reg  [      6:0] fdi_slot_free
 );
 
   `include "dln_defs.vh"
@@ -158,7 +158,7 @@ module dln_fdi #(
   // taken and discarded at full rate, so that the readout meets its swap.
   reg abandon_q;
   reg [DLN_SYMIDX_W-1:0] abandon_sym_q;
-  reg head_taken;  // the head beat's symbol is taken back
+  wire head_taken;  // the head beat's symbol is taken back
 
   // CONTROL STATE
   reg [2:0] fdi_state_q;
@@ -334,106 +334,19 @@ module dln_fdi #(
   wire old_flush = old_indep_q || old_last_q || fdi_flush_stop_q;
 
   // TAKE-BACK
-  // A stored symbol that sync takes back is dropped before its read pass. Its
-  // bank's use already ended when it was written.
-  localparam integer TAKE_ID_W = DLN_SYMIDX_W + 1;
-  reg old_take;
-  integer take_k;
-
-  // A symbol taken back while its write pass runs is marked, because an output
-  // stall can hold the pass until after the take-back has ended.
-  reg new_take;
-  reg new_taken_q;
-  wire new_writing = (fdi_state_q == ST_PASS) && (pass_wr_q || pass_new_ok_q);
-  wire new_drop_taken = new_taken_q || (new_writing && new_take);
-
-  // sync ends a take-back when a window with the same tag begins or tracking
-  // starts again, whether or not the symbol has reached fdi. A short symbol
-  // can wait whole in the stream ahead of fdi behind an output stall past
-  // that point, so each take-back is kept here until its symbol's last beat
-  // is taken or its stored copy dropped. The input empty for KEEP_IDLE
-  // cycles also ends it, because nothing read out before it can then still
-  // be on its way, and the next window with the tag is at least a fill away.
-  localparam integer KEEP_IDLE = 256;
-  localparam integer KEEP_IDLE_W = $clog2(KEEP_IDLE) + 1;
-  localparam [KEEP_IDLE_W-1:0] KEEP_IDLE_END = KEEP_IDLE[KEEP_IDLE_W-1:0];
-  reg [2:0] keep_valid_q;
-  reg [TAKE_ID_W-1:0] keep_id_q[0:2];
-  reg [2:0] take_seen_q;  // sync's take-back as seen in the cycle before
-  reg [TAKE_ID_W-1:0] take_seen_id_q[0:2];
-  reg [KEEP_IDLE_W-1:0] keep_idle_q;
-  wire keep_expire = (keep_idle_q == KEEP_IDLE_END);
-  wire [TAKE_ID_W-1:0] head_id = {
-    head_desc[DLN_DESC_BANK], head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W]
-  };
-  wire head_passes = head_pop && (head_last || head_abort);
-  reg [2:0] take_new;
-  reg [2:0] keep_done;
-
-  always @(*) begin
-    old_take   = 1'b0;
-    new_take   = 1'b0;
-    head_taken = 1'b0;
-    for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
-      if (sync_take_valid[take_k] && old_stored_q &&
-          (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {old_bank_q, old_symidx_q})) begin
-        old_take = 1'b1;
-      end
-      if (sync_take_valid[take_k] &&
-          (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == {new_bank_q, new_symidx_q})) begin
-        new_take = 1'b1;
-      end
-      if (sync_take_valid[take_k] && (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] == head_id)) begin
-        head_taken = 1'b1;
-      end
-      if (keep_valid_q[take_k] && old_stored_q && (keep_id_q[take_k] == {old_bank_q, old_symidx_q})) begin
-        old_take = 1'b1;
-      end
-      if (keep_valid_q[take_k] && (keep_id_q[take_k] == {new_bank_q, new_symidx_q})) begin
-        new_take = 1'b1;
-      end
-      if (keep_valid_q[take_k] && (keep_id_q[take_k] == head_id)) begin
-        head_taken = 1'b1;
-      end
-      take_new[take_k] = sync_take_valid[take_k] && (!take_seen_q[take_k] ||
-          (sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W] != take_seen_id_q[take_k]));
-      keep_done[take_k] = keep_expire ||
-          (head_passes && (keep_id_q[take_k] == head_id)) ||
-          ((fdi_state_q == ST_STORED) && old_stored_q && (keep_id_q[take_k] == {old_bank_q, old_symidx_q}));
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      keep_valid_q <= 3'b000;
-      take_seen_q  <= 3'b000;
-      keep_idle_q  <= {KEEP_IDLE_W{1'b0}};
-      for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
-        keep_id_q[take_k]      <= {TAKE_ID_W{1'b0}};
-        take_seen_id_q[take_k] <= {TAKE_ID_W{1'b0}};
-      end
-    end else if (sw_rst) begin
-      keep_valid_q <= 3'b000;
-      take_seen_q  <= 3'b000;
-      keep_idle_q  <= {KEEP_IDLE_W{1'b0}};
-    end else begin
-      if (head_valid) begin
-        keep_idle_q <= {KEEP_IDLE_W{1'b0}};
-      end else if (!keep_expire) begin
-        keep_idle_q <= keep_idle_q + 1'b1;
-      end
-      for (take_k = 0; take_k < 3; take_k = take_k + 1) begin
-        take_seen_q[take_k]    <= sync_take_valid[take_k];
-        take_seen_id_q[take_k] <= sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W];
-        if (take_new[take_k]) begin
-          keep_valid_q[take_k] <= 1'b1;
-          keep_id_q[take_k]    <= sync_take_id[TAKE_ID_W*take_k+:TAKE_ID_W];
-        end else if (keep_done[take_k]) begin
-          keep_valid_q[take_k] <= 1'b0;
-        end
-      end
-    end
-  end
+  // A symbol that sync takes back keeps the cancel bit of its slot until fdi
+  // releases the slot, so the bit is read where each symbol is decided: at
+  // the head, at the end of the write pass, and before the stored symbol's
+  // read pass or exchange. A stored symbol's bank use ended when it was
+  // written.
+  localparam integer SLOT_SPAN = 1 << DLN_DESC_SLOT_W;
+  wire [SLOT_SPAN-1:0] cancel_all = {{(SLOT_SPAN - DLN_SLOTS) {1'b0}}, sync_slot_cancel};
+  wire [DLN_DESC_SLOT_W-1:0] head_slot = head_desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W];
+  reg [DLN_DESC_SLOT_W-1:0] new_slot_q;
+  reg [DLN_DESC_SLOT_W-1:0] old_slot_q;
+  wire old_take = old_stored_q && cancel_all[old_slot_q];
+  wire new_take = cancel_all[new_slot_q];
+  assign head_taken = cancel_all[head_slot];
 
   wire discard_pop = (fdi_state_q == ST_DISCARD) && head_valid;
   wire decide_skip = (fdi_state_q == ST_DECIDE) && abandon_q;
@@ -472,9 +385,9 @@ module dln_fdi #(
   // stored through H0 and read linearly, and the odd taps go unused.
   wire start_read = (fdi_state_q == ST_STORED) && old_flush && !old_take;
   wire decide_go = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && !abort_only && !empty_end;
-  wire start_exchange = decide_go && old_stored_q && exchange_ok;
-  wire start_flush = decide_go && old_stored_q && !exchange_ok;
-  wire start_write = decide_go && !old_stored_q;
+  wire start_exchange = decide_go && old_stored_q && !old_take && exchange_ok;
+  wire start_flush = decide_go && old_stored_q && !old_take && !exchange_ok;
+  wire start_write = decide_go && (!old_stored_q || old_take);
   wire start_old = start_read || start_flush || start_exchange;
   reg [1:0] start_src;
 
@@ -525,7 +438,6 @@ module dln_fdi #(
       drop_wait_cells_q <= 16'd0;
       abandon_q         <= 1'b0;
       abandon_sym_q     <= {DLN_SYMIDX_W{1'b0}};
-      new_taken_q       <= 1'b0;
     end else if (sw_rst) begin
       fdi_state_q       <= ST_IDLE;
       fdi_phase_q       <= 1'b0;
@@ -543,7 +455,6 @@ module dln_fdi #(
       fdi_cfg_err       <= 1'b0;
       drop_wait_q       <= 1'b0;
       abandon_q         <= 1'b0;
-      new_taken_q       <= 1'b0;
     end else begin
       fdi_phase_q   <= !fdi_phase_q;
       fdi_drop_sym  <= 1'b0;
@@ -613,13 +524,15 @@ module dln_fdi #(
         end
 
         ST_LATCH: begin
-          new_taken_q <= 1'b0;
           fdi_state_q <= ST_DECIDE;
         end
 
         ST_DECIDE: begin
           if (new_first_q && decide_go) begin
             fdi_flush_stop_q <= 1'b0;
+          end
+          if (decide_go && old_take) begin
+            old_stored_q <= 1'b0;
           end
           if (decide_skip) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
@@ -631,7 +544,7 @@ module dln_fdi #(
           end else if (abort_only) begin
             fdi_state_q <= old_stored_q ? ST_STORED : ST_IDLE;
           end else if (empty_end) begin
-            fdi_drop_sym   <= 1'b1;
+            fdi_drop_sym   <= !new_take;
             fdi_drop_cells <= {1'b0, new_cells_q};
             fdi_count_err  <= 1'b1;
             fdi_state_q    <= old_stored_q ? ST_STORED : ST_IDLE;
@@ -649,7 +562,7 @@ module dln_fdi #(
           end else if (wr_excess) begin
             pass_wr_q      <= 1'b0;
             pass_discard_q <= !head_last;
-            fdi_drop_sym   <= 1'b1;
+            fdi_drop_sym   <= !new_take;
             fdi_drop_cells <= {1'b0, new_cells_q};
             fdi_count_err  <= 1'b1;
           end else if (step_go) begin
@@ -659,23 +572,20 @@ module dln_fdi #(
               pass_new_ok_q <= 1'b1;
             end else if (wr_short) begin
               pass_wr_q      <= 1'b0;
-              fdi_drop_sym   <= 1'b1;
+              fdi_drop_sym   <= !new_take;
               fdi_drop_cells <= {1'b0, new_cells_q};
               fdi_count_err  <= 1'b1;
             end
           end else if (pass_end) begin
-            old_stored_q   <= pass_new_ok_q && !new_drop_taken;
+            old_stored_q   <= pass_new_ok_q && !new_take;
             pass_rd_q      <= 1'b0;
             pass_new_ok_q  <= 1'b0;
             pass_discard_q <= 1'b0;
             if (pass_discard_q) begin
               fdi_state_q <= ST_DISCARD;
             end else begin
-              fdi_state_q <= (pass_new_ok_q && !new_drop_taken) ? ST_STORED : ST_IDLE;
+              fdi_state_q <= (pass_new_ok_q && !new_take) ? ST_STORED : ST_IDLE;
             end
-          end
-          if (new_writing && new_take) begin
-            new_taken_q <= 1'b1;
           end
         end
 
@@ -720,6 +630,31 @@ module dln_fdi #(
     end
   end
 
+  // SLOT RELEASE
+  // A symbol on the stream releases its slot with its last or abort beat,
+  // unless it is written whole into the cell buffer. A stored symbol releases
+  // it at the start of the pass that outputs its first cell, or when it is
+  // discarded as taken back.
+  wire [DLN_SLOTS-1:0] head_slot_hot = {{(DLN_SLOTS - 1) {1'b0}}, 1'b1} << head_slot;
+  wire [DLN_SLOTS-1:0] old_slot_hot = {{(DLN_SLOTS - 1) {1'b0}}, 1'b1} << old_slot_q;
+  wire [DLN_SLOTS-1:0] new_slot_hot = {{(DLN_SLOTS - 1) {1'b0}}, 1'b1} << new_slot_q;
+  wire head_end = head_pop && (head_last || head_abort) && !wr_done_ok;
+  wire old_end = start_read || start_flush || start_exchange ||
+      (((fdi_state_q == ST_STORED) || decide_go) && old_take);
+  wire new_end = pass_end && pass_new_ok_q && new_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fdi_slot_free <= {DLN_SLOTS{1'b0}};
+    end else if (sw_rst) begin
+      fdi_slot_free <= {DLN_SLOTS{1'b0}};
+    end else begin
+      fdi_slot_free <= (head_end ? head_slot_hot : {DLN_SLOTS{1'b0}}) |
+          (old_end ? old_slot_hot : {DLN_SLOTS{1'b0}}) |
+          (new_end ? new_slot_hot : {DLN_SLOTS{1'b0}});
+    end
+  end
+
   // SYMBOL SETTINGS
   always @(posedge clk) begin
     if (fdi_state_q == ST_LATCH) begin
@@ -731,6 +666,7 @@ module dln_fdi #(
       new_last_q   <= head_desc[DLN_DESC_LAST];
       new_p2_q     <= head_p2;
       new_symidx_q <= head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W];
+      new_slot_q   <= head_slot;
       new_nr_q     <= head_nr;
       new_taps_q   <= head_use_odd ? head_taps_odd : head_taps_even;
       new_perm_q   <= head_use_odd ? head_perm_odd : head_perm_even;
@@ -744,6 +680,7 @@ module dln_fdi #(
       old_last_q   <= new_last_q;
       old_p2_q     <= new_p2_q;
       old_symidx_q <= new_symidx_q;
+      old_slot_q   <= new_slot_q;
       old_nr_q     <= new_nr_q;
       old_taps_q   <= new_taps_q;
       old_perm_q   <= new_perm_q;

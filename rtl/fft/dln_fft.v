@@ -16,8 +16,8 @@ module dln_fft #(
     input  wire [ 1:0] sync_discard,
     input  wire        sync_miss_hold,
     input  wire        sync_miss_discard,
-    input  wire [ 2:0] sync_take_valid,
-    input  wire [38:0] sync_take_id,
+    input  wire [ 6:0] sync_slot_cancel,
+    input  wire        pmap_own,  // pilot marking has taken the work buffer's symbol
     input  wire        gi_dl_en,
     input  wire        gi_dl_we,
     input  wire [15:0] gi_dl_addr,
@@ -44,7 +44,8 @@ module dln_fft #(
     output reg         fft_tag,
     output reg         fft_tag_bank,
     output reg         fft_untag,
-    output reg         fft_take
+    output reg         fft_take,
+    output reg  [ 6:0] fft_slot_free
 );
 
   `include "dln_defs.vh"
@@ -148,20 +149,11 @@ module dln_fft #(
   // A symbol behind a preamble off its expected start that sync takes back is
   // made unread while its readout has not started, and its readout is
   // aborted once it has. Held symbols were never tagged.
-  localparam integer TAKE_ID_W = DLN_SYMIDX_W + 1;
-  wire [TAKE_ID_W-1:0] work_id = {work_bank, fft_work_desc_q[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W]};
+  localparam integer SLOT_SPAN = 1 << DLN_DESC_SLOT_W;
+  wire [DLN_DESC_SLOT_W-1:0] work_slot = fft_work_desc_q[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W];
+  wire [SLOT_SPAN-1:0] slot_cancel = {{(SLOT_SPAN - DLN_SLOTS) {1'b0}}, sync_slot_cancel};
   wire work_readable = !fft_work_desc_q[DLN_DESC_DISCARD] || fft_work_desc_q[DLN_DESC_WARM];
-  reg take_hit;
-  integer t;
-
-  always @(*) begin
-    take_hit = 1'b0;
-    for (t = 0; t < 3; t = t + 1) begin
-      if (sync_take_valid[t] && (sync_take_id[TAKE_ID_W*t+:TAKE_ID_W] == work_id)) begin
-        take_hit = 1'b1;
-      end
-    end
-  end
+  wire take_hit = slot_cancel[work_slot];
 
   // FILL INPUT
   // addresses past the buffer are dropped
@@ -366,6 +358,27 @@ module dln_fft #(
       end else if (!sig_fft_req) begin
         fft_pre_served_q <= 1'b0;
       end
+    end
+  end
+
+  // SLOT RELEASE
+  // A symbol that leaves the work buffer before pmap has taken it ends here,
+  // and pmap or a later unit releases the others.
+  wire [DLN_SLOTS-1:0] work_slot_hot = {{(DLN_SLOTS - 1) {1'b0}}, 1'b1} << work_slot;
+  wire [DLN_SLOTS-1:0] fill_slot_hot = {{(DLN_SLOTS - 1) {1'b0}}, 1'b1} <<
+      sync_fill_desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W];
+  wire work_leaves = (swap && (fft_work_state_q != WORK_EMPTY)) || take_abort ||
+      (work_done && (fft_work_state_q == WORK_VALID));
+  wire fill_lost = sync_fill_done && (fft_mode_q != MODE_TRACK);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_slot_free <= {DLN_SLOTS{1'b0}};
+    end else if (sw_rst) begin
+      fft_slot_free <= {DLN_SLOTS{1'b0}};
+    end else begin
+      fft_slot_free <= ((work_leaves && !pmap_own) ? work_slot_hot : {DLN_SLOTS{1'b0}}) |
+          (fill_lost ? fill_slot_hot : {DLN_SLOTS{1'b0}});
     end
   end
 

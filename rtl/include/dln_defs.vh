@@ -41,7 +41,7 @@ localparam integer DLN_CAP_ADDR_W = 8;
 
 // SYMBOL DESCRIPTOR
 localparam integer DLN_DESC_W = 48;
-localparam integer DLN_DESC_STREAM_W = 32;  // the fields that pass the readout
+localparam integer DLN_DESC_STREAM_W = 33;  // the fields that pass the readout
 localparam integer DLN_DESC_SYM_LSB = 0;  // symbol index in frame, 0 is the first P2
 localparam integer DLN_DESC_P2 = 12;
 localparam integer DLN_DESC_FIRST = 13;  // first symbol of a frame
@@ -55,8 +55,15 @@ localparam integer DLN_DESC_CPPAIR = 26;  // previous symbol of this frame carri
 localparam integer DLN_DESC_HOLD = 27;  // readout waits for the verdict on its frame
 localparam integer DLN_DESC_REINIT = 28;  // a P2 symbol was dropped unread before this one
 localparam integer DLN_DESC_WARM = 29;  // discarded, but read out for the loops
-localparam integer DLN_DESC_SHIFT_LSB = 32;  // window offset b, samples ahead of the timing
+localparam integer DLN_DESC_SLOT_LSB = 30;  // slot in the table of symbols in flight
+localparam integer DLN_DESC_SLOT_W = 3;
+localparam integer DLN_DESC_SHIFT_LSB = 33;  // window offset b, samples ahead of the timing
 localparam integer DLN_DESC_SHIFT_W = 15;
+
+// SYMBOLS IN FLIGHT
+// Six symbols can hold a slot at once, and one more covers a fill completing
+// in the cycles before the swap's drop is released.
+localparam integer DLN_SLOTS = 7;
 
 // CARRIER STREAM (dln_pmap to dln_chest)
 localparam integer DLN_CT_W = 3;

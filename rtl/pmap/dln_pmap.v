@@ -23,6 +23,7 @@ module dln_pmap #(
     input  wire        fft_work_abort,
     input  wire        fft_drop,
     input  wire        fft_take,
+    input  wire [ 6:0] sync_slot_cancel,
     output wire        fft_rd_en,
     output wire [14:0] fft_rd_addr,
     input  wire [23:0] fft_rd_data,
@@ -51,7 +52,7 @@ module dln_pmap #(
     output wire        pm_first,
     output wire        pm_last,
     output wire        pm_abort,
-    output wire [31:0] pm_desc,
+    output wire [32:0] pm_desc,
 
     // EVENTS
     output wire        pmap_late,
@@ -63,7 +64,11 @@ module dln_pmap #(
     output wire        pmap_drop_held,
     output wire        pmap_count_err,
     output wire        pmap_cfg_err,
-    output wire [ 5:0] pmap_cfg_cause
+    output wire [ 5:0] pmap_cfg_cause,
+
+    // SYMBOLS IN FLIGHT
+    output wire        pmap_own,
+    output wire [ 6:0] pmap_slot_free
 );
 
   `include "dln_defs.vh"
@@ -249,6 +254,7 @@ module dln_pmap #(
       .fft_work_abort (fft_work_abort),
       .fft_drop       (fft_drop),
       .fft_take       (fft_take),
+      .slot_cancel    (sync_slot_cancel),
       .rd_en          (sym_rd_en),
       .rd_addr        (sym_rd_addr),
       .fft_rd_data    (fft_rd_data),
@@ -287,7 +293,9 @@ module dln_pmap #(
       .drop_held      (pmap_drop_held),
       .count_err      (pmap_count_err),
       .cfg_err        (pmap_cfg_err),
-      .cfg_cause      (pmap_cfg_cause)
+      .cfg_cause      (pmap_cfg_cause),
+      .own            (pmap_own),
+      .slot_free      (pmap_slot_free)
   );
 
   wire unused_tbl = &{1'b0, tbl_addr[1:0], tbl_addr[12:10], tbl_wdata[31:16], tr_ram_rdata[15], trk_cp_addr,

@@ -15,6 +15,7 @@ module dln_pmap_sym #(
     input  wire        fft_work_abort,
     input  wire        fft_drop,
     input  wire        fft_take,
+    input  wire [ 6:0] slot_cancel,
     output wire        rd_en,
     output wire [14:0] rd_addr,
     input  wire [23:0] fft_rd_data,
@@ -49,7 +50,7 @@ module dln_pmap_sym #(
     output wire        pm_first,
     output wire        pm_last,
     output wire        pm_abort,
-    output reg  [31:0] pm_desc,
+    output reg  [32:0] pm_desc,
     output wire        late,
     output wire [11:0] late_sym,
 
@@ -61,7 +62,11 @@ module dln_pmap_sym #(
     output reg        drop_held,
     output reg        count_err,
     output reg        cfg_err,
-    output reg [ 5:0] cfg_cause
+    output reg [ 5:0] cfg_cause,
+
+    // SYMBOLS IN FLIGHT
+    output wire       own,  // the work buffer's symbol is taken here
+    output reg  [6:0] slot_free
 );
 
   `include "dln_defs.vh"
@@ -301,18 +306,29 @@ module dln_pmap_sym #(
   wire drop_own = fft_work_abort && (sym_state_q != ST_IDLE) && !buffer_gone_q;
   wire drop_closed = sym_closed_q || ((sym_state_q == ST_DRAIN) && pipe_empty);
   wire drop_excess = (push_data_q > {1'b0, sym_cells_q});
-  wire drop_count = fft_drop && (drop_own ?
+  wire drop_ended = fft_drop && (drop_own ?
                     (!drop_closed && !drop_excess && !sym_desc_q[DLN_DESC_DISCARD]) :
                     !drop_desc_q[DLN_DESC_DISCARD]);
 
+  // The cancel bit of the dropped symbol's slot marks a take-back that met
+  // the swap, which is no drop either.
+  localparam integer SLOT_SPAN = 1 << DLN_DESC_SLOT_W;
+  wire [SLOT_SPAN-1:0] cancel_all = {{(SLOT_SPAN - DLN_SLOTS) {1'b0}}, slot_cancel};
+  wire [DLN_DESC_SLOT_W-1:0] sym_slot = sym_desc_q[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W];
+  wire [DLN_DESC_SLOT_W-1:0] drop_slot = drop_desc_q[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W];
+  wire drop_cancel = drop_own ? cancel_all[sym_slot] : cancel_all[drop_slot];
+  wire drop_count = drop_ended && !drop_cancel;
+
   // A warm symbol or one taken back is not counted, but its bank's use ends
-  // here unless its last carrier is already on the stream to fdi.
+  // here unless its last carrier, or for one taken back an extra data cell,
+  // is already on the stream to fdi, which then ends it.
   wire drop_desc_warm = drop_desc_q[DLN_DESC_DISCARD] && drop_desc_q[DLN_DESC_WARM];
   wire drop_quiet = (fft_drop || fft_take) &&
-                    (drop_own ? (!drop_closed && (sym_warm || fft_take)) : (drop_desc_warm || fft_take));
-  wire drop_any = drop_count || drop_quiet;
+                    (drop_own ? (!drop_closed && (sym_warm || (fft_take && !drop_excess))) :
+                                (drop_desc_warm || fft_take));
+  wire drop_any = drop_ended || drop_quiet;
 
-  wire p2_unread_drop = drop_count && !drop_own && drop_desc_q[DLN_DESC_P2];
+  wire p2_unread_drop = drop_ended && !drop_own && drop_desc_q[DLN_DESC_P2];
   wire stream_load = (sym_state_q == ST_ALIGN) && pipe_empty && !out_valid;
 
   always @(posedge clk or negedge rst_n) begin
@@ -335,6 +351,26 @@ module dln_pmap_sym #(
     end else if (drop_any) begin
       drop_bank <= drop_own ? sym_desc_q[DLN_DESC_BANK] : drop_desc_q[DLN_DESC_BANK];
       drop_held <= !drop_own && drop_desc_q[DLN_DESC_HOLD];
+    end
+  end
+
+  // SLOT RELEASE
+  // A symbol taken here that never reaches the stream ends here. Once its
+  // stream has begun, chest or fdi releases it.
+  wire [DLN_SLOTS-1:0] sym_slot_hot = {{(DLN_SLOTS - 1) {1'b0}}, 1'b1} << sym_slot;
+  wire unread_end = (sym_state_q == ST_LOAD) && sym_unread;
+  wire refused_end = (sym_state_q == ST_CHECK) && check_any && !fft_work_abort;
+
+  assign own = ((sym_state_q != ST_IDLE) && !buffer_gone_q) ||
+      ((sym_state_q == ST_IDLE) && fft_work_valid && !hold);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free <= {DLN_SLOTS{1'b0}};
+    end else if (sw_rst) begin
+      slot_free <= {DLN_SLOTS{1'b0}};
+    end else begin
+      slot_free <= (unread_end || refused_end) ? sym_slot_hot : {DLN_SLOTS{1'b0}};
     end
   end
 

@@ -38,6 +38,10 @@ module dln_sync #(
     input wire trk_mer_loss,
     input wire fft_drop,
     input wire [1:0] csr_bank_busy,
+    input wire [6:0] fft_slot_free,
+    input wire [6:0] pmap_slot_free,
+    input wire [6:0] chest_slot_free,
+    input wire [6:0] fdi_slot_free,
 
     // FILL
     output wire        sync_fill_valid,
@@ -59,8 +63,7 @@ module dln_sync #(
     output wire [ 1:0] sync_discard,
     output wire        sync_miss_hold,
     output wire        sync_miss_discard,
-    output wire [ 2:0] sync_take_valid,
-    output wire [38:0] sync_take_id,
+    output wire [ 6:0] sync_slot_cancel,
     output wire        sync_frame,
     output wire        sync_pre_miss,
     output wire [ 2:0] sync_state,
@@ -657,10 +660,14 @@ module dln_sync #(
   // PREAMBLES OFF THE EXPECTED START
   wire        mh_hold;
   wire        mh_discard;
-  wire [ 2:0] mh_take_valid;
-  wire [38:0] mh_take_id;
+  wire [DLN_SLOTS-1:0] mh_take;
+  wire [DLN_DESC_SLOT_W-1:0] sl_next;
+  wire [DLN_DESC_SLOT_W-1:0] sl_next_free;
 
-  dln_sync_miss u_miss (
+  dln_sync_miss #(
+      .SLOTS (DLN_SLOTS),
+      .SLOT_W(DLN_DESC_SLOT_W)
+  ) u_miss (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (sw_rst),
@@ -674,13 +681,34 @@ module dln_sync #(
       .decode      (sg_done_q),
       .decode_index(sg_index_q),
       .fill_end    (fl_end),
-      .fill_id     ({ds_bank_q, ds_sym_q}),
-      .fill_begin  (fl_begin),
-      .begin_id    ({fr_bank, grd_sym_q}),
+      .fill_slot   (sl_next_free),
       .hold        (mh_hold),
       .discard     (mh_discard),
-      .take_valid  (mh_take_valid),
-      .take_id     (mh_take_id)
+      .take_mask   (mh_take)
+  );
+
+  // SYMBOLS IN FLIGHT
+  wire [DLN_SLOTS-1:0] sl_cancel;
+  wire [DLN_SLOTS-1:0] sl_used;
+  wire                 sl_full;
+
+  dln_sync_slots #(
+      .SLOTS (DLN_SLOTS),
+      .SLOT_W(DLN_DESC_SLOT_W)
+  ) u_slots (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (sw_rst),
+      .reserve     (fl_end),
+      .cut         (trk_lose | ~trk_on_q),
+      .alloc       (fl_done_q),
+      .release_mask(fft_slot_free | pmap_slot_free | chest_slot_free | fdi_slot_free),
+      .cancel_mask (mh_take),
+      .next_free   (sl_next_free),
+      .next_slot   (sl_next),
+      .full        (sl_full),
+      .used        (sl_used),
+      .cancel      (sl_cancel)
   );
 
   wire        ds_open = fr_open[ds_bank_q] | mh_hold;
@@ -765,9 +793,8 @@ module dln_sync #(
         // A warm window of a frame still waiting for its verdict could be read
         // with the bank before its adoption, so it is discarded unread.
         fl_desc_q <= {
-          1'b0,
           ds_shift_q,
-          2'd0,
+          sl_next,
           ds_warm_q & ~ds_open,
           1'b0,
           ~ds_discard_q & ds_open,
@@ -883,8 +910,7 @@ module dln_sync #(
   assign sync_discard    = fr_discard;
   assign sync_miss_hold  = mh_hold;
   assign sync_miss_discard = mh_discard;
-  assign sync_take_valid = mh_take_valid;
-  assign sync_take_id    = mh_take_id;
+  assign sync_slot_cancel = sl_cancel;
   assign sync_frame      = fr_start & (trk_mode_q == DLN_ST_TRACK);
   assign sync_pre_miss   = fr_miss;
   assign sync_state      = st_state_q;
@@ -895,6 +921,6 @@ module dln_sync #(
   assign sync_stop       = trk_end_q;
 
   // The fft reports its own drops downstream; sync keeps no state on them.
-  wire unused_ok = &{1'b0, fft_drop, cfg_acq, 1'b0};
+  wire unused_ok = &{1'b0, fft_drop, cfg_acq, sl_used, sl_full, 1'b0};
 
 endmodule

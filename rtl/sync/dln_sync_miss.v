@@ -1,6 +1,7 @@
 // Hold and take-back of the windows behind a preamble off its expected start
 module dln_sync_miss #(
-    parameter integer ID_W = 13,  // bank and symbol index
+    parameter integer SLOTS = 7,
+    parameter integer SLOT_W = 3,
     parameter integer TAKE_N = 3
 ) (
     input wire clk,
@@ -18,15 +19,12 @@ module dln_sync_miss #(
     input wire        decode,
     input wire [31:0] decode_index,
 
-    input wire            fill_end,    // last sample of a window
-    input wire [ID_W-1:0] fill_id,
-    input wire            fill_begin,  // first sample of a window
-    input wire [ID_W-1:0] begin_id,
+    input wire              fill_end,   // last sample of a window
+    input wire [SLOT_W-1:0] fill_slot,
 
-    output wire                   hold,
-    output wire                   discard,
-    output wire [     TAKE_N-1:0] take_valid,
-    output wire [TAKE_N*ID_W-1:0] take_id
+    output wire             hold,
+    output wire             discard,
+    output reg  [SLOTS-1:0] take_mask
 );
 
   // DECODE DEADLINE
@@ -41,7 +39,7 @@ module dln_sync_miss #(
   // RECENT WINDOWS
   // The last windows filled, newest first, with the index of their last sample.
   reg [TAKE_N-1:0] rc_valid_q;
-  reg [ID_W-1:0] rc_id_q[0:TAKE_N-1];
+  reg [SLOT_W-1:0] rc_slot_q[0:TAKE_N-1];
   reg [31:0] rc_end_q[0:TAKE_N-1];
 
   // HOLD AND TAKE-BACK
@@ -49,21 +47,23 @@ module dln_sync_miss #(
   reg mh_discard_q;
   reg [31:0] mh_index_q;
   reg [31:0] mh_due_q;
-  reg [TAKE_N-1:0] tk_valid_q;
-  reg [ID_W-1:0] tk_id_q[0:TAKE_N-1];
 
   wire mh_hit = mh_on_q & decode & (decode_index == mh_index_q);
   wire mh_late = mh_on_q & ($signed(sample_index - mh_due_q) >= 0);
 
-  // windows whose last sample is at or after the preamble's start
+  // The windows whose last sample is at or after the preamble's start are
+  // taken back by their slots. A slot freed since names either no symbol or
+  // a later window, which is behind the preamble too.
   reg [TAKE_N-1:0] behind;
-  reg [TAKE_N-1:0] reused;
   integer i;
 
   always @(*) begin
+    take_mask = {SLOTS{1'b0}};
     for (i = 0; i < TAKE_N; i = i + 1) begin
       behind[i] = rc_valid_q[i] && ($signed(rc_end_q[i] - report_index) >= 0);
-      reused[i] = fill_begin && (begin_id == tk_id_q[i]);
+      if (tracking && report && !lose && behind[i]) begin
+        take_mask = take_mask | ({{(SLOTS - 1) {1'b0}}, 1'b1} << rc_slot_q[i]);
+      end
     end
   end
 
@@ -74,28 +74,25 @@ module dln_sync_miss #(
       mh_discard_q <= 1'b0;
       mh_index_q   <= 32'd0;
       mh_due_q     <= 32'd0;
-      tk_valid_q   <= {TAKE_N{1'b0}};
       for (i = 0; i < TAKE_N; i = i + 1) begin
-        rc_id_q[i]  <= {ID_W{1'b0}};
-        rc_end_q[i] <= 32'd0;
-        tk_id_q[i]  <= {ID_W{1'b0}};
+        rc_slot_q[i] <= {SLOT_W{1'b0}};
+        rc_end_q[i]  <= 32'd0;
       end
     end else if (clear || restart) begin
       rc_valid_q   <= {TAKE_N{1'b0}};
       mh_on_q      <= 1'b0;
       mh_discard_q <= 1'b0;
-      tk_valid_q   <= {TAKE_N{1'b0}};
     end else begin
       // recent windows
       if (!tracking) begin
         rc_valid_q <= {TAKE_N{1'b0}};
       end else if (fill_end) begin
         rc_valid_q <= {rc_valid_q[TAKE_N-2:0], 1'b1};
-        rc_id_q[0] <= fill_id;
-        rc_end_q[0] <= sample_index;
+        rc_slot_q[0] <= fill_slot;
+        rc_end_q[0]  <= sample_index;
         for (i = 1; i < TAKE_N; i = i + 1) begin
-          rc_id_q[i]  <= rc_id_q[i-1];
-          rc_end_q[i] <= rc_end_q[i-1];
+          rc_slot_q[i] <= rc_slot_q[i-1];
+          rc_end_q[i]  <= rc_end_q[i-1];
         end
       end
 
@@ -110,30 +107,11 @@ module dln_sync_miss #(
       end else if (mh_hit || mh_late) begin
         mh_on_q <= 1'b0;
       end
-
-      // A take-back lasts until a window with the same tag begins, so that
-      // a symbol reaching the cell buffer after the report is caught too.
-      for (i = 0; i < TAKE_N; i = i + 1) begin
-        if (tracking && report && !lose && behind[i]) begin
-          tk_valid_q[i] <= 1'b1;
-          tk_id_q[i]    <= rc_id_q[i];
-        end else if (reused[i]) begin
-          tk_valid_q[i] <= 1'b0;
-        end
-      end
     end
   end
 
   // OUTPUTS
-  genvar g;
-  generate
-    for (g = 0; g < TAKE_N; g = g + 1) begin : g_take
-      assign take_id[g*ID_W+:ID_W] = tk_id_q[g];
-    end
-  endgenerate
-
-  assign hold       = mh_on_q;
-  assign discard    = mh_discard_q;
-  assign take_valid = tk_valid_q;
+  assign hold    = mh_on_q;
+  assign discard = mh_discard_q;
 
 endmodule

@@ -92,14 +92,13 @@ module dln_fdi_formal (
       .ch_last        (src_cell == 7'd63),
       .ch_abort       (1'b0),
       .ch_empty       (1'b0),
-      .ch_desc        (src_desc),
+      .ch_desc        (src_desc[DLN_DESC_STREAM_W-1:0]),
       .sync_stop      (1'b0),
       .pmap_late      (1'b0),
       .pmap_late_sym  (12'd0),
       .pmap_drop_sym  (1'b0),
       .pmap_drop_cells(16'd0),
-      .sync_take_valid(3'b000),
-      .sync_take_id   (39'd0),
+      .sync_slot_cancel(7'd0),
       .m_axis_tvalid  (tvalid),
       .m_axis_tready  (tready),
       .m_axis_tdata   (tdata),
@@ -110,7 +109,8 @@ module dln_fdi_formal (
       .fdi_count_err  (count_err),
       .fdi_cfg_err    (cfg_err),
       .fdi_end        (),
-      .fdi_end_bank   ()
+      .fdi_end_bank   (),
+      .fdi_slot_free  ()
   );
 
   // REFERENCE ORDER

@@ -44,8 +44,9 @@ module tb_chest;
   wire  [          23:0] ch_tap_est;
   wire                   ch_tap_first;
   wire                   ch_tap_last;
-  wire  [DLN_DESC_STREAM_W-1:0] ch_tap_desc;
+  wire  [          31:0] ch_tap_desc;
   wire                   chest_cfg_err;
+  wire  [ DLN_SLOTS-1:0] chest_slot_free;
 
   always #5 clk = ~clk;
 
@@ -84,7 +85,8 @@ module tb_chest;
       .ch_tap_first  (ch_tap_first),
       .ch_tap_last   (ch_tap_last),
       .ch_tap_desc   (ch_tap_desc),
-      .chest_cfg_err (chest_cfg_err)
+      .chest_cfg_err (chest_cfg_err),
+      .chest_slot_free(chest_slot_free)
   );
 
   // CONFIGURATION
@@ -432,6 +434,9 @@ module tb_chest;
   int        cells_checked = 0;
   int        taps_checked = 0;
   int        cfg_errs_seen = 0;
+  // a refused symbol never reaches fdi, so chest releases its slot
+  int        slot_frees_seen = 0;
+  logic [DLN_SLOTS-1:0] last_slot_free = '0;
   real       err_power = 0.0;  // RTL against the model
   real       sig_power = 0.0;
   real       mer_err_rtl = 0.0;  // against the transmitted cells
@@ -710,6 +715,10 @@ module tb_chest;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired");
     if (rst_n === 1'b1) begin
       if (chest_cfg_err) cfg_errs_seen++;
+      if (chest_slot_free != '0) begin
+        slot_frees_seen += $countones(chest_slot_free);
+        last_slot_free = chest_slot_free;
+      end
       if (ch_tap_valid) check_tap();
       ch_ready = ($urandom_range(99, 0) < ready_pct);
       if (ch_valid && ch_ready) check_cell();
@@ -718,7 +727,7 @@ module tb_chest;
 
   // DRIVER
   task automatic put_carrier(symbol_t s, int k, bit abort_beat);
-    logic [31:0] desc = '0;
+    logic [DLN_DESC_STREAM_W-1:0] desc = '0;
     while ($urandom_range(
         99, 0
     ) < gap_pct) begin
@@ -1151,6 +1160,7 @@ module tb_chest;
     pm_valid = 1'b1;
     pm_desc = '0;
     pm_desc[DLN_DESC_BANK] = 1'b1;
+    pm_desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W] = 3'd6;
     pm_last = 1'b1;
     pm_abort = 1'b0;
     while (!pm_ready) @(negedge clk);
@@ -1159,6 +1169,11 @@ module tb_chest;
     repeat (10) @(negedge clk);
     if (cfg_errs_seen != 1) begin
       $error("grid above the store not refused (%0d errors seen)", cfg_errs_seen);
+      errors++;
+    end
+    if (slot_frees_seen != 1 || last_slot_free != 7'b1000000) begin
+      $error("refused symbol released %0d slots, last %b, expected slot 6 once", slot_frees_seen,
+             last_slot_free);
       errors++;
     end
 

@@ -33,8 +33,8 @@ module tb_fdi;
   logic [          11:0] pmap_late_sym = '0;
   logic                  pmap_drop_sym = 1'b0;
   logic [          15:0] pmap_drop_cells = '0;
-  logic [           2:0] sync_take_valid = 3'b000;
-  logic [          38:0] sync_take_id = '0;
+  logic [ DLN_SLOTS-1:0] sync_slot_cancel = '0;
+  wire  [ DLN_SLOTS-1:0] fdi_slot_free;
   wire                   m_axis_tvalid;
   logic                  m_axis_tready = 1'b0;
   wire  [          31:0] m_axis_tdata;
@@ -71,8 +71,7 @@ module tb_fdi;
       .pmap_late_sym  (pmap_late_sym),
       .pmap_drop_sym  (pmap_drop_sym),
       .pmap_drop_cells(pmap_drop_cells),
-      .sync_take_valid(sync_take_valid),
-      .sync_take_id   (sync_take_id),
+      .sync_slot_cancel(sync_slot_cancel),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),
@@ -83,8 +82,69 @@ module tb_fdi;
       .fdi_count_err  (fdi_count_err),
       .fdi_cfg_err    (fdi_cfg_err),
       .fdi_end        (fdi_end),
-      .fdi_end_bank   ()
+      .fdi_end_bank   (),
+      .fdi_slot_free  (fdi_slot_free)
   );
+
+  // TABLE OF SYMBOLS IN FLIGHT
+  // The bench stands in for sync's table: every symbol on the stream takes
+  // the lowest free slot, a take-back sets the slot's cancel bit, and fdi's
+  // release frees the slot and clears the bit. A symbol that leaves upstream
+  // is released by the bench. Every release must name a slot in use.
+  logic [DLN_SLOTS-1:0] slot_used = '0;
+  int sym_slot[int];  // slot of the last symbol sent with each index
+  bit take_on_send[int];  // symbols taken back as soon as they have a slot
+  bit slot_preset[int];  // symbols whose slot was taken before they are sent
+
+  task automatic slot_alloc(int l, output int slot);
+    if (slot_preset.exists(l)) begin
+      slot = sym_slot[l];
+      slot_preset.delete(l);
+      return;
+    end
+    slot = -1;
+    while (slot < 0) begin
+      for (int i = DLN_SLOTS - 1; i >= 0; i--) if (!slot_used[i]) slot = i;
+      if (slot < 0) @(negedge clk);
+    end
+    slot_used[slot] = 1'b1;
+    sync_slot_cancel[slot] = 1'b0;
+    sym_slot[l] = slot;
+    if (take_on_send.exists(l)) begin
+      sync_slot_cancel[slot] = 1'b1;
+      take_on_send.delete(l);
+    end
+  endtask
+
+  task automatic take(int l);
+    if (sym_slot.exists(l) && slot_used[sym_slot[l]]) sync_slot_cancel[sym_slot[l]] = 1'b1;
+  endtask
+
+  // a symbol that ends upstream
+  task automatic slot_release(int slot);
+    slot_used[slot] = 1'b0;
+    sync_slot_cancel[slot] = 1'b0;
+  endtask
+
+  int slot_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || sw_rst) begin
+      slot_used = '0;
+      sync_slot_cancel = '0;
+    end else begin
+      for (int i = 0; i < DLN_SLOTS; i++) begin
+        if (fdi_slot_free[i]) begin
+          if (!slot_used[i]) begin
+            $error("slot %0d released while free", i);
+            slot_errors++;
+          end
+          slot_used[i] = 1'b0;
+          sync_slot_cancel[i] = 1'b0;
+        end
+      end
+    end
+  end
 
   // REFERENCE MODEL
   // Sequences follow the specification's generator literally: R' of Nr-1
@@ -329,7 +389,7 @@ module tb_fdi;
   int last_sent = -1;  // symbol whose last beat was taken most recently
   bit stop_drive = 0;
 
-  task automatic put_beat(logic abort, logic last, logic first, logic [31:0] desc,
+  task automatic put_beat(logic abort, logic last, logic first, logic [DLN_DESC_STREAM_W-1:0] desc,
                           logic [31:0] cell_word);
     while ($urandom_range(
         99, 0
@@ -348,8 +408,9 @@ module tb_fdi;
   endtask
 
   task automatic send_symbol(int l, bit p2, bit first, bit last, int bank, int kind);
-    logic  [31:0] desc = '0;
+    logic  [DLN_DESC_STREAM_W-1:0] desc = '0;
     logic  [31:0] cells                                                         [$];
+    int           slot;
     int           cd = p2 ? bank_cfg[bank].cells_p2 : bank_cfg[bank].cells_data;
     int           n = cd;
     seq_t         h;
@@ -375,6 +436,8 @@ module tb_fdi;
       default: n = cd;
     endcase
     for (int p = 0; p < n; p++) cells.push_back($urandom);
+    slot_alloc(l, slot);
+    desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W] = slot[DLN_DESC_SLOT_W-1:0];
 
     // expectations
     if (kind == GOOD) begin
@@ -467,6 +530,11 @@ module tb_fdi;
     if (seen_count_errs != expected_count_errs || seen_cfg_errs != expected_cfg_errs) begin
       $error("%s: count errors %0d/%0d, config errors %0d/%0d", what, seen_count_errs,
              expected_count_errs, seen_cfg_errs, expected_cfg_errs);
+      errors++;
+    end
+    // only a symbol still stored keeps its slot
+    if (slot_used != (u_dut.old_stored_q ? (DLN_SLOTS'(1) << u_dut.old_slot_q) : '0)) begin
+      $error("%s: slots %b still in use, stored %0d", what, slot_used, u_dut.old_stored_q);
       errors++;
     end
     seen_drops.delete();
@@ -805,19 +873,14 @@ module tb_fdi;
     if (!indep) begin
       send_symbol(1, 0, 0, 0, 0, TAKEN);
       while (!(u_dut.fdi_state_q == 3'd1 && u_dut.old_symidx_q == 12'd1)) @(negedge clk);
-      sync_take_id    = {26'd0, 1'b0, 12'd1};
-      sync_take_valid = 3'b001;
-      repeat (4) @(negedge clk);
-      sync_take_valid = 3'b000;
+      take(1);
     end else begin
       send_symbol(1, 0, 0, 0, 0, GOOD);
     end
     send_symbol(2, 0, 0, 0, 0, GOOD);
-    sync_take_id    = {1'b0, 12'd3, 26'd0};
-    sync_take_valid = 3'b100;
+    take_on_send[3] = 1'b1;
     send_symbol(3, 0, 0, 1, 0, TAKEN);
     repeat (40) @(negedge clk);
-    sync_take_valid = 3'b000;
     send_frame(3, 1, 1, 0, 1);
     drain(indep ? "take-back, independent" : "take-back, exchange");
     if (ends_seen != ends_before + 7) begin
@@ -854,10 +917,7 @@ module tb_fdi;
           $error("stalled take-back: the stream is not stalled in symbol 1 (last %0d)", last_sent);
           errors++;
         end
-        sync_take_id    = {1'b0, 12'd1, 26'd0};
-        sync_take_valid = 3'b100;
-        repeat (4) @(negedge clk);
-        sync_take_valid = 3'b000;
+        take(1);
         repeat (200) @(negedge clk);
         ready_hold_low = 0;
       end
@@ -904,11 +964,8 @@ module tb_fdi;
           $error("waiting take-back: symbol 1 is not held at the input (last %0d)", last_sent);
           errors++;
         end
-        sync_take_id    = {26'd0, 1'b1, 12'd1};
-        sync_take_valid = 3'b001;
-        repeat (20) @(negedge clk);
-        sync_take_valid = 3'b000;
-        repeat (200) @(negedge clk);
+        take(1);
+        repeat (220) @(negedge clk);
         ready_hold_low = 0;
       end
     join
@@ -958,24 +1015,131 @@ module tb_fdi;
           $error("%s: symbol 1 is not held at the input (last %0d)", what, last_sent);
           errors++;
         end
-        sync_take_id    = {1'b0, 12'd9, late_bank[0], 12'd1, 13'd0};
-        sync_take_valid = 3'b010;
-        repeat (20) @(negedge clk);
-        if (waiting) sync_take_valid = 3'b000;
-        repeat (20) @(negedge clk);
+        take(1);
+        repeat (40) @(negedge clk);
         pmap_late = 1'b1;
         pmap_late_sym = 12'd2;
         @(negedge clk);
         pmap_late = 1'b0;
         while (last_sent < 2) @(negedge clk);
         repeat (200) @(negedge clk);
-        sync_take_valid = 3'b000;
         ready_hold_low = 0;
       end
     join
     drain(what);
     if (ends_seen != ends_before + 4) begin
       $error("%s: %0d symbol ends, expected 4", what, ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
+  // TAKE-BACK OF A SYMBOL THAT NEVER ARRIVES
+  // Symbol 1 is taken back and discarded upstream, so its slot is released
+  // without reaching fdi. The next frame's symbol 1, of the same bank, follows
+  // at once and must come out whole, since a take-back names a slot and the
+  // release cleared its cancel bit.
+  task automatic take_back_reused();
+    int slot;
+    int ends_before;
+    new_banks(10, 0);
+    gap_pct = 0;
+    ready_pct = 100;
+    ends_before = ends_seen;
+    send_symbol(0, 1, 1, 0, 0, GOOD);
+    slot_alloc(1, slot);
+    take(1);
+    repeat (4) @(negedge clk);
+    slot_release(slot);
+    send_symbol(2, 0, 0, 1, 0, GOOD);
+    send_symbol(0, 1, 1, 0, 0, GOOD);
+    send_symbol(1, 0, 0, 0, 0, GOOD);
+    send_symbol(2, 0, 0, 1, 0, GOOD);
+    drain("take-back of a symbol discarded upstream, then the same index");
+    if (ends_seen != ends_before + 5) begin
+      $error("reused take-back: %0d symbol ends, expected 5", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
+  // FOUR TAKE-BACKS AT ONCE
+  // With the output stalled under symbol 0, symbols 1 to 4 take their slots
+  // and are all taken back in one cycle, more than the three take-backs that
+  // fdi could once keep. None of them comes out and none is counted, while 0
+  // and 5 come out whole. Each of the six ends its bank's use once.
+  task automatic take_back_many();
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int slot;
+    int ends_before;
+    new_banks(10, 0);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    bank_cfg[1].cells_data = $urandom_range(90, 40);
+    bank_cfg[1].cells_p2 = bank_cfg[1].cells_data;
+    build_sequences(bank_cfg[1]);
+    load_bank(1);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    send_symbol(0, 0, 1, 1, 0, GOOD);
+    for (int l = 1; l <= 4; l++) begin
+      slot_alloc(l, slot);
+      slot_preset[l] = 1'b1;
+    end
+    for (int l = 1; l <= 4; l++) take(l);
+    if ($countones(sync_slot_cancel) != 4) begin
+      $error("four take-backs: %0d cancel bits set", $countones(sync_slot_cancel));
+      errors++;
+    end
+    fork
+      begin
+        send_symbol(1, 0, 1, 0, 1, TAKEN);
+        send_symbol(2, 0, 0, 0, 1, TAKEN);
+        send_symbol(3, 0, 0, 0, 1, TAKEN);
+        send_symbol(4, 0, 0, 0, 1, TAKEN);
+        send_symbol(5, 0, 0, 1, 1, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        ready_hold_low = 0;
+      end
+    join
+    drain("four take-backs at once");
+    if (ends_seen != ends_before + 6) begin
+      $error("four take-backs: %0d symbol ends, expected 6", ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
+  // TAKE-BACK BEFORE THE EXCHANGE STARTS
+  // Symbol 0 waits in the cell buffer for its successor. The take-back comes
+  // in the cycle after fdi has taken symbol 1's settings and before it starts
+  // the exchange. Symbol 0 must be dropped without a cell or a count, symbol 1
+  // written on its own, and 1 and 2 come out whole.
+  task automatic take_back_at_exchange();
+    int ends_before;
+    new_banks(10, 0);
+    gap_pct = 0;
+    ready_pct = 100;
+    ends_before = ends_seen;
+    send_symbol(0, 0, 1, 0, 0, TAKEN);
+    fork
+      begin
+        send_symbol(1, 0, 0, 0, 0, GOOD);
+        send_symbol(2, 0, 0, 1, 0, GOOD);
+      end
+      begin
+        while (!(u_dut.fdi_state_q == 3'd2 && u_dut.old_stored_q && u_dut.old_symidx_q == 12'd0)) begin
+          @(negedge clk);
+        end
+        take(0);
+      end
+    join
+    drain("take-back between the next symbol's settings and the exchange");
+    if (ends_seen != ends_before + 3) begin
+      $error("take-back at the exchange: %0d symbol ends, expected 3", ends_seen - ends_before);
       errors++;
     end
   endtask
@@ -1185,6 +1349,9 @@ module tb_fdi;
     take_back_waiting();
     take_back_abandoned(1'b0);
     take_back_abandoned(1'b1);
+    take_back_reused();
+    take_back_many();
+    take_back_at_exchange();
     refused_ends();
 
     // software reset while a beat waits
@@ -1201,7 +1368,7 @@ module tb_fdi;
     // either reset in mid-stream, with a beat in the first cycle after it
     for (int n = 0; n < 4; n++) reset_then_beat(n[0]);
 
-    if (errors != 0) $fatal(1, "%0d errors", errors);
+    if (errors + slot_errors != 0) $fatal(1, "%0d errors", errors + slot_errors);
     $display("%0d symbols, %0d beats checked", symbols_seen, beats_seen);
     $display("TEST PASSED");
     $finish;

@@ -78,10 +78,11 @@ module tb_fft #(
   logic        fft_tag_bank;
   logic        sync_miss_hold = 1'b0;
   logic        sync_miss_discard = 1'b0;
-  logic [ 2:0] sync_take_valid = 3'b000;
-  logic [38:0] sync_take_id = '0;
+  logic [ 6:0] sync_slot_cancel = 7'd0;
+  logic        pmap_own = 1'b0;
   logic        fft_untag;
   logic        fft_take;
+  logic [ 6:0] fft_slot_free;
 
   dln_fft #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
@@ -100,8 +101,8 @@ module tb_fft #(
       .sync_discard   (sync_discard),
       .sync_miss_hold (sync_miss_hold),
       .sync_miss_discard(sync_miss_discard),
-      .sync_take_valid(sync_take_valid),
-      .sync_take_id   (sync_take_id),
+      .sync_slot_cancel(sync_slot_cancel),
+      .pmap_own       (pmap_own),
       .gi_dl_en       (gi_dl_en),
       .gi_dl_we       (gi_dl_we),
       .gi_dl_addr     (gi_dl_addr),
@@ -128,7 +129,8 @@ module tb_fft #(
       .fft_tag        (fft_tag),
       .fft_tag_bank   (fft_tag_bank),
       .fft_untag      (fft_untag),
-      .fft_take       (fft_take)
+      .fft_take       (fft_take),
+      .fft_slot_free  (fft_slot_free)
   );
 
   // CAPTURE BANK MODEL
@@ -168,6 +170,17 @@ module tb_fft #(
       last_untag_bank <= fft_tag_bank;
     end
     if (fft_take) take_count <= take_count + 1;
+  end
+
+  // With no pmap taking symbols, every symbol leaves the work buffer here and
+  // releases its slot once.
+  int free_count = 0;
+  logic [6:0] last_free = '0;
+  always @(posedge clk) begin
+    if (fft_slot_free != '0) begin
+      free_count <= free_count + $countones(fft_slot_free);
+      last_free  <= fft_slot_free;
+    end
   end
 
   always @(posedge clk) begin
@@ -945,7 +958,7 @@ module tb_fft #(
 
   task automatic take_tests();
     logic [31:0] desc;
-    int tags, untags, takes, drops, aborts;
+    int tags, untags, takes, drops, aborts, frees;
     longint cycles;
 
     // held by the miss hold alone, released when it ends
@@ -981,16 +994,19 @@ module tb_fft #(
     aborts = abort_count;
     drops  = drop_count;
     desc   = plain_desc(8, 1'b1, 5);
+    desc[31:30] = 2'd2;
     fill(256, desc, 1'b1, '0);
-    sync_take_valid <= 3'b010;
-    sync_take_id    <= {13'd0, 13'h1005, 13'h0005};
+    sync_slot_cancel <= 7'b0000100;
     wait_valid(cycles);
     expect_true(fft_work_desc[25] && !fft_work_desc[29] && !fft_work_desc[27],
                 "symbol taken back before its readout not offered unread");
     expect_true(untag_count == untags + 1 && last_untag_bank == 1'b1, "taken-back symbol not untagged once in bank 1");
     expect_true(abort_count == aborts && drop_count == drops, "symbol taken back before its readout aborted or dropped");
+    frees = free_count;
     release_work();
-    sync_take_valid <= 3'b000;
+    repeat (2) @(posedge clk);
+    expect_true(free_count == frees + 1 && last_free == 7'b0000100, "unread symbol did not release slot 2 once");
+    sync_slot_cancel <= 7'd0;
 
     // a held symbol taken back: unread, never tagged nor untagged
     untags = untag_count;
@@ -998,15 +1014,14 @@ module tb_fft #(
     sync_open <= 2'b01;
     fill(256, {held_desc(8, 1'b0)} & ~32'hFFF | 32'd7, 1'b1, '0);
     repeat (20) @(posedge clk);
-    sync_take_valid <= 3'b100;
-    sync_take_id    <= {13'h0007, 26'd0};
+    sync_slot_cancel <= 7'b0000001;
     repeat (4) @(posedge clk);
     sync_open <= 2'b00;
     wait_valid(cycles);
     expect_true(fft_work_desc[25] && !fft_work_desc[27], "held symbol taken back not offered unread");
     expect_true(untag_count == untags && tag_count == tags, "held symbol taken back tagged or untagged");
     release_work();
-    sync_take_valid <= 3'b000;
+    sync_slot_cancel <= 7'd0;
 
     // an offered symbol taken back: readout aborted without a drop, the other
     // tag left alone
@@ -1015,19 +1030,21 @@ module tb_fft #(
     drops  = drop_count;
     untags = untag_count;
     desc   = plain_desc(8, 1'b0, 9);
+    desc[31:30] = 2'd1;
     fill(256, desc, 1'b1, '0);
-    sync_take_valid <= 3'b001;
-    sync_take_id    <= {26'd0, 13'h1009};
+    sync_slot_cancel <= 7'b0001000;
     wait_valid(cycles);
     repeat (10) @(posedge clk);
-    expect_true(fft_work_valid, "symbol taken back for another bank's tag");
-    sync_take_id    <= {26'd0, 13'h0009};
+    expect_true(fft_work_valid, "symbol taken back for another slot's cancel bit");
+    frees = free_count;
+    sync_slot_cancel <= 7'b0000010;
     repeat (3) @(posedge clk);
     expect_true(!fft_work_valid, "offered symbol taken back still valid");
     expect_true(take_count == takes + 1 && abort_count == aborts + 1 && drop_count == drops,
                 "offered symbol taken back without one abort, or with a drop");
     expect_true(untag_count == untags, "aborted symbol untagged by fft");
-    sync_take_valid <= 3'b000;
+    expect_true(free_count == frees + 1 && last_free == 7'b0000010, "aborted symbol did not release slot 1 once");
+    sync_slot_cancel <= 7'd0;
     repeat (4) @(posedge clk);
   endtask
 

@@ -62,8 +62,8 @@ module tb_fft_prelevel #(
       .sync_discard   (2'b00),
       .sync_miss_hold (1'b0),
       .sync_miss_discard(1'b0),
-      .sync_take_valid(3'b000),
-      .sync_take_id   (39'd0),
+      .sync_slot_cancel(7'd0),
+      .pmap_own       (1'b0),
       .gi_dl_en       (1'b0),
       .gi_dl_we       (1'b0),
       .gi_dl_addr     (16'd0),
@@ -90,7 +90,8 @@ module tb_fft_prelevel #(
       .fft_tag        (),
       .fft_tag_bank   (),
       .fft_untag      (),
-      .fft_take       ()
+      .fft_take       (),
+      .fft_slot_free  ()
   );
 
   // CAPTURE BANK MODEL

@@ -30,6 +30,10 @@ module tb_pmap;
   logic [DLN_DESC_W-1:0] fft_work_desc = '0;
   logic                  fft_work_abort = 1'b0;
   logic                  fft_drop = 1'b0;
+  logic                  fft_take = 1'b0;
+  logic [ DLN_SLOTS-1:0] sync_slot_cancel = '0;
+  logic                  pmap_drop_end;
+  logic [ DLN_SLOTS-1:0] pmap_slot_free;
   logic                  fft_rd_en;
   logic [          14:0] fft_rd_addr;
   logic [          23:0] fft_rd_data;
@@ -79,7 +83,8 @@ module tb_pmap;
       .fft_work_desc    (fft_work_desc),
       .fft_work_abort   (fft_work_abort),
       .fft_drop         (fft_drop),
-      .fft_take         (1'b0),
+      .fft_take         (fft_take),
+      .sync_slot_cancel (sync_slot_cancel),
       .fft_rd_en        (fft_rd_en),
       .fft_rd_addr      (fft_rd_addr),
       .fft_rd_data      (fft_rd_data),
@@ -106,13 +111,15 @@ module tb_pmap;
       .pmap_late        (pmap_late),
       .pmap_late_sym    (pmap_late_sym),
       .pmap_drop_sym    (pmap_drop_sym),
-      .pmap_drop_end    (),
+      .pmap_drop_end    (pmap_drop_end),
       .pmap_drop_cells  (pmap_drop_cells),
       .pmap_drop_bank   (),
       .pmap_drop_held   (),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
-      .pmap_cfg_cause   (pmap_cfg_cause)
+      .pmap_cfg_cause   (pmap_cfg_cause),
+      .pmap_own         (),
+      .pmap_slot_free   (pmap_slot_free)
   );
 
   always #5 clk = ~clk;
@@ -154,6 +161,7 @@ module tb_pmap;
     logic [DLN_DESC_W-1:0] desc;
     bit aborted;
     bit complete_ok;
+    bit taken;  // taken back, so never a drop
     int id;
     int cells_prog;
   } sym_exp_t;
@@ -479,6 +487,8 @@ module tb_pmap;
   bit stall_planned = 1'b0;  // a test stalls the stream in mid-symbol
   int force_log2 = -1;  // FFT size field of the next descriptors, random when negative
   int late_seen = 0;
+  int drop_end_seen = 0;
+  int slot_free_seen = 0;
   int late_cycle = 0;
   int late_sym_seen = 0;
 
@@ -502,6 +512,8 @@ module tb_pmap;
       last_read_cycle <= cycle;
     end
     if (rst_n && pmap_work_done) done_seen <= done_seen + 1;
+    if (rst_n && pmap_drop_end) drop_end_seen <= drop_end_seen + 1;
+    if (rst_n) slot_free_seen <= slot_free_seen + $countones(pmap_slot_free);
     if (rst_n && pmap_late) begin
       late_seen     <= late_seen + 1;
       late_cycle    <= cycle;
@@ -562,8 +574,8 @@ module tb_pmap;
       n = n - 1;
       aborts_checked++;
       // a symbol that ends with an abort beat is dropped, and pmap counts it
-      // unless it was discarded
-      if (!e.desc[DLN_DESC_DISCARD]) begin
+      // unless it was discarded or taken back
+      if (!e.desc[DLN_DESC_DISCARD] && !e.taken) begin
         drops_expected++;
         drop_cells_expected += e.cells_prog;
       end
@@ -899,6 +911,86 @@ module tb_pmap;
     repeat (20) @(negedge clk);
     ready_percent = 100;
     drain_stream();
+  endtask
+
+  // TAKE-BACK WITH AN EXTRA CELL
+  // A data symbol is programmed with half its data cells, so its readout
+  // pushes an extra data cell in mid-symbol. fft takes it back during its
+  // readout: its stream ends with an abort beat and no drop is counted. Taken
+  // back before the extra cell, its bank's use ends here, once. Taken back
+  // after it, fdi has ended the symbol at that cell, so it ends nowhere here.
+  // Either way the symbol reached the stream, so fdi releases its slot.
+  task automatic extra_cell_takeback(input bit after_extra);
+    sym_cfg_t c;
+    beat_t beats[$];
+    sym_exp_t e;
+    int count;
+    int ends_before;
+    int frees_before;
+    int drops_before;
+    logic [DLN_DESC_W-1:0] desc = '0;
+    string what = after_extra ? "take-back after the extra cell" : "take-back before the extra cell";
+    do new_group(400); while (cfg.c < 80);
+    c = cfg;
+    ready_percent = 100;
+    cell_tag = $urandom();
+    count = model_symbol(c, 2, 1'b0, cell_tag, beats);
+    if (count < 8) begin
+      fail($sformatf("%s: %0d data cells, too few for the case", what, count));
+      return;
+    end
+    c.cells_data = count / 2;
+    c.cells_p2 = count;
+    cfg_sym0 = pack_cfg(c);
+    cfg_sym1 = ~pack_cfg(c);
+    desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd2;
+    desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W] = 3'd5;
+    foreach (beats[k]) begin
+      beats[k].value = turn_model(beats[k].value, c.k0 + k, int'(desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]),
+                                  int'(desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]));
+    end
+    e.beats = beats;
+    e.desc = desc;
+    e.desc[DLN_DESC_REINIT] = reinit_next;
+    reinit_next = 1'b0;
+    e.aborted = 1'b1;
+    e.complete_ok = 1'b0;
+    e.taken = 1'b1;
+    e.id = sym_id;
+    e.cells_prog = c.cells_data;
+    exp_q.push_back(e);
+    sym_id++;
+    ends_before = drop_end_seen;
+    frees_before = slot_free_seen;
+    drops_before = drops_seen;
+
+    @(negedge clk);
+    next_read_addr = c.k0;
+    reads_this_buffer = 0;
+    fft_work_desc = desc;
+    fft_work_valid = 1'b1;
+    if (after_extra) begin
+      while (!dut.u_sym.drop_excess) @(negedge clk);
+    end else begin
+      while (reads_this_buffer < 4) @(negedge clk);
+      if (dut.u_sym.drop_excess) fail($sformatf("%s: extra cell already pushed", what));
+    end
+    if (dut.u_sym.sym_state_q != 4'd8) fail($sformatf("%s: readout not running", what));
+    sync_slot_cancel[5] = 1'b1;
+    fft_work_abort = 1'b1;
+    fft_take = 1'b1;
+    fft_work_valid = 1'b0;
+    @(negedge clk);
+    fft_work_abort = 1'b0;
+    fft_take = 1'b0;
+    drain_stream();
+    sync_slot_cancel[5] = 1'b0;
+    if (drop_end_seen - ends_before != (after_extra ? 0 : 1)) begin
+      fail($sformatf("%s: %0d bank-use ends here, expected %0d", what, drop_end_seen - ends_before,
+                     after_extra ? 0 : 1));
+    end
+    if (drops_seen != drops_before) fail($sformatf("%s: counted as a drop", what));
+    if (slot_free_seen != frees_before) fail($sformatf("%s: slot released here", what));
   endtask
 
   // new configuration group with its own tables
@@ -1271,6 +1363,10 @@ module tb_pmap;
     drain_stream();
     tbl_traffic = 1'b0;
     repeat (20) @(negedge clk);
+
+    // taken back with an extra data cell, before and after that cell
+    extra_cell_takeback(1'b0);
+    extra_cell_takeback(1'b1);
 
     // no readout is late without a fill, then two late readouts
     if (late_seen != 0) fail($sformatf("%0d late flags without a fill", late_seen));

@@ -2,6 +2,7 @@
 module tb_sync;
 
   localparam int FFT_MAX_LOG2 = 15;
+  `include "dln_defs.vh"
   localparam int PRE_LEN = 2048;
   localparam int WATCHDOG_CYCLES = 60_000_000;
 
@@ -109,8 +110,8 @@ module tb_sync;
   logic sync_adopt_bank, sync_tag, sync_tag_bank, sync_frame, sync_pre_miss;
   logic [1:0] sync_open, sync_discard;
   logic sync_miss_hold, sync_miss_discard;
-  logic [2:0] sync_take_valid;
-  logic [38:0] sync_take_id;
+  logic [DLN_SLOTS-1:0] sync_slot_cancel;
+  logic [DLN_SLOTS-1:0] fdi_slot_free = '0;
   logic [14:0] sync_fill_addr;
   logic [23:0] sync_fill_data;
   logic [47:0] sync_fill_desc;
@@ -148,6 +149,10 @@ module tb_sync;
       .trk_cp_no_pair (1'b0),
       .fft_drop       (1'b0),
       .csr_bank_busy  (csr_bank_busy),
+      .fft_slot_free  ('0),
+      .pmap_slot_free ('0),
+      .chest_slot_free('0),
+      .fdi_slot_free  (fdi_slot_free),
       .sync_fill_valid(sync_fill_valid),
       .sync_fill_addr (sync_fill_addr),
       .sync_fill_data (sync_fill_data),
@@ -165,8 +170,7 @@ module tb_sync;
       .sync_discard   (sync_discard),
       .sync_miss_hold (sync_miss_hold),
       .sync_miss_discard(sync_miss_discard),
-      .sync_take_valid(sync_take_valid),
-      .sync_take_id   (sync_take_id),
+      .sync_slot_cancel(sync_slot_cancel),
       .sync_frame     (sync_frame),
       .sync_pre_miss  (sync_pre_miss),
       .sync_state     (sync_state),
@@ -214,7 +218,11 @@ module tb_sync;
   longint win_last;  // last sample of the latest window
   // completed windows in tracking, for the take-back at a report
   longint done_end[$];
-  logic [12:0] done_id[$];
+  int done_slot[$];
+  // The bench ends every symbol downstream once four later windows are done,
+  // and every one in flight at a software reset.
+  int flight_slot[$];
+  logic [DLN_SLOTS-1:0] cancel_q = '0;
   int windows_checked = 0, windows_output = 0, fe_updates_gap = 0;
   int bank_tag = 0, adoptions = 0;
   int max_err_settled = 0;
@@ -779,8 +787,19 @@ module tb_sync;
         lost_sample = last_sample;
         rate_anchor = -1;
         done_end.delete();
-        done_id.delete();
+        done_slot.delete();
       end
+    end
+  end
+
+  // DOWNSTREAM RELEASES
+  always @(posedge clk) begin
+    cancel_q <= sync_slot_cancel;
+    fdi_slot_free <= '0;
+    if (!rst_n || sw_rst) begin
+      flight_slot.delete();
+    end else if (flight_slot.size() > 4) begin
+      fdi_slot_free <= DLN_SLOTS'(1) << flight_slot.pop_front();
     end
   end
 
@@ -806,13 +825,12 @@ module tb_sync;
             bit found;
             found = 0;
             want++;
-            for (int j = 0; j < 3; j++)
-              if (sync_take_valid[j] && sync_take_id[13*j+:13] == done_id[i]) found = 1;
+            found = sync_slot_cancel[done_slot[i]] && !cancel_q[done_slot[i]];
             check(found, $sformatf("%s: window ending at %0d, behind the preamble at %0d, not taken back",
                                    sc.name, done_end[i], p_start));
           end
         end
-        got = $countones(sync_take_valid);
+        got = $countones(sync_slot_cancel & ~cancel_q);
         mh_takes += got;
         check(got == want, $sformatf("%s: %0d windows taken back, expected %0d", sc.name, got, want));
       end
@@ -841,14 +859,15 @@ module tb_sync;
     check(sync_tag == (!d[27] && (!d[25] || d[29])) && (!sync_tag || sync_tag_bank == d[15]),
           $sformatf("%s: tag %0d for a window with HOLD %0d DISCARD %0d WARM %0d", sc.name,
                     sync_tag, d[27], d[25], d[29]));
-    // a take-back ends before the next window with the same tag is done
-    for (int i = 0; i < 3; i++)
-      check(!(sync_take_valid[i] && sync_take_id[13*i+:13] == {d[15], d[11:0]}), $sformatf(
-            "%s: take-back of symbol %0d bank %0d still in force at its next window", sc.name,
-            d[11:0], d[15]));
+    // a window takes a slot that is not in flight
+    foreach (flight_slot[i])
+      check(flight_slot[i] != int'(d[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W]), $sformatf(
+            "%s: slot %0d of symbol %0d still in flight", sc.name, d[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W],
+            d[11:0]));
+    flight_slot.push_back(int'(d[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W]));
     if (sync_tracking) begin
       done_end.push_back(win_last);
-      done_id.push_back({d[15], d[11:0]});
+      done_slot.push_back(int'(d[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W]));
     end
     lg = frame_log2[win_frame];
     np2 = sc.np2;
@@ -890,9 +909,9 @@ module tb_sync;
     check(d[14] == (win_sym == nsym - 1), "descriptor LAST flag");
     // a window after a size-changing preamble is placed with the old size
     if (!(sc.ending == END_SIZE && win_frame >= sc.end_frame))
-      check(int'(d[46:32]) == window_lead(lg, frame_guard[win_frame]), $sformatf(
+      check(int'(d[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]) == window_lead(lg, frame_guard[win_frame]), $sformatf(
           "%s: window of frame %0d symbol %0d placed with offset %0d, descriptor %0d", sc.name, win_frame,
-          win_sym, window_lead(lg, frame_guard[win_frame]), d[46:32]));
+          win_sym, window_lead(lg, frame_guard[win_frame]), d[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]));
     if (backoff_write_at >= 0 && lead_backoff == sc.backoff_new) backoff_windows++;
     if (d[25] || !sync_tracking) begin
       // a window carries its frame's bank, which may be adopted after it
@@ -942,7 +961,7 @@ module tb_sync;
             "%s: window of frame %0d symbol %0d WARM %0d, expected %0d", sc.name, win_frame, win_sym,
             d[29], warm_due));
     end
-    check(d[31:30] == 2'd0 && !d[28], "descriptor reserved bits");
+    check(!d[28], "descriptor reserved bits");
     if (!d[25]) windows_output++;
     warm_windows += d[29];
     // after an ending preamble, no window may reach the output
@@ -1029,7 +1048,7 @@ module tb_sync;
     lost_sample = -1;
     state_trace.delete();
     done_end.delete();
-    done_id.delete();
+    done_slot.delete();
     mh_q = 0;
     mh_reports = 0;
     mh_takes = 0;
