@@ -901,3 +901,64 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        ``top_model`` (a symbol cut after 12 held beats by a software reset,
        its offered beat and a P2 symbol after it, fails before the fix with
        the two errors of the random run)
+
+Review of the changes before release 1.0
+----------------------------------------
+
+One reviewer read the plan's changes before release 1.0 and worked cases
+through the table of symbols in flight that replaces the broadcast take-back
+tags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-56
+     - 1K, GI 1/128, a strong preamble 3,000 samples early at ``P``. The
+       first window behind ``P`` enters fdi whole about 1,380 samples after
+       ``P`` and waits in the cell buffer until the next readout, about 2,160
+       samples after ``P``. If its slot were freed at its last carrier into
+       fdi, the third window would take the slot at about 1,973, and a
+       report between 2,000 and 2,160 would either let old-timing cells out
+       or cancel the wrong symbol and count a drop.
+     - critical
+     - A slot is released only when no take-back can act on its symbol: when
+       fdi starts the read pass, flush or exchange that outputs its first
+       cell, or when the symbol leaves the path another way (Symbols in
+       flight in the specification). The bank-use end stays at the last
+       carrier into fdi. fdi reads the cancel bit of the stored symbol's
+       slot in the cycle it decides the read pass or exchange, which also
+       closes the two cycles between taking the next symbol's settings and
+       starting the exchange.
+     - ``unit_fdi`` (a take-back between the next symbol's settings and
+       the exchange, which fails with symbol 0's cells out when that read
+       of the cancel bit is left out of a copy of the design; four
+       take-backs at once; a take-back discarded upstream followed at once
+       by the same index and bank); the top-level RR-1 run is not in this
+       tree yet
+   * - DR-57
+     - 8K tracking. A size change or a timing miss cuts window ``l``'s fill,
+       and a held symbol is dropped at the next fill without ever being
+       tagged. If slots were taken at the start of a fill and freed only with
+       the bank use, each such event would leak a slot, and after two a fill
+       would find the table full: a stall or a silent reuse.
+     - major
+     - A slot is taken when a window's fill completes, so a fill cut short
+       takes none. Every path out releases it exactly once: fft for a symbol
+       that leaves the work buffer before pmap takes it, pmap for one it
+       discards unread or refuses, chest for one it refuses, fdi for every
+       symbol that reached the stream, and the software reset for all. A
+       bound checker (``dv/sva/dln_slots_sva.sv``) asserts that every
+       allocation takes a free slot, that every release names a slot in use,
+       that no two units release one slot in a cycle, and that no fill finds
+       the table full. pmap no longer ends the bank use of a symbol taken
+       back after its extra data cell, which fdi has ended at that cell.
+     - The checker in ``unit_sync`` and every top-level run; ``unit_pmap``
+       (take-back before and after the extra cell, the second fails with
+       two ends when pmap's old rule is put back in a copy of the design);
+       the top-level RR-2 run is not in this tree yet
