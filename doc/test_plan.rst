@@ -87,8 +87,10 @@ Unit tests
        busy, moves no window (``false_early_1k``, DR-23). A preamble 3,000
        samples early, decoded strong (``early_1k``) or weak
        (``far_false_1k``), and the late and false peaks: the windows behind
-       it completed before its report are taken back, the later ones held
-       until its decode, and discarded when tracking ends (DR-30).
+       it completed before its report are taken back by their slots' cancel
+       bits, the later ones held until its decode, and discarded when
+       tracking ends (DR-30). Every window must take a slot that is not in
+       flight, and the slot checker is bound (DR-57).
        ``backoff_write`` and ``backoff_write_down`` write SYNC.BACKOFF in
        mid-window in TRACK at 8K
        (0 to 48, 96 to 8): each window must land on the timing less its own
@@ -106,7 +108,8 @@ Unit tests
        delay-line port with its data zero outside read results, held symbols
        under the miss hold and its discard, and symbols taken back before
        their readout (made unread, untagged once unless held) and after it
-       (readout aborted without a drop), and every descriptor field but the
+       (readout aborted without a drop), each by its slot's cancel bit and
+       releasing its slot once, and every descriptor field but the
        exponent carried from fill to work buffer. A software reset during a
        transform and with the work buffer offered clears both, one with a
        delay-line read in flight drops it, and a write in the first cycle
@@ -119,7 +122,8 @@ Unit tests
        check at the fill sample the specification gives (DR-14), the
        mark on the first symbol streamed after a P2 symbol dropped unread,
        and warm symbols read out whole, taken back or mismatched without a
-       drop or a count error; no carrier, or no cell programmed for the
+       drop or a count error; a symbol taken back before and after its extra
+       data cell, whose bank use ends here once and not at all (DR-57); no carrier, or no cell programmed for the
        symbol's kind, refused with CFG_ERR bit 0 (DR-48). Every streamed cell is checked against the
        readout turn computed in real arithmetic from its bin and the
        descriptor's window offset (within 2 LSB), with random offsets and
@@ -141,7 +145,8 @@ Unit tests
        anchors have their next anchor more than 64 carriers on (DR-43);
        either reset in mid-symbol, with the next frame's first carrier
        offered in the first cycle after the reset ends; P2 symbols with no
-       data cell, each ended by one empty beat (DR-49)
+       data cell, each ended by one empty beat (DR-49); a refused symbol
+       releases its slot once, at its last beat (DR-57)
    * - ``unit_trk``
      - Additive word updates and the integer search at 1K to 32K, within
        two symbols wherever the specification's list-length rule holds, and
@@ -175,12 +180,16 @@ Unit tests
        first cycle after the reset ends (a beat already offered stays offered
        across the software reset and is cleared by ``rst_n``); a symbol with
        no data cell, counted as a mismatch, and one abandoned after a late
-       readout, whose empty beat ends the discard (DR-49); a take-back that
-       ends while its symbol's write is stalled (DR-50), and one that ends
-       while its short symbol waits whole in front of the input behind a
-       stalled read pass (DR-51); a symbol taken back and then dropped with
-       a late readout, counted as no drop, with the take-back in force at the
-       late report and with it ended before (DR-51); symbols refused for
+       readout, whose empty beat ends the discard (DR-49); a take-back while
+       its symbol's write is stalled (DR-50), and one while its short symbol
+       waits whole in front of the input behind a stalled read pass (DR-51);
+       a symbol taken back and then dropped with a late readout, counted as
+       no drop (DR-51); a take-back discarded upstream followed at once by
+       the same index and bank, four take-backs set in one cycle, and a
+       take-back between the next symbol's settings and the exchange
+       (DR-56). The bench stands in for sync's table of symbols in flight
+       and checks that fdi releases every slot once, at the pass that outputs
+       the symbol's first cell or at the symbol's end; symbols refused for
        their interleaver settings whose readout pmap aborts after some cells
        or before the first, which end their bank's use only with pmap's drop,
        one with an extra cell, which ends it at that cell, and one whose own
