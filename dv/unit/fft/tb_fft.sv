@@ -1012,7 +1012,9 @@ module tb_fft #(
     untags = untag_count;
     tags   = tag_count;
     sync_open <= 2'b01;
-    fill(256, {held_desc(8, 1'b0)} & ~32'hFFF | 32'd7, 1'b1, '0);
+    desc = held_desc(8, 1'b0) & ~32'hFFF | 32'd7;
+    desc[31:30] = 2'd0;
+    fill(256, desc, 1'b1, '0);
     repeat (20) @(posedge clk);
     sync_slot_cancel <= 7'b0000001;
     repeat (4) @(posedge clk);
