@@ -891,8 +891,8 @@ module tb_fdi;
 
   // TAKE-BACK OF A SYMBOL BEING WRITTEN
   // The output stalls while symbol 1 is written in the exchange with symbol 0.
-  // A take-back of symbol 1 that ends before the write does must still drop it
-  // when its write ends; symbol 0 and symbol 2 come out whole.
+  // A take-back of symbol 1 during the stalled write drops it when its write
+  // ends; symbol 0 and symbol 2 come out whole.
   task automatic take_back_stalled();
     int cd = 2 * DLN_ELASTIC_DEPTH - 100;
     int ends_before;
@@ -929,13 +929,12 @@ module tb_fdi;
     end
   endtask
 
-  // TAKE-BACK THAT ENDS BEFORE ITS SYMBOL ARRIVES
+  // TAKE-BACK BEFORE ITS SYMBOL ARRIVES
   // Symbol 0, a frame of its own, is read out under a stalled output, and
-  // the short symbol 1 waits whole in front of the input meanwhile. sync's
-  // take-back of symbol 1 ends before the output moves again, as it does when
-  // tracking starts again. Symbol 1 must still be dropped without a cell or a
-  // count, and symbol 2 comes out whole. Each of the three ends its bank's use
-  // once, symbol 1 when it is written.
+  // the short symbol 1 waits whole in front of the input meanwhile, when sync
+  // takes it back. Symbol 1 must be dropped without a cell or a count, and
+  // symbol 2 comes out whole. Each of the three ends its bank's use once,
+  // symbol 1 when it is written.
   task automatic take_back_waiting();
     int cd = 2 * DLN_ELASTIC_DEPTH - 100;
     int ends_before;
@@ -969,7 +968,7 @@ module tb_fdi;
         ready_hold_low = 0;
       end
     join
-    drain("take-back ended before its symbol arrives");
+    drain("take-back before its symbol arrives");
     if (ends_seen != ends_before + 3) begin
       $error("waiting take-back: %0d symbol ends, expected 3", ends_seen - ends_before);
       errors++;
@@ -980,15 +979,14 @@ module tb_fdi;
   // Symbol 1 is taken back, then dropped with symbol 2 when the readout of
   // symbol 2 is found late. A symbol taken back counts nothing, so only
   // symbol 2 is a drop, and 0 and 3 come out whole. Without waiting, symbol 1
-  // is taken back while its exchange with symbol 0 is stalled and the
-  // take-back lasts through the late report. With waiting, the short symbol 1
-  // waits whole in front of the input behind symbol 0's stalled read pass,
-  // and its take-back ends before the late report.
+  // is taken back while its exchange with symbol 0 is stalled. With waiting,
+  // the short symbol 1 waits whole in front of the input behind symbol 0's
+  // stalled read pass when it is taken back.
   task automatic take_back_abandoned(bit waiting);
     int cd = 2 * DLN_ELASTIC_DEPTH - 100;
     int late_bank = waiting ? 1 : 0;
     int ends_before;
-    string what = waiting ? "take-back ended, then a late readout" : "take-back, then a late readout";
+    string what = waiting ? "take-back of a waiting symbol, then a late readout" : "take-back, then a late readout";
     new_banks(10, 0);
     bank_cfg[0].cells_data = cd;
     build_sequences(bank_cfg[0]);
