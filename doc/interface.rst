@@ -894,10 +894,10 @@ preamble is known, its windows may carry preamble samples on the old timing:
   its first cell. sync sets the cancel bit of the symbol's slot (Symbols in
   flight, below), and each unit reads that bit where it decides. A symbol
   still in the FFT is discarded unread, a running readout is aborted (the
-  stream ends with an abort beat), a symbol on the stream is taken and
-  discarded at the de-interleaver's input, and a symbol written whole into
-  the de-interleaver's cell buffer is discarded there before its read pass
-  or exchange. The bit stays set until the slot is released, so a symbol
+  stream ends with an abort beat), a symbol on the stream or in its write
+  into the de-interleaver's cell buffer is dropped when its write ends, and
+  a symbol stored whole in the cell buffer is discarded there before its
+  read pass or exchange. The bit stays set until the slot is released, so a symbol
   read out whole before the report stays taken back wherever it waits and
   however long the output stalls, and a later symbol with the same symbol
   index and bank is never taken for it. A symbol taken back is not counted
