@@ -923,8 +923,9 @@ path. Both continue the ids of the tables above.
    * - DR-60
      - ``top_round_32k`` with TRK and MER_CTRL at their reset values, which
        were 0: loops off and the MER loss of lock off. The clock estimate's
-       floor of 12 samples over the span at lock (two frames, 334,336
-       samples) is about 36 ppm, so at +20 ppm RATE_WORD stays 0, and every
+       floor of 12 samples over the span at lock (about 36 ppm over the
+       shortest span of two frames, 334,336 samples, and 23.9 ppm over the
+       three frames of this run) leaves RATE_WORD at 0 at +20 ppm, and every
        cell from frame 6 on is wrong while LOCK stays set, with nothing
        flagged.
      - major
