@@ -511,6 +511,16 @@ class dln_sb;
     beat_one(data, user, last);
   endfunction
 
+  // an output symbol is in progress, its held beats included
+  function bit out_in_sym();
+    return in_sym || held_data.size() > 0;
+  endfunction
+
+  // cells of the output symbol in progress, its held beats included
+  function int out_cells();
+    return (held_data.size() > 0) ? held_data.size() : q;
+  endfunction
+
   function void check_held(bit partial);
     forced = held_user[0][12] ? nearest(held_user[0][11:0], held_data.size(), partial) : null;
     foreach (held_data[q]) beat_one(held_data[q], held_user[q], held_last[q]);

@@ -188,11 +188,12 @@ module tb;
     // in half the runs at a cell inside an output symbol, with a beat offered, else anywhere in a symbol period
     if (env.rng.range(0, 1)) begin
       target = env.rng.range(1, c.cd_p2 - 2);
-      while (!(env.sb.in_sym && env.sb.q >= target) && env.drv.sent < env.drv.si.size()) @(negedge clk);
+      while (!(env.sb.out_in_sym() && env.sb.out_cells() >= target) && env.drv.sent < env.drv.si.size())
+        @(negedge clk);
     end else repeat (env.rng.range(0, 7 * (c.n + c.g))) @(negedge clk);
     env.apb.read(A_LOCK_CAUSE, cause_before);
     $display("random: software reset at cycle %0d, input sample %0d, after %0d symbols out%s", tif.cycle, env.drv.sent,
-             env.sb.symbols, env.sb.in_sym ? $sformatf(", at cell %0d of a symbol", env.sb.q) : "");
+             env.sb.symbols, env.sb.out_in_sym() ? $sformatf(", at cell %0d of a symbol", env.sb.out_cells()) : "");
     env.apb.acquire();
     env.apb.transfer(1, A_CTRL, 32'h3, 4'hF, v, err);
     at = env.drv.sent;
