@@ -76,18 +76,21 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
               ppm=0.0, channel=(), level=RMS, spread=0):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
+    # symbols per frame, one count for every frame or a list of them
+    counts = list(symbols) if isinstance(symbols, (list, tuple)) else [symbols] * frames
+    assert len(counts) == frames
     assert (fractions[tx_entry] * size) % 4096 == 0
 
     pieces = [level / np.sqrt(2) * (rng.standard_normal(LEAD_IN) + 1j * rng.standard_normal(LEAD_IN))]
     pre_starts = []
     useful_starts = []
     position = LEAD_IN
-    for _ in range(frames):
+    for frame_symbols in counts:
         pre_starts.append(position)
         preamble = level / np.sqrt(2) * (rng.standard_normal(PREAMBLE) + 1j * rng.standard_normal(PREAMBLE))
         pieces.append(preamble)
         position += PREAMBLE
-        for _ in range(symbols):
+        for _ in range(frame_symbols):
             pieces.append(ofdm_symbol(rng, size, guard, rms))
             useful_starts.append(position + guard)
             position += size + guard
@@ -138,10 +141,10 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
                     known, cur_size, entry, nsym = 1, size_code, init_entry, 4095
                     count_armed = False
                     # the correlator restarts at the decode and misses the first symbol
-                    periods = max(0, symbols - 2)
+                    periods = max(0, counts[frame] - 2)
                 elif not (known & 2):
                     enough = periods >= 2 if count_periods else whole_frame
-                    periods += symbols - 1
+                    periods += counts[frame] - 1
                     if enough:
                         known |= 2
                         entry = tx_entry
@@ -200,7 +203,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     write(folder / "events.hex", HEADER + "".join("".join(f"{w & 0xFFFFFFFF:08x}\n" for w in e) for e in events))
     write(folder / "starts.hex", 
         "".join(f"{(INDEX_BASE + s) & 0xFFFFFFFF:08x}\n" for s in useful_starts))
-    print(f"{name}: N {size} G {guard} entry {tx_entry} L {symbols} samples {len(signal)} events {len(events)} "
+    print(f"{name}: N {size} G {guard} entry {tx_entry} L {counts} samples {len(signal)} events {len(events)} "
           f"counts {[e[7] for e in events if e[4] & 4]} estimate {estimate} centroid {centroid}")
 
 
@@ -345,6 +348,23 @@ def main():
         ("decode", 2, True, True, None),
         ("decode", 3, True, True, None),
     ], init_entry=0, count_periods=True, channel=long_echo, rms=110.0, level=110.0, spread=16)
+
+    # 16K, guard 1/128 of 128 samples, receiver clock 50 ppm fast: five frames
+    # of one symbol give periods across preambles only, each the guard plus
+    # the preamble length (2,176 samples, nearest the entry of 2,048), which
+    # must give no vote, so the guard is still unknown at the fifth decode
+    # after the size; frames of four symbols follow, and the three periods of
+    # the first one take the guard at the decode after it
+    make_case(rng, "preamble_span_16k", 14, t2_list, 0, [1, 1, 1, 1, 1, 4, 4, 4], 8, 0.1, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+        ("decode", 4, True, True, None),
+        ("decode", 5, True, True, None),
+        ("decode", 6, True, True, None),
+        ("decode", 7, True, True, None),
+    ], init_entry=2, count_periods=True, ppm=-50.0)
 
 
 if __name__ == "__main__":

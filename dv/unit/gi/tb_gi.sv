@@ -4,7 +4,7 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 13;
+  localparam integer CASES = 14;
   localparam integer MAX_SAMPLES = 850000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
@@ -31,7 +31,8 @@ module tb_gi;
       "clock_fast_50ppm_32k",
       "long_echo_slow_50ppm_32k",
       "long_echo_fast_50ppm_32k",
-      "long_echo_broad_32k"
+      "long_echo_broad_32k",
+      "preamble_span_16k"
   };
 
   // CLOCK AND RESET
