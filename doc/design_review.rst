@@ -536,7 +536,9 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        ``top_case_dr24_16k_m50`` adopts the guard of 128 at the second
        preamble after the anchor and holds the lock from a clock estimate of
        0 (it fails on one cell and two CSI values of its early output frames,
-       listed as a known failure); no unit case yet
+       listed as a known failure); ``unit_gi`` (``preamble_span_16k``: 16K
+       frames of one symbol at 50 ppm give no vote, then a frame of four
+       symbols takes the guard)
    * - DR-38
      - 2K with the loops on at +50 ppm and on the carrier ramp, seed 1
        (``top_loop_ppm_p50_2k``, ``top_loop_ramp_2k``). The P2 symbol of

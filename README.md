@@ -365,7 +365,6 @@ Weaknesses found by tests, probes, reviews or reasoning:
   larger 1K and 2K advance of DR-53.
 - pmap also ends the bank use of a symbol with an extra cell when it is
   taken back, so that case ends it twice (found by reading, not tested).
-- The guard vote across a preamble from 16K (DR-37) has no unit case.
 - The CSI bound cites the resampler's 40 dB and the transform's 42 dB unit
   thresholds as error budgets, and the reference receiver's per-class check
   leaves out cells whose relative noise is above 0.05 (in the notches).
