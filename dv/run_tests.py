@@ -112,12 +112,12 @@ def design_modules(flist, top):
     sys.exit(f"{flist}: no module {top}")
 
 
-def verilator_build(flist, top, build, timeout, coverage=False):
+def verilator_build(flist, top, build, timeout, jobs, coverage=False):
     key = f"{pathlib.Path(flist).with_suffix('').as_posix().replace('/', '_')}_{top}"
     obj = build / f"{key}.vobj"
     log = build / f"{key}.build.log"
     cmd = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-           "-j", "4", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1", "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
+           "-j", str(jobs), "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1", "-f", flist, "--top-module", top, "-Mdir", str(obj), "-o", "sim"]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     code, secs = run(cmd, log, timeout)
@@ -174,6 +174,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1200, help="seconds a run may take")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds a Verilator build may take")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, help="compiler jobs of each Verilator build; --jobs unless given")
     parser.add_argument("--coverage", action="store_true",
                         help="run every test in Verilator with line, branch and cover-point counts; "
                              "any failure fails, known or not, since its counts are missing")
@@ -214,7 +215,7 @@ def main():
             key = (test["flist"], test["top"])
             if "verilator" in test["sims"] and key not in builds:
                 builds[key] = pool.submit(verilator_build, test["flist"], test["top"], vdir, args.build_timeout,
-                                          args.coverage)
+                                          args.build_jobs or args.jobs, args.coverage)
         for order, test in enumerate(tests):
             for sim in test["sims"]:
                 if sim not in runners:

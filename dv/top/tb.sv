@@ -794,6 +794,15 @@ module tb;
 `include "tests_turn.svh"
 
   // MAIN
+  bit test_known;
+
+  function automatic bit chosen(string name);
+    if (name == test) test_known = 1;
+    return name == test;
+  endfunction
+
+  // Each test runs in a process of its own. In a case statement every test's inlined tasks end up in one
+  // function of the C++ model, which then compiles on one core for half an hour in the coverage build.
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -804,103 +813,110 @@ module tb;
     env = new(tif, seed, BUILD_LOG2);
     fork
       begin
-        case (test)
-          "e2e_1k": t_e2e(10);
-          "e2e_2k": t_e2e(11);
-          "e2e_4k": t_e2e_size(12);
-          "e2e_8k": t_e2e_size(13);
-          "e2e_16k": t_e2e_size(14);
-          "e2e_32k": t_e2e_size(15);
-          "e2e_8k_ext": t_e2e_size(13, 54, 255);
-          "e2e_16k_ext": t_e2e_size(14, 150, -511);
-          "e2e_32k_ext": t_e2e_size(15, 294, 1023);
-          "random": t_random();
-          "loop_ppm_p50": t_loop_ppm(500);
-          "loop_ppm_m50": t_loop_ppm(-500);
-          "loop_ramp": t_loop_ramp();
-          "loop_dr9": t_loop_dr9();
-          "loop_dr13": t_loop_dr13();
-          "loop_dr6": t_loop_dr6();
-          "warm_frames": t_warm_frames();
-          "warm_frames_1k": t_warm_frames_1k();
-          "chest": t_chest();
-          "turn": t_turn();
-          "stall_dr14": t_stall_dr14();
-          "overflow_inplace": t_overflow(0);
-          "overflow_indep": t_overflow(1);
-          "plateau": t_plateau(10);
-          "plateau_8k": t_plateau(13);
-          "plateau_32k": t_plateau(15);
-          "drop": t_drop();
-          "mismatch_extra": t_mismatch(1);
-          "mismatch_short": t_mismatch(-1);
-          "regchange": t_regchange();
-          "cfg_empty": t_cfg_empty();
-          "sizechange": t_sizechange();
-          "dr2": t_dr2();
-          "hwreset": t_hwreset();
-          "swreset": t_swreset(0);
-          "disable": t_swreset(1);
-          "mer_8k_flat": t_full_mer(13, CH_FLAT);
-          "mer_8k_long": t_full_mer(13, CH_LONG_ECHO);
-          "mer_8k_twelve": t_full_mer(13, CH_TWELVE);
-          "mer_32k_flat": t_full_mer(15, CH_FLAT);
-          "mer_loops_8k_flat": t_full_mer_loops(13, CH_FLAT);
-          "mer_loops_8k_long": t_full_mer_loops(13, CH_LONG_ECHO);
-          "mer_loops_8k_twelve": t_full_mer_loops(13, CH_TWELVE);
-          "mer_loops_32k_flat": t_full_mer_loops(15, CH_FLAT);
-          "mer_loops_32k_long": t_full_mer_loops(15, CH_LONG_ECHO);
-          "mer_loops_32k_twelve": t_full_mer_loops(15, CH_TWELVE);
-          "round_loops_32k": t_full_mer_loops(15, CH_LONG_ECHO, 200);
-          "mer_32k_long": t_full_mer(15, CH_LONG_ECHO);
-          "mer_32k_twelve": t_full_mer(15, CH_TWELVE);
-          "guard_8k_twelve": t_full_guard(13, CH_TWELVE, FULL_GI_1_128);
-          "guard_8k_long": t_full_guard(13, CH_LONG_ECHO, FULL_GI_19_256);
-          "guard_32k_twelve": t_full_guard(15, CH_TWELVE, FULL_GI_1_32);
-          "guard_32k_long": t_full_guard(15, CH_LONG_ECHO, FULL_GI_19_256);
-          "rate_32k_inplace": t_full_rate(0);
-          "rate_32k_drained": t_full_rate(1);
-          "ext_8k": t_full_extended(13, 1);
-          "ext_16k": t_full_extended(14, -1);
-          "ext_32k": t_full_extended(15, 1);
-          "ext_32k_low": t_full_extended(15, -1);
-          "dr2_small_16k": t_full_dr2_small(14);
-          "dr2_small_32k": t_full_dr2_small(15);
-          "round_32k": t_full_round();
-          "acq": t_acq(CH_FLAT, 0, 1);
-          "acq_twelve": t_acq(CH_TWELVE, 1, 0);
-          "tables": t_tables();
-          "hold_size_8k_32k": t_hold_size(13, 15);
-          "hold_size_32k_8k": t_hold_size(15, 13);
-          "hold_bank_32k": t_hold_bank(15);
-          "hold_miss": t_hold_miss();
-          "hold_weak": t_hold_weak();
-          "hold_stall": t_hold_stall();
-          "intoff_1k": t_intoff(10);
-          "intoff_8k": t_intoff(13);
-          "intoff_32k": t_intoff(15);
-          "hold_overlap": t_hold_overlap();
-          "case_dr22_tolerance": t_case_dr22_tolerance();
-          "case_dr22_warm": t_case_dr22_warm();
-          "case_dr23": t_case_dr23();
-          "case_cr4_1k": t_case_cr4(10);
-          "case_cr4_8k": t_case_cr4(13);
-          "case_cr4_stall_1k": t_case_cr4(10, 1);
-          "case_dr24_32k_p45": t_case_dr24(15, 450);
-          "case_dr24_32k_m50": t_case_dr24(15, -500);
-          "case_dr24_16k_p45": t_case_dr24(14, 450);
-          "case_dr24_16k_m50": t_case_dr24(14, -500);
-          "case_dr13_32k": t_case_dr13_32k();
-          "case_dr26": t_case_dr26();
-          "case_guard_frac_p50": t_case_guard_frac(500);
-          "case_guard_frac_m50": t_case_guard_frac(-500);
-          "case_dr17_busy": t_case_dr17_busy();
-          "backoff_write_8k": t_backoff_write(13);
-          "backoff_write_2k": t_backoff_write(11);
-          default: $fatal(1, "unknown test %s", test);
-        endcase
+        fork
+          if (chosen("e2e_1k")) t_e2e(10);
+          if (chosen("e2e_2k")) t_e2e(11);
+          if (chosen("e2e_4k")) t_e2e_size(12);
+          if (chosen("e2e_8k")) t_e2e_size(13);
+          if (chosen("e2e_16k")) t_e2e_size(14);
+          if (chosen("e2e_32k")) t_e2e_size(15);
+          if (chosen("e2e_8k_ext")) t_e2e_size(13, 54, 255);
+          if (chosen("e2e_16k_ext")) t_e2e_size(14, 150, -511);
+          if (chosen("e2e_32k_ext")) t_e2e_size(15, 294, 1023);
+          if (chosen("random")) t_random();
+          if (chosen("loop_ppm_p50")) t_loop_ppm(500);
+          if (chosen("loop_ppm_m50")) t_loop_ppm(-500);
+          if (chosen("loop_ramp")) t_loop_ramp();
+          if (chosen("loop_dr9")) t_loop_dr9();
+          if (chosen("loop_dr13")) t_loop_dr13();
+          if (chosen("loop_dr6")) t_loop_dr6();
+          if (chosen("warm_frames")) t_warm_frames();
+          if (chosen("warm_frames_1k")) t_warm_frames_1k();
+          if (chosen("chest")) t_chest();
+          if (chosen("turn")) t_turn();
+          if (chosen("stall_dr14")) t_stall_dr14();
+          if (chosen("overflow_inplace")) t_overflow(0);
+          if (chosen("overflow_indep")) t_overflow(1);
+          if (chosen("plateau")) t_plateau(10);
+          if (chosen("plateau_8k")) t_plateau(13);
+          if (chosen("plateau_32k")) t_plateau(15);
+          if (chosen("drop")) t_drop();
+          if (chosen("mismatch_extra")) t_mismatch(1);
+          if (chosen("mismatch_short")) t_mismatch(-1);
+          if (chosen("regchange")) t_regchange();
+          if (chosen("cfg_empty")) t_cfg_empty();
+          if (chosen("sizechange")) t_sizechange();
+          if (chosen("dr2")) t_dr2();
+          if (chosen("hwreset")) t_hwreset();
+          if (chosen("swreset")) t_swreset(0);
+          if (chosen("disable")) t_swreset(1);
+          if (chosen("mer_8k_flat")) t_full_mer(13, CH_FLAT);
+          if (chosen("mer_8k_long")) t_full_mer(13, CH_LONG_ECHO);
+          if (chosen("mer_8k_twelve")) t_full_mer(13, CH_TWELVE);
+          if (chosen("mer_32k_flat")) t_full_mer(15, CH_FLAT);
+          if (chosen("mer_loops_8k_flat")) t_full_mer_loops(13, CH_FLAT);
+          if (chosen("mer_loops_8k_long")) t_full_mer_loops(13, CH_LONG_ECHO);
+          if (chosen("mer_loops_8k_twelve")) t_full_mer_loops(13, CH_TWELVE);
+          if (chosen("mer_loops_32k_flat")) t_full_mer_loops(15, CH_FLAT);
+          if (chosen("mer_loops_32k_long")) t_full_mer_loops(15, CH_LONG_ECHO);
+          if (chosen("mer_loops_32k_twelve")) t_full_mer_loops(15, CH_TWELVE);
+          if (chosen("round_loops_32k")) t_full_mer_loops(15, CH_LONG_ECHO, 200);
+          if (chosen("mer_32k_long")) t_full_mer(15, CH_LONG_ECHO);
+          if (chosen("mer_32k_twelve")) t_full_mer(15, CH_TWELVE);
+          if (chosen("guard_8k_twelve")) t_full_guard(13, CH_TWELVE, FULL_GI_1_128);
+          if (chosen("guard_8k_long")) t_full_guard(13, CH_LONG_ECHO, FULL_GI_19_256);
+          if (chosen("guard_32k_twelve")) t_full_guard(15, CH_TWELVE, FULL_GI_1_32);
+          if (chosen("guard_32k_long")) t_full_guard(15, CH_LONG_ECHO, FULL_GI_19_256);
+          if (chosen("rate_32k_inplace")) t_full_rate(0);
+          if (chosen("rate_32k_drained")) t_full_rate(1);
+          if (chosen("ext_8k")) t_full_extended(13, 1);
+          if (chosen("ext_16k")) t_full_extended(14, -1);
+          if (chosen("ext_32k")) t_full_extended(15, 1);
+          if (chosen("ext_32k_low")) t_full_extended(15, -1);
+          if (chosen("dr2_small_16k")) t_full_dr2_small(14);
+          if (chosen("dr2_small_32k")) t_full_dr2_small(15);
+          if (chosen("round_32k")) t_full_round();
+          if (chosen("acq")) t_acq(CH_FLAT, 0, 1);
+          if (chosen("acq_twelve")) t_acq(CH_TWELVE, 1, 0);
+          if (chosen("tables")) t_tables();
+          if (chosen("hold_size_8k_32k")) t_hold_size(13, 15);
+          if (chosen("hold_size_32k_8k")) t_hold_size(15, 13);
+          if (chosen("hold_bank_32k")) t_hold_bank(15);
+          if (chosen("hold_miss")) t_hold_miss();
+          if (chosen("hold_weak")) t_hold_weak();
+          if (chosen("hold_stall")) t_hold_stall();
+          if (chosen("intoff_1k")) t_intoff(10);
+          if (chosen("intoff_8k")) t_intoff(13);
+          if (chosen("intoff_32k")) t_intoff(15);
+          if (chosen("hold_overlap")) t_hold_overlap();
+          if (chosen("case_dr22_tolerance")) t_case_dr22_tolerance();
+          if (chosen("case_dr22_warm")) t_case_dr22_warm();
+          if (chosen("case_dr23")) t_case_dr23();
+          if (chosen("case_cr4_1k")) t_case_cr4(10);
+          if (chosen("case_cr4_8k")) t_case_cr4(13);
+          if (chosen("case_cr4_stall_1k")) t_case_cr4(10, 1);
+          if (chosen("case_dr24_32k_p45")) t_case_dr24(15, 450);
+          if (chosen("case_dr24_32k_m50")) t_case_dr24(15, -500);
+          if (chosen("case_dr24_16k_p45")) t_case_dr24(14, 450);
+          if (chosen("case_dr24_16k_m50")) t_case_dr24(14, -500);
+          if (chosen("case_dr13_32k")) t_case_dr13_32k();
+          if (chosen("case_dr26")) t_case_dr26();
+          if (chosen("case_guard_frac_p50")) t_case_guard_frac(500);
+          if (chosen("case_guard_frac_m50")) t_case_guard_frac(-500);
+          if (chosen("case_dr17_busy")) t_case_dr17_busy();
+          if (chosen("backoff_write_8k")) t_backoff_write(13);
+          if (chosen("backoff_write_2k")) t_backoff_write(11);
+          begin
+            @(negedge clk);
+            if (!test_known) $fatal(1, "unknown test %s", test);
+          end
+        join
       end
-      env.watchdog();
+      // from the test's first wait on, as the test sets the cycle limit
+      begin
+        wait (test_known);
+        env.watchdog();
+      end
     join_any
     env.done = 1;
     // An APB transfer in flight completes first: a master that withdraws psel after the setup phase leaves
