@@ -64,7 +64,10 @@ Unit tests
        the clock term against the true offset and the centroid against a
        NumPy sum over the same samples, and the long echo with a guard of
        2,432 samples at the front end's level, whose symbol peaks must lie
-       within 16 samples of the middle of their range (DR-42)
+       within 16 samples of the middle of their range (DR-42), and 16K
+       frames of one symbol at 50 ppm, whose periods all span a preamble
+       and must give no vote, followed by frames of four symbols that take
+       the guard (DR-37)
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections
@@ -579,9 +582,17 @@ failed:
   so it comes at the end of the input
   (``top_random_swreset_stall_2k_small_s2022``, and seeds 2020, 2021, 2044,
   2045, 2046 and 2048). The scoreboard now checks the held beats at a reset
-  (DR-55, ``top_random_swreset_stall_s2004``). The wait does not count them
-  yet, so ``top_random_swreset_stall_2k_small_s2022`` stays in the list of
-  known failures.
+  (DR-55, ``top_random_swreset_stall_s2004``), and the reset's wait counts
+  them as cells of the output symbol. With the wait mended seed 2022 and
+  seeds 2020 and 2044 to 2048 on its plusargs pass in the simulator, three
+  of them with the reset inside an output symbol. Seeds 2045 (twelve taps,
+  reset at cell 612) and 2048 (GI 1/128) joined the list as
+  ``top_random_swreset_stall_2k_twelve_small_s2045`` and
+  ``top_random_swreset_stall_2k_g16_small_s2048``. Seed 2021 on the 1K
+  twelve-tap draw (``top_random_swreset_stall_1k_twelve_s2021``) outputs no
+  wrong cell, but 150 CSI values miss the bound from frame 8 on, before the
+  reset as well as after it, where the reference receiver is 3 dB weaker
+  than the core, so it is listed with that cause.
 
 Eight more seeds (2101 to 2108) were meant for Verilator, but the bench's
 Verilator build crashed in the C++ compiler after 50 minutes on a loaded
@@ -596,8 +607,8 @@ rate loop never updates. The monitor polls STATE every 512 cycles, or every
 
 ``make test`` runs nine seeds in the simulator: seeds 1 to 5 on the large
 build with the size capped at 8K, and seeds 6 to 9 on the small build. Seed 1
-also runs in Verilator. It also runs fifteen seeds of the two sweeps of new
-seeds, seven that fail and eight that pass (above). ``make test-long`` runs
+also runs in Verilator. It also runs eighteen seeds of the two sweeps of new
+seeds, four of them listed as known failures (above). ``make test-long`` runs
 seeds 1, 6, 9 and 13 on the large build with the size left open.
 
 Full-size runs
@@ -1440,7 +1451,13 @@ Line and branch coverage
 ``dv/tests_coverage.list``, in Verilator with line and branch counting and
 the cover properties. Each test bench of the set is built once with coverage
 and shared by its runs, which take ``COVERAGE_JOBS`` processes (``nproc`` by
-default), and a run starts as soon as its build is done. The target merges
+default), and a run starts as soon as its build is done. A Verilator build
+compiles with as many jobs as the script runs processes, and Verilator
+spreads the C++ model over that many files of about equal size. Every test of
+``dv/top/tb.sv`` runs in a process of its own, so that no function of the
+model holds more than one test's inlined tasks. With the tests in one case
+statement the coverage build of ``dv/top/tb.f`` spent most of its time on
+one core, compiling a single function of 5.8 MB. The target merges
 the counts of all runs and builds and reports each file of ``rtl/``. A line
 counts as covered when any block on it ran in any instance, and a branch
 (each arm of an ``if``, ``case`` or conditional expression) when it was

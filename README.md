@@ -244,12 +244,12 @@ In `make test`:
   near carriers 722 to 729, are above the bound. On those symbols the
   reference receiver is 2.5 dB weaker than the core; which estimate is off
   is not known.
-- `top_random_swreset_stall_2k_small_s2022`, and `top_random_swreset_stall_s2004`
-  in Verilator: testbench faults, not the core's. A reset drawn to fall
-  inside an output symbol waits for the scoreboard to be inside one, which
-  never shows under `+STALL_SYMS`, because the scoreboard holds a symbol's
-  beats until its `tlast`; the reset then comes at the end of the input and
-  the check of the cells after it fails. The wait must count the held beats.
+- `top_random_swreset_stall_1k_twelve_s2021` (1K, twelve taps, Dp2 6,
+  software reset under stalls): no wrong cell, but 150 CSI values of data
+  symbols near carriers 85 to 92 are above the bound, from frame 8 on,
+  before the reset and after it. The reference receiver is 3 dB weaker than
+  the core on the same cells (14.04 against 17.04 dB); which estimate is off
+  is not known.
 
 In `make test-long`:
 
