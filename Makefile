@@ -73,7 +73,8 @@ clean:
 	rm -rf $(BUILD)
 
 # proofs at small sizes; each sby task writes its folder under $(BUILD)/formal
-FORMAL_JOBS = fft/fft_banks.sby:prove fdi/fdi_out.sby:prove fdi/fdi_noloss.sby:ready
+FORMAL_JOBS = fft/fft_banks.sby:prove fdi/fdi_out.sby:prove fdi/fdi_noloss.sby:ready fdi/fdi_noloss.sby:burst \
+  fdi/fdi_noloss.sby:throttle fdi/fdi_noloss.sby:random
 
 formal:
 	mkdir -p $(BUILD)/formal

@@ -19,6 +19,45 @@ module dln_fdi_formal (
   logic indep;
   always_ff @(posedge clk) if (!rst_n) indep <= indep_pick;
 
+  // CYCLES SINCE RESET
+  logic [9:0] cycle;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 10'd0;
+    else if (cycle != 10'h3FF) cycle <= cycle + 10'd1;
+  end
+
+  // SINK READY
+  // The stall task leaves tready free in every cycle, which the solver
+  // follows to a smaller depth only. The pattern tasks fix it from the first
+  // offered beat on: a burst of 64 cycles low, or high one cycle in four. The
+  // random task takes it from a 16-bit LFSR, high in half the cycles and low
+  // for up to 15 in a row.
+  wire        tvalid;
+  logic [9:0] since_first;  // cycles since the first beat was offered
+  logic [15:0] sink_lfsr;
+  wire        started = tvalid || since_first != 10'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_first <= 10'd0;
+      sink_lfsr   <= 16'hACE1;
+    end else begin
+      if (started && since_first != 10'h3FF) since_first <= since_first + 10'd1;
+      sink_lfsr <= {sink_lfsr[14:0], sink_lfsr[15] ^ sink_lfsr[13] ^ sink_lfsr[12] ^ sink_lfsr[10]};
+    end
+  end
+
+  wire ready;
+`ifdef DLN_FORMAL_BURST
+  assign ready = !started || since_first >= 10'd64;
+`elsif DLN_FORMAL_THROTTLE
+  assign ready = !started || since_first[1:0] == 2'd3;
+`elsif DLN_FORMAL_RANDOM
+  assign ready = sink_lfsr[0];
+`else
+  assign ready = tready;
+`endif
+
   // SETTINGS
   // Nr = 7 with maximal-length taps, identity even and reversed odd permutation
   logic [DLN_SYM_W-1:0] cfg;
@@ -63,7 +102,6 @@ module dln_fdi_formal (
   end
 
   // DE-INTERLEAVER
-  wire        tvalid;
   wire [31:0] tdata;
   wire [13:0] tuser;
   wire        tlast;
@@ -101,7 +139,7 @@ module dln_fdi_formal (
       .sync_take_valid(3'b000),
       .sync_take_id   (39'd0),
       .m_axis_tvalid  (tvalid),
-      .m_axis_tready  (tready),
+      .m_axis_tready  (ready),
       .m_axis_tdata   (tdata),
       .m_axis_tuser   (tuser),
       .m_axis_tlast   (tlast),
@@ -124,17 +162,10 @@ module dln_fdi_formal (
   logic [5:0] ref_r;
   wire  [5:0] ref_h = (out_beats == 7'd0) ? 6'd0 : ref_r;
 
-  // CYCLES SINCE RESET
-  logic [8:0] cycle;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cycle <= 9'd0;
-    else if (cycle != 9'h1FF) cycle <= cycle + 9'd1;
-  end
-
   // SINK CHECKS
   // the first symbol comes out as 64 beats, beat q holding cell H0(q), so
   // each cell once; nothing of the second symbol slips in
-  wire beat = tvalid && tready;
+  wire beat = tvalid && ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +190,11 @@ module dln_fdi_formal (
 `ifdef DLN_FORMAL_READY
       // with the sink always ready the first symbol is out within 272 cycles
       assume (tready);
-      assert (cycle < 9'd272 || out_beats == 7'd64);
+      assert (cycle < 10'd272 || out_beats == 7'd64);
+`endif
+`ifdef DLN_FORMAL_SINK_END
+      // the pattern tasks' depths cover the first symbol's end
+      assert (cycle < `DLN_FORMAL_SINK_END || out_beats == 7'd64);
 `endif
     end
   end

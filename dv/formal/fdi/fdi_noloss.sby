@@ -1,10 +1,19 @@
 [tasks]
 ready
+burst
+throttle
+random
 stall
 
 [options]
 ready: mode bmc
 ready: depth 280
+burst: mode bmc
+burst: depth 352
+throttle: mode bmc
+throttle: depth 418
+random: mode bmc
+random: depth 328
 stall: mode bmc
 stall: depth 184
 
@@ -13,6 +22,9 @@ abc bmc3
 
 [script]
 ready: read_slang -D DLN_FORMAL_READY -I include --top dln_fdi_formal dln_fifo.v dln_ram_flops.v dln_ram_sp.v dln_fdi_gen.v dln_fdi_out.v dln_fdi.v dln_fdi_formal.sv
+burst: read_slang -D DLN_FORMAL_BURST -D DLN_FORMAL_SINK_END=344 -I include --top dln_fdi_formal dln_fifo.v dln_ram_flops.v dln_ram_sp.v dln_fdi_gen.v dln_fdi_out.v dln_fdi.v dln_fdi_formal.sv
+throttle: read_slang -D DLN_FORMAL_THROTTLE -D DLN_FORMAL_SINK_END=410 -I include --top dln_fdi_formal dln_fifo.v dln_ram_flops.v dln_ram_sp.v dln_fdi_gen.v dln_fdi_out.v dln_fdi.v dln_fdi_formal.sv
+random: read_slang -D DLN_FORMAL_RANDOM -D DLN_FORMAL_SINK_END=320 -I include --top dln_fdi_formal dln_fifo.v dln_ram_flops.v dln_ram_sp.v dln_fdi_gen.v dln_fdi_out.v dln_fdi.v dln_fdi_formal.sv
 stall: read_slang -I include --top dln_fdi_formal dln_fifo.v dln_ram_flops.v dln_ram_sp.v dln_fdi_gen.v dln_fdi_out.v dln_fdi.v dln_fdi_formal.sv
 prep -top dln_fdi_formal
 
