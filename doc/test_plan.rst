@@ -1444,6 +1444,46 @@ interleaver mode, with the cross of size and channel.
 The cover properties of the bound checkers in ``dv/sva/`` are the cover points
 that ``make coverage`` requires to be hit at least once.
 
+Proofs
+------
+
+The fdi no-loss harness (``dv/formal/fdi``) sends two 64-cell symbols and
+checks each output beat of the first against the interleaver's reference
+order, its first-cell and ``tlast`` flags, that nothing of the second symbol
+comes out before it ends, and that no drop or error is flagged. With tready
+always high the first symbol ends by cycle 272 (task ``ready``, depth 280).
+Three tasks fix tready to a stall pattern from the first offered beat and
+run to a depth that covers the symbol's end, which the harness asserts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - tready
+     - End by cycle
+     - Depth
+   * - ``burst``
+     - low for 64 cycles, then high
+     - 344
+     - 352
+   * - ``throttle``
+     - high one cycle in four
+     - 410
+     - 418
+   * - ``random``
+     - a 16-bit LFSR bit, low for up to 15 cycles in a row
+     - 320
+     - 328
+
+In simulation the symbol ends at cycles 272, 336, 401 and 311 with the
+interleaver's first mode, and each bound leaves 8 or 9 cycles for the
+second. Each stall pattern fills the elastic buffer, so the read pass waits
+on it, and a copy of fdi whose read pass ignores a full buffer fails the
+``burst`` task while it passes ``ready``. The ``stall`` task leaves tready
+free in every cycle and is bounded at depth 184, the first 18 beats, because
+the solver slows to minutes a step past the first beats. It is not in
+``make formal``.
+
 Line and branch coverage
 ------------------------
 

@@ -168,6 +168,7 @@ the tree this README ships with; other figures say when they were taken.
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
+| fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,065, branches 97.8 % of 1,577, 36 of 36 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs), on the previous release's tree | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open | `make mutants`, `make mutants-equiv` |
 | Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
@@ -412,8 +413,11 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - S1 distance saturates at 127 in SIG_RESULT.
 - The register test allows at most one wait state, not exactly none, for a
   setup phase in the second cycle after `rst_n` rises.
-- The fdi no-loss proof with output stalls is bounded at depth 184, which
-  covers only the first 40 or so output beats of a 64-cell symbol.
+- The fdi no-loss proof covers the whole 64-cell symbol under three fixed
+  stall patterns only. With tready free in every cycle it is bounded at
+  depth 184, which reaches the first 18 output beats. With one 31-cycle
+  burst at a free start the solver was at step 228 of 312 after 7 minutes
+  and was stopped.
 - The late-readout check counts six cycles per fill sample and a margin of
   1,024 cycles, so a symbol can be abandoned a little earlier than it must.
 - A symbol taken back and then abandoned after a late readout counts no
