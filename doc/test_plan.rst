@@ -1475,13 +1475,13 @@ run to a depth that covers the symbol's end, which the harness asserts:
      - 320
      - 328
 
-In simulation the symbol ends at cycles 272, 336, 401 and 311 with the
-interleaver's first mode, and each bound leaves 8 or 9 cycles for the
-second. Each stall pattern fills the elastic buffer, so the read pass waits
+In simulation the symbol ends at cycles 272, 336, 401 and 311 in the
+exchange mode (FDI.INDEPENDENT 0), and each bound leaves 8 or 9 cycles for
+the other mode, which the proof covers too. Each stall pattern fills the elastic buffer, so the read pass waits
 on it, and a copy of fdi whose read pass ignores a full buffer fails the
 ``burst`` task while it passes ``ready``. The ``stall`` task leaves tready
 free in every cycle and is bounded at depth 184, the first 18 beats, because
-the solver slows to minutes a step past the first beats. It is not in
+the solver slows to tens of seconds a step and more past the first beats. It is not in
 ``make formal``.
 
 Line and branch coverage
