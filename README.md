@@ -168,6 +168,7 @@ the tree this README ships with; other figures say when they were taken.
 | Bank-conflict freedom of the FFT at 64 and 128 points | proof | full proof passes | `make formal` |
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
+| fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,065, branches 97.8 % of 1,577, 36 of 36 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs), on the previous release's tree | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open | `make mutants`, `make mutants-equiv` |
 | Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
@@ -244,12 +245,12 @@ In `make test`:
   near carriers 722 to 729, are above the bound. On those symbols the
   reference receiver is 2.5 dB weaker than the core; which estimate is off
   is not known.
-- `top_random_swreset_stall_2k_small_s2022`, and `top_random_swreset_stall_s2004`
-  in Verilator: testbench faults, not the core's. A reset drawn to fall
-  inside an output symbol waits for the scoreboard to be inside one, which
-  never shows under `+STALL_SYMS`, because the scoreboard holds a symbol's
-  beats until its `tlast`; the reset then comes at the end of the input and
-  the check of the cells after it fails. The wait must count the held beats.
+- `top_random_swreset_stall_1k_twelve_s2021` (1K, twelve taps, Dp2 6,
+  software reset under stalls): no wrong cell, but 150 CSI values of data
+  symbols near carriers 85 to 92 are above the bound, from frame 8 on,
+  before the reset and after it. The reference receiver is 3 dB weaker than
+  the core on the same cells (14.04 against 17.04 dB); which estimate is off
+  is not known.
 
 In `make test-long`:
 
@@ -365,7 +366,6 @@ Weaknesses found by tests, probes, reviews or reasoning:
   larger 1K and 2K advance of DR-53.
 - pmap also ends the bank use of a symbol with an extra cell when it is
   taken back, so that case ends it twice (found by reading, not tested).
-- The guard vote across a preamble from 16K (DR-37) has no unit case.
 - The CSI bound cites the resampler's 40 dB and the transform's 42 dB unit
   thresholds as error budgets, and the reference receiver's per-class check
   leaves out cells whose relative noise is above 0.05 (in the notches).
@@ -413,8 +413,11 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - S1 distance saturates at 127 in SIG_RESULT.
 - The register test allows at most one wait state, not exactly none, for a
   setup phase in the second cycle after `rst_n` rises.
-- The fdi no-loss proof with output stalls is bounded at depth 184, which
-  covers only the first 40 or so output beats of a 64-cell symbol.
+- The fdi no-loss proof covers the whole 64-cell symbol under three fixed
+  stall patterns only. With tready free in every cycle it is bounded at
+  depth 184, which reaches the first 18 output beats. With one 31-cycle
+  burst at a free start the solver was at step 228 of 312 after 7 minutes
+  and was stopped.
 - The late-readout check counts six cycles per fill sample and a margin of
   1,024 cycles, so a symbol can be abandoned a little earlier than it must.
 - A symbol taken back and then abandoned after a late readout counts no
