@@ -867,7 +867,9 @@ What a held symbol becomes:
 
 A held symbol is also kept while a preamble off its expected start awaits
 its decode (below), whatever its frame's verdict, and it is discarded without
-a cell if tracking ends meanwhile. The symbols of the integer search (OFFSET)
+a cell if tracking ends meanwhile. A held symbol keeps its slot (Symbols in
+flight, below) until it is read out, or until the swap that drops it or the
+release of its buffer without a readout. The symbols of the integer search (OFFSET)
 and the warm symbols (below) output no cells and are not held.
 
 Preambles off the expected start
@@ -888,21 +890,21 @@ preamble is known, its windows may carry preamble samples on the old timing:
   decode. The hold does not make a warm window readable: a warm window
   completed while it lasts is discarded unread.
 - Every window behind ``P`` that completed before the report is taken back
-  at the report, unless the de-interleaver has begun to output it. A symbol
+  at the report, unless the de-interleaver has begun the pass that outputs
+  its first cell. sync sets the cancel bit of the symbol's slot (Symbols in
+  flight, below), and each unit reads that bit where it decides. A symbol
   still in the FFT is discarded unread, a running readout is aborted (the
-  stream ends with an abort beat), and a symbol waiting whole in the
-  de-interleaver's cell buffer is discarded there, also when it arrives
-  there after the report. A symbol taken back is not counted (no OUT_DROP,
-  CNT_DROP_SYM or CNT_DROP_CELL). One taken back in the FFT or during its
-  readout gives no pair, while one discarded from the cell buffer has
-  already been read out whole and measured like any other. The take-back
-  stays in force for a symbol until the next window with the same symbol
-  index and bank begins, so a later symbol is never taken for it. A symbol
-  read out whole before the report stays taken back wherever it waits, in
-  the stream ahead of the de-interleaver or in its write into the cell
-  buffer, however long the output stalls, also when the take-back has ended
-  (tracking started again, or the next window with its tag began) before
-  the symbol reaches the de-interleaver.
+  stream ends with an abort beat), a symbol on the stream is taken and
+  discarded at the de-interleaver's input, and a symbol written whole into
+  the de-interleaver's cell buffer is discarded there before its read pass
+  or exchange. The bit stays set until the slot is released, so a symbol
+  read out whole before the report stays taken back wherever it waits and
+  however long the output stalls, and a later symbol with the same symbol
+  index and bank is never taken for it. A symbol taken back is not counted
+  (no OUT_DROP, CNT_DROP_SYM or CNT_DROP_CELL). One taken back in the FFT or
+  during its readout gives no pair, while one discarded on the stream or
+  from the cell buffer has already been read out whole and measured like
+  any other. Any number of the symbols in flight can be taken back at once.
 
 Whatever the decode, the windows taken back never reach the output. A window
 behind ``P`` escapes only when the de-interleaver has begun its output at the
@@ -944,6 +946,68 @@ after ``P`` (once the second window's readout has begun), and is taken back
 otherwise. At 8K the window that contains ``P`` is held, or with a backoff of more
 than about 280 samples taken back before its readout, and no cell of the old
 timing is output.
+
+Symbols in flight
+~~~~~~~~~~~~~~~~~
+
+sync keeps a table of 7 slots for the symbols in flight. A window takes the
+lowest free slot when its fill completes, and a fill cut short (a loss of
+lock, a size change, a software reset) takes none. The slot number travels in
+the symbol's descriptor through the FFT, the readout, pilot marking, channel
+estimation and the de-interleaver. Every slot has a cancel bit, which a
+take-back sets (Preambles off the expected start, above) and which the
+release clears.
+
+A slot is released once no take-back can act on its symbol any more. A slot
+is never reused while its symbol is in flight, so a take-back names exactly
+one symbol and nothing lapses on a timer. Every allocation has exactly one
+release, on the first of these paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slot released
+   * - Output
+     - The de-interleaver starts the pass that outputs the symbol's first
+       cell: its read pass, the flush before the next symbol, or the
+       exchange that reads it
+   * - Taken back in the cell buffer
+     - The de-interleaver discards the stored symbol, or ends the write pass
+       of a symbol taken back while it was written
+   * - Taken back in the FFT, discarded unread
+     - Pilot marking or the integer search releases the work buffer without
+       a readout, or the next swap takes the buffer
+   * - Dropped at the next fill, a held symbol among them
+     - The swap that takes the FFT buffer, when the readout had not begun
+   * - Readout aborted (taken back, or its buffer taken by the next fill)
+     - Its abort beat reaches the de-interleaver's input
+   * - Abandoned after a late readout, or taken back on the stream
+     - Its last or abort beat is taken at the de-interleaver's input
+   * - Warm symbol read out
+     - Its last or abort beat is taken at the de-interleaver's input
+   * - Refused for its configuration
+     - Pilot marking's check, or the last beat of the symbol at channel
+       estimation or at the de-interleaver's input
+   * - Dropped at the de-interleaver (no data cell, too few or too many
+       cells)
+     - Its last or abort beat is taken at the de-interleaver's input
+   * - Software reset, CTRL.ENABLE cleared, ``rst_n``
+     - Every slot, with its cancel bit
+
+The release of a symbol that is output comes later than the end of its bank
+use (Shadow banks), which stays at its last carrier into the de-interleaver,
+because the symbol can then wait whole in the cell buffer until the next
+readout, and a take-back must still reach it there.
+
+The depth is the number of symbols that can hold a slot at once, plus one.
+At most six do: the window whose fill has just completed, the symbol in the
+FFT's work buffer (which the swap drops, or whose readout runs), two on the
+stream ahead of the de-interleaver (one read out whole and one whose abort
+beat follows it), the symbol that the de-interleaver writes and the one it
+stores. A longer stall does not add to them, because the late readout check
+(Readout through a stall) abandons the symbols on the stream before the next
+swap. A fill therefore never finds the table full.
 
 Symbols before the output
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1609,9 +1673,10 @@ A warm symbol (Symbols before the output) that is abandoned, or that is
 still in the de-interleaver's input when a later symbol is abandoned, is
 taken and discarded in the same way but sets no flag and counts nothing. The
 same holds for a symbol already taken back (Preambles off the expected
-start), since a symbol taken back is never a drop. A
-symbol is checked only while its own readout runs, so a stall that ends
-before the check holds drops nothing. A symbol programmed with no cell never
+start), since a symbol taken back is never a drop. Every abandoned symbol
+releases its slot (Symbols in flight) when its last or abort beat is taken
+at the de-interleaver's input. A symbol is checked only while its own
+readout runs, so a stall that ends before the check holds drops nothing. A symbol programmed with no cell never
 reaches its readout (Errors). An abandoned symbol whose carriers hold no
 data cell is dropped and counted like any other, and the de-interleaver
 stops discarding at the end of its readout.
@@ -2124,7 +2189,8 @@ register accesses have none.
 A software reset (CTRL.SOFT_RESET written with 1) acts in the access cycle of
 that write, so an access that starts in the next cycle sees its result. It clears
 acquisition, tracking, the offset words, every in-flight symbol and the
-output buffer, and returns the state to SEARCH (or IDLE when ENABLE is 0). It
+output buffer, frees every slot of the table of symbols in flight with its
+cancel bit, and returns the state to SEARCH (or IDLE when ENABLE is 0). It
 keeps every register, counter, status bit and table. The APB port keeps
 working. An output beat already offered stays offered until taken.
 
@@ -2200,6 +2266,10 @@ the unit testbenches use them.
      - FFT word turned back by the window offset, type (data, scattered,
        continual, edge, P2, reserved), pilot reference bit, boost index,
        carrier ``k``, first, last, abort, descriptor
+   * - Descriptor
+     - 48 bits, of which bits 0 to 32 pass the readout. Bits 30 to 32 hold
+       the symbol's slot (Symbols in flight), from 0 to 6, and bits 33 to 47
+       the window offset
    * - Channel estimate
      - 12-bit I and Q mantissa with the symbol exponent
    * - Equalized cell
