@@ -227,10 +227,10 @@ sample ``k``, counted from a reset or a software reset with dropped samples
 included, is multiplied by ``5/16 * exp(-j*2*pi*(phi_k + p))``, where
 ``phi_0 = 0``, ``phi`` advances by ``freq * 2^-32`` with every input sample
 and ``p`` is the phase word (``* 2^-16`` turns). Output sample ``n`` is the
-derotated input interpolated at time ``n * (1 + rate * 2^-32)``, where
-``rate`` is the signed 24-bit rate word. A positive frequency word removes a
-positive carrier offset. A positive rate word is a receiver clock faster than
-the transmitter's. The first sample after ``rst_n`` is turned with the words'
+derotated input interpolated at time ``n * (1 + rate * 2^-32)`` while the
+words stay constant, where ``rate`` is the signed 24-bit rate word. A
+positive frequency word removes a positive carrier offset. A positive rate
+word is a receiver clock faster than the transmitter's. The first sample after ``rst_n`` is turned with the words'
 reset values (0), because the words are loaded in the same cycle.
 
 The frequency word counts cycles per input sample, at the down-converter's
@@ -261,21 +261,34 @@ rounding to 12 bits is at the output. The output keeps the 12-bit format, so
 the preamble correlator and capture, the guard correlator, the FFT and
 everything after it work at 5/16 of the input's scale.
 
-While tracking, the words change only at ``sync_fe_update``, which sync gives
-two cycles after the first sample of a guard interval reaches it. The new
-frequency and phase words turn the input samples taken after the cycle of the
-pulse, and the new rate word times the outputs started after it. Counted from
-the output sample ``s`` at which sync gives the pulse, the first input sample
-turned with the new words is the one that output ``s + 12`` is centred on, at
-one input sample per 6 or 7 cycles. The interpolator spans 8 input samples on
-either side, so outputs ``s + 4`` to ``s + 19`` hold samples turned with both
-words, with the weight of the new ones rising through ``s + 12``. With the
-derotator after the resampler the words took effect at output ``s + 3`` or
-``s + 4``, so the update point moves 8 or 9 samples later. A window that
-starts less than 20 samples after the guard start, ``G - A - B < 20`` (FFT
-window), takes its first samples through the change. That is the case at 1K
-with ``G`` of 8 or 16 and at 2K with ``G`` of 16 without a backoff, and
-wherever SYNC.BACKOFF leaves less.
+While tracking, the words change only at one output sample of each gap
+between two FFT windows, the gap's update sample ``m`` (FFT window, below).
+Outside tracking a word acts from the input sample or output after it changes.
+To state where the change lands, the output and input sample times are
+written as sums over the words in use:
+
+- Output ``n`` is interpolated at time ``t_n`` in input samples, with
+  ``t_0 = 0`` and ``t_(n+1) = t_n + 1 + r_n * 2^-32``, where ``r_n`` is the
+  rate word of output ``n``. The times are exact in units of ``2^-32``.
+- Output ``n`` is made from the 16 input samples ``floor(t_n) - 7`` to
+  ``floor(t_n) + 8``.
+- Input sample ``k`` is turned by ``phi_k + p_k``, with ``phi_0 = 0`` and
+  ``phi_(k+1) = phi_k + f_k * 2^-32``, where ``f_k`` is the frequency word
+  of input sample ``k`` and ``p_k`` its phase word times ``2^-16`` turns.
+
+At an update the new rate word is the rate word of output ``m`` and every
+later output, so ``t_m`` is still reached with the old one. The new frequency
+and phase words are the words of input sample ``K = floor(t_m) + 1``, the
+first input sample after the instant of output ``m``, and of every later one.
+Sample ``K`` is therefore turned by ``phi_K + p_new``, where ``phi_K`` holds
+the old frequency word's last step, and ``phi_(K+1) = phi_K + f_new * 2^-32``.
+
+Only the outputs whose 16 input samples include both ``K - 1`` and ``K`` see
+both words. With RATE_WORD at 0 these are outputs ``m - 7`` to ``m + 7``, so
+every output up to ``m - 8`` is made with the old words alone and every one
+from ``m + 8`` on with the new words alone. With a rate word ``r`` the span
+moves by one output, to ``m - 8`` or ``m + 8``, only where ``t_m`` lies
+within ``8 * |r| * 2^-32`` of a whole input sample.
 
 Every acquisition estimate is added to the current word (the preamble's coarse
 fractional offset and its integer offset, the guard correlator's fractional
@@ -742,15 +755,64 @@ turn at every size, and the rotation adds at most 2 LSB to each 12-bit part
 While the delay spread of the channel fits in ``G - A - B``, the window sees
 no other symbol, and the turned cells do not depend on the window position.
 
-A SYNC.BACKOFF write takes effect at the first window placed after it, which
-is the window that follows the one being filled at the write (or the first
-window when the timing starts). That window starts earlier or later by the
-change in ``W`` while the timing stays where it is, and its readout turn and an
-integer search on it use the new ``W``. No window is turned with a ``W`` other
-than the one that placed it. The preamble arrival and the window moves of TRACK are measured
-against the symbol timing, not against the window, so a move shifts the
-timing and every window by the same number of samples and leaves ``A + B``
-unchanged.
+In tracking the windows form a grid, and every window of the grid counts
+below, filled or not. Window ``l`` covers the samples ``s_l`` to
+``s_l + N - 1``. The next window starts at
+
+``s_(l+1) = s_l + N + G + W_l - W_(l+1) + v``
+
+plus 2,048 when window ``l+1`` is the first of a frame, where ``W_l`` is the
+``A + B`` of window ``l`` and ``v`` is the timing move made at that frame
+start (Preambles in tracking), 0 elsewhere.
+
+The gap after window ``l`` holds the ``L`` samples from ``e`` to
+``s_(l+1) - 1``, where ``e = s_l + N``, or ``s_l + N + 2048`` when window
+``l+1`` is the first of a frame, so that a preamble is never part of a gap.
+Its length is ``L = G + W_l - W_(l+1) + v``. The gap's update sample is
+
+``m = e + floor(L / 2)``
+
+which is the middle sample when ``L`` is odd and the first sample of the
+second half when ``L`` is even (``e + 4`` for ``L = 8``, ``e + 8`` for
+``L = 16``). The front end applies the words at ``m`` as Offsets and the
+words sent to the front end states, so with RATE_WORD at 0 the outputs
+``m - 7`` to ``m + 7`` see both the old and the new words:
+
+- With ``L`` of 15 or more no window sample sees both. That is every gap
+  with ``G`` of 16 or more whose two windows have the same ``W`` and no
+  timing move between them.
+- With ``L = 8`` (``G = 8``) the last 3 samples of window ``l`` and the
+  first 4 of window ``l+1`` see both.
+- A larger ``W`` or a negative move shortens that one gap by the change, and
+  the window edges within 7 samples of ``m`` see both.
+
+The timing names the gap after window ``l`` when the front end produces
+sample ``s_l + N - 64``, 64 samples before the window ends, and the words
+applied at ``m`` are the tracking unit's words at that moment. A word that
+changes later waits for the next gap. From the naming on, the position of
+window ``l+1`` is fixed: its ``W`` and the move before it are taken from
+SYNC.BACKOFF and the arrival blocks as they stand at the naming. A
+SYNC.BACKOFF write therefore takes effect at the first window whose gap was
+not yet named at the write: window ``l+1`` for a write that completes before
+the front end produces sample ``s_l + N - 64``, and window ``l+2`` for one
+that completes after it. A move likewise waits for the first frame start
+whose gap is named after its block completes. The front end produces output
+sample ``i`` about 10 input samples after input sample ``i`` arrives, because
+the interpolator needs 8 samples ahead and the derotator and the input FIFO
+add a few cycles. The new window starts earlier or later by the change in
+``W`` while the timing stays where it is, and its readout turn and an
+integer search on it use its own ``W``. No window is turned with a ``W``
+other than the one that placed it. The preamble arrival and the window moves
+of TRACK are measured against the symbol timing, not against the window, so
+a move shifts the timing and every window by the same number of samples and
+leaves ``A + B`` unchanged.
+
+No gap is named outside tracking. The first gap named after lock is the gap
+after the first window whose sample ``s_l + N - 64`` is produced in
+tracking, and the first window filled in a lock is the one after the first
+gap named with the timing's clock estimate already in RATE_WORD
+(Acquisition and tracking). Windows before it are placed by the same rules
+but not filled.
 
 Preambles in tracking
 ~~~~~~~~~~~~~~~~~~~~~
@@ -811,8 +873,9 @@ decode. A preamble that finds the capture banks busy, decodes weak, or whose
 decode does not come is not measured, so a false detection that takes the
 capture never moves the windows. The errors are averaged in blocks. A block's
 mean, rounded to the nearest sample with halves rounded up, moves the symbol
-timing, and with it every window, by whole samples at the next frame start
-after the block's last decode, before that frame's first P2 window. The
+timing, and with it every window, by whole samples at the first frame start
+whose gap is named after the block's last decode (FFT window), before that
+frame's first P2 window. The
 blocks are these:
 
 - At lock the preamble of the accepted decode is measured against the symbol
@@ -1280,8 +1343,8 @@ offset below about 20 ppm.
 FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
 plus and minus ``2^24 - 1``. The integrals and the carried fraction clear when
 tracking ends and at a software reset, and the words keep their values. The
-front end takes the words at the next ``sync_fe_update`` in a guard interval,
-so a window never sees a word change. The common-phase path turns the
+front end takes the words at the update sample of the next gap between two
+windows (Offsets and the words sent to the front end). The common-phase path turns the
 following symbols back by part of the phase that the pair measured, so the
 held pilots of the channel estimate and the current symbol stay closer in
 phase while the frequency path settles.
@@ -1790,7 +1853,8 @@ Register map
      - 0x00000804
      - [7:0] LOCK_COUNT; [15:8] TOLERANCE in samples; [31:16] BACKOFF,
        samples by which the FFT window starts earlier than its fixed advance,
-       from the first window placed after the write (FFT window)
+       from the first window whose gap is not yet named at the write (FFT
+       window)
    * - 0x074
      - TRACK
      - RW
