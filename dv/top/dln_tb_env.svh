@@ -1672,6 +1672,26 @@ class dln_env;
     end
   endtask
 
+  // Once the output runs in the last tracking, it must reach the last symbol before the tail. A core that stops
+  // short of it has hung although the output went quiet before the watchdog expired. Where drops are allowed and
+  // counted, the drop count check covers a missing symbol.
+  function void watchdog_last_symbol();
+    int last = -1;
+    if (!mon.in_track || mon.track_start_sent.size() == 0 || sb.last_seq < 0) return;
+    if (tx.syms[sb.last_seq].start_tx < mon.track_start_sent[$]) return;
+    for (int s = tx.syms.size() - 1; s >= 0 && last < 0; s--)
+      if (!tx.syms[s].tail && !tx.syms[s].forbid && !tx.syms[s].suspect && !tx.syms[s].expect_drop &&
+          tx.syms[s].end_rx <= drv.sent)
+        last = s;
+    if (last < 0 || (allow_drops && sb.accounting)) return;
+    n_checks++;
+    if (sb.done_sent.exists(last)) return;
+    tb_error($sformatf("watchdog: the last symbol before the end, frame %0d l %0d, was not output (%0d symbols out, last frame %0d l %0d)",
+                       tx.syms[last].frame, tx.syms[last].l, sb.symbols, tx.syms[sb.last_seq].frame, tx.syms[sb.last_seq].l));
+    sb.note_failure($sformatf("hang: frame %0d l %0d, the last symbol before the end, not output", tx.syms[last].frame,
+                              tx.syms[last].l));
+  endfunction
+
   // Frame starts in TRACK, and those of frames sent without a preamble. The core's frame-start event
   // for a preamble sent at input sample p lies between p and the end of its window, at most
   // FRAME_EVENT_SPAN later, so a start that close to an entry into or exit from TRACK may count or not.
@@ -1757,6 +1777,7 @@ class dln_env;
     real mer_dut, mer_model, mer_dm, exp_freq, exp_rate, carrier_word;
     mon.enabled = 0;
     sb.close();
+    watchdog_last_symbol();
     check_output_start();
     apb.read(A_STATE, st);
     apb.read(A_IRQ_STATUS, irq_st);
