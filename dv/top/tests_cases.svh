@@ -176,9 +176,9 @@ task automatic t_case_dr23();
   env.busy_max = 1;
   run_plan();
   env.wait_done();
-  // Data symbols late in a frame are up to 1 dB under the reference receiver at this guard with no burst, and a
-  // window 36 samples early loses about 5 dB, so each symbol is held to the whole-run margin of 1.5 dB.
-  check_symbol_mer(env.tx.frame_start[burst_frame], 1.5, c.nsym, "DR-23");
+  // A window moved 36 samples early loses about 5 dB, and every symbol from the burst's frame on is held to
+  // 0.5 dB of the reference receiver.
+  check_symbol_mer(env.tx.frame_start[burst_frame], 0.5, c.nsym, "DR-23");
   tb_check(case_decoded_near(at, 8), $sformatf(
            "test design: no preamble decoded at the burst's start, input sample %0d (the case needs the false detection)", at));
   tb_check(env.mon.in_track, "DR-23: tracking did not last to the end");
