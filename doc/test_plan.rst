@@ -5,7 +5,11 @@ Every test below is in ``dv/tests.list`` and runs in Verilator and in the
 simulator under ``make test``. Expected values come from the specification,
 the real-arithmetic model in ``dv/top`` or NumPy, never from the RTL. A test
 prints ``TEST PASSED`` only when every check ran and passed, and each has a
-cycle watchdog.
+cycle watchdog. At the top level the watchdog also checks, at the end, that
+the output running in the last tracking has reached the last symbol before
+the closing frame, so a core that stops its output and leaves the bench to
+end on a quiet output fails as a hang. Runs that allow and count drops leave
+that symbol to the drop count check.
 
 Every run starts the design from random register and memory values drawn
 from the run's seed. Verilator builds with unique X initialization and runs
@@ -1292,11 +1296,9 @@ preambles and the bursts sent.
        signal's amplitude starts 40 samples before one frame's preamble,
        inside its window, and is decoded weak at its start (checked). The
        timing must not move: every symbol windowed after it must be within
-       1.5 dB of the reference receiver, and every symbol of that frame and
+       0.5 dB of the reference receiver, and every symbol of that frame and
        the later ones is output whole. A window moved 36 samples early takes
-       samples of the previous symbol at this guard and loses about 5 dB,
-       while the data symbols late in a frame are up to 1 dB under the
-       reference receiver at this guard without a burst
+       samples of the previous symbol at this guard and loses about 5 dB
    * - ``top_case_cr4_1k``, ``top_case_cr4_8k``
      - 1K and 8K, GI 1/128, tracking: one frame's preamble comes 3,000
        samples early, cut out of the stream before it. Tracking must end at
@@ -1422,6 +1424,68 @@ preambles and the bursts sent.
        loops on, +50 and -50 ppm: the checks of ``top_mer_loops_8k_*`` at
        32K, with FREQ_WORD at the start of TRACK, which the guard
        correlator's fraction decides, within the monitor's 0.1 carrier
+
+Release cases
+-------------
+
+These tests are in ``dv/top/tests_release.svh`` and make the cases of the
+review of the changes before release 1.0 at the ports: the table of symbols
+in flight (Symbols in flight in the specification), the words applied at the
+gap's update sample, and the window position fixed when a gap is named (FFT
+window). The tests read two inter-unit nets that the architecture names:
+``pre_peak`` for the input sample at which a preamble's report reaches sync,
+and the last carrier into the de-interleaver. Both serve only to check that
+a run reached its case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_release_rr1_1k``
+     - 1K, GI 1/128, six symbols a frame, tracking: one frame's preamble
+       comes 3,070 samples early at ``P``, cut out of the stream as in
+       ``top_case_cr4_1k``. The windows behind ``P`` end 1,004, 2,036 and
+       3,068 samples after it. The report comes about 2,190 samples after
+       ``P``, so at exactly 3,000 it would come as the first window's output
+       begins; at 3,070 it comes after the first window is stored in the
+       de-interleaver and the second window's fill has completed, and before
+       the second window's transform ends (all checked). No window behind
+       ``P`` may reach the output, every window before ``P`` is output
+       right, nothing counts as a drop (CNT_DROP_SYM, CNT_DROP_CELL and
+       OUT_DROP), LOCK_CAUSE is 1, and every symbol after the re-lock is
+       output (RR-1)
+   * - ``top_release_rr2``
+     - Two symbols a frame at 1K, GI 1/128, then at 2K, GI 1/128, with
+       TRACK.TOLERANCE set as in ``top_hold_overlap``. A 1K frame without
+       its preamble has its held symbols dropped at the next fill, exactly
+       those whose next fill completes before the verdict (CNT_DROP_SYM).
+       The first 2K frame ends tracking with another size, and a later 2K
+       preamble 2,000 samples late ends it with a timing miss, each while
+       the old grid fills a window (checked from the state's polls). Two
+       losses of lock, and after the second re-lock every symbol up to the
+       closing frame is output with every cell compared (RR-2)
+   * - ``top_release_rr3_8k``, ``top_release_rr3_2k``
+     - Flat channel, GI 1/128 (``G`` of 64 and 16), twelve symbols a frame,
+       the loops on with the recommended gains, warm frames and MER loss of
+       lock, and FDI.INDEPENDENT set. Three frames after the loops have
+       settled, SYNC.BACKOFF goes from 0 to ``G - A`` (48 and 12), and four
+       frames later back to 0. Each write completes 24 input samples before
+       the end of the window of a frame's sixth symbol, after the gap behind
+       it was named (checked). The first output cell of five symbols around
+       each write, in input samples after each one's last useful sample,
+       must step by the change of ``W`` at the window after next and by less
+       than a quarter of it elsewhere. Every cell is compared, and every
+       symbol after the settling point must be within 0.5 dB of the
+       reference receiver (RR-3). The 8K run is in the simulator only
+   * - ``top_release_loops_1k_g8``, ``top_release_loops_1k_g16``,
+       ``top_release_loops_2k_g16``
+     - Flat channel at 1K with ``G`` of 8 (GI 1/128) and 16 (GI 1/64, the
+       eighth entry of the guard list) and at 2K with ``G`` of 16, twelve
+       symbols a frame, a carrier offset of 0.15 carrier, the loops on with
+       the recommended gains, warm frames and MER loss of lock. Every output
+       symbol must be within 0.5 dB of the reference receiver, and the lock
+       must hold
 
 Cover points
 ------------

@@ -14,7 +14,7 @@ localparam int CT_TR = 5;
 
 // guard list as fractions x 4096
 int gi_count = 7;  // entries of GI_LIST loaded, +GI_COUNT
-localparam int GI_LIST[8] = '{128, 256, 512, 1024, 32, 608, 304, 0};
+localparam int GI_LIST[8] = '{128, 256, 512, 1024, 32, 608, 304, 64};
 
 // test channels
 localparam int CH_FLAT = 0;

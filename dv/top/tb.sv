@@ -792,6 +792,8 @@ module tb;
 
 `include "tests_turn.svh"
 
+`include "tests_release.svh"
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "e2e_1k";
@@ -896,6 +898,13 @@ module tb;
           "case_dr17_busy": t_case_dr17_busy();
           "backoff_write_8k": t_backoff_write(13);
           "backoff_write_2k": t_backoff_write(11);
+          "release_rr1_1k": t_release_rr1();
+          "release_rr2": t_release_rr2();
+          "release_rr3_8k": t_release_rr3(13);
+          "release_rr3_2k": t_release_rr3(11);
+          "release_loops_1k_g8": t_release_loops(10, 8);
+          "release_loops_1k_g16": t_release_loops(10, 16);
+          "release_loops_2k_g16": t_release_loops(11, 16);
           default: $fatal(1, "unknown test %s", test);
         endcase
       end
