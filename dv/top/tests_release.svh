@@ -2,7 +2,7 @@
 
 localparam int REL_GI_1_64 = 64;  // guard entry 7 of the list, G = 16 at 1K
 localparam int REL_NAMING_LEAD = 64;  // the gap after a window is named at its sample s + N - 64
-localparam int REL_FE_LAG = 10;  // input samples by which the front end's output trails the input
+localparam int REL_FE_LAG = 13;  // input samples by which the front end's output trails the input, at most
 localparam int REL_LATE = 24;  // a late write completes this many input samples before the window's end
 
 // PROBES
