@@ -293,8 +293,8 @@ endtask
 // RR-3
 // Flat channel, GI 1/128, twelve symbols a frame, loops on at the recommended gains with the MER loss of lock,
 // FDI.INDEPENDENT set so that each symbol's first cell follows its own window. Three frames after the loops have
-// settled, SYNC.BACKOFF goes from 0 to G - A, the largest that still moves the window (W = G), and four frames
-// later back to 0. Each write completes REL_LATE input samples before the end of a data window's fill, after the
+// settled, SYNC.BACKOFF goes from 0 to G - A, the largest that still moves the window (W = G, or +BACKOFF_TO),
+// and four frames later back to 0. Each write completes REL_LATE input samples before the end of a data window's fill, after the
 // gap behind that window was named, so the window after next is the first with the new offset. On a flat channel
 // the turned cells do not depend on W, so the reference receiver keeps its own window.
 task automatic t_release_rr3(int lg);
@@ -317,6 +317,7 @@ task automatic t_release_rr3(int lg);
   if (lg > 11) long_prbs();
   values[0] = c.g - backoff_offset(c, 0);
   values[1] = 0;
+  void'($value$plusargs("BACKOFF_TO=%d", values[0]));
   env.mer_margin = 0.5;
   env.min_cells = full_frame_cells(c);
   env.tx.add_idle(env.rng.range(300, 1500));
