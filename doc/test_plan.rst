@@ -1435,7 +1435,9 @@ gap's update sample, and the window position fixed when a gap is named (FFT
 window). The tests read two inter-unit nets that the architecture names:
 ``pre_peak`` for the input sample at which a preamble's report reaches sync,
 and the last carrier into the de-interleaver. Both serve only to check that
-a run reached its case.
+a run reached its case. The ``_s2`` entries of ``top_release_rr1_1k``,
+``top_release_rr2`` and ``top_release_loops_1k_g8`` run the same plans with
+seed 2, in the simulator only.
 
 .. list-table::
    :header-rows: 1
