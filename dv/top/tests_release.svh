@@ -10,7 +10,6 @@ localparam int REL_LATE = 24;  // a late write completes this many input samples
 // from the inter-unit nets that the architecture names. A netlist keeps no inner nets.
 int rel_peak_sent[$];
 int rel_fdi_last_sent[$];
-int rel_first_cell[int];  // symbol seq -> input sample count at its first output cell
 
 task automatic rel_probe();
 `ifndef DLN_GATE_LEVEL
@@ -20,16 +19,6 @@ task automatic rel_probe();
     if (dut.ch_valid === 1'b1 && dut.ch_ready === 1'b1 && dut.ch_last === 1'b1) rel_fdi_last_sent.push_back(env.drv.sent);
   end
 `endif
-endtask
-
-task automatic rel_watch_output();
-  forever begin
-    @(negedge clk);
-    #4.5;
-    if (tif.rst_n === 1'b1 && tif.tvalid === 1'b1 && tif.tready === 1'b1 && tif.tuser[12] === 1'b1 && env.sb.in_sym &&
-        env.sb.last_seq >= 0 && !rel_first_cell.exists(env.sb.last_seq))
-      rel_first_cell[env.sb.last_seq] = env.drv.sent;
-  end
 endtask
 
 function automatic int rel_first_after(int list[$], int from);
@@ -54,7 +43,7 @@ function automatic int rel_cut_early(int f, int early);
   return p;
 endfunction
 
-// last useful sample of a symbol's window plus one, transmitter index
+// end of a symbol's window, one past its last sample, transmitter index
 function automatic int rel_window_end(dln_sym s);
   return s.start_tx + s.cfg.n - case_lead(s.cfg);
 endfunction
@@ -123,7 +112,7 @@ task automatic t_release_rr1();
   run_plan();
   fork
     rel_probe();
-    rel_watch_output();
+    backoff_watch_output();
   join_none
   env.wait_done();
 
@@ -131,7 +120,7 @@ task automatic t_release_rr1();
   report = rel_first_after(rel_peak_sent, p);
   stored = rel_first_after(rel_fdi_last_sent, rel_window_end(env.tx.syms[w1]));
   $display("RR-1: report at %0d samples after P, w1's last carrier into the de-interleaver at %0d, w1 %s",
-           report - p, stored - p, rel_first_cell.exists(w1) ? $sformatf("output from %0d", rel_first_cell[w1] - p) :
+           report - p, stored - p, backoff_first_cell.exists(w1) ? $sformatf("output from %0d", backoff_first_cell[w1] - p) :
            "not output");
   // w2's transform alone takes 1,374 cycles, and w1's output cannot begin before it ends
   tb_check(report >= 0 && stored >= 0 && stored < report && report > rel_window_end(env.tx.syms[w2]) + REL_FE_LAG &&
