@@ -794,6 +794,7 @@ module tb;
 `include "tests_turn.svh"
 
 `include "tests_reset.svh"
+`include "tests_release.svh"
 
   // MAIN
   bit test_known;
@@ -910,6 +911,13 @@ module tb;
           if (chosen("case_dr17_busy")) t_case_dr17_busy();
           if (chosen("backoff_write_8k")) t_backoff_write(13);
           if (chosen("backoff_write_2k")) t_backoff_write(11);
+          if (chosen("release_rr1_1k")) t_release_rr1();
+          if (chosen("release_rr2")) t_release_rr2();
+          if (chosen("release_rr3_8k")) t_release_rr3(13);
+          if (chosen("release_rr3_2k")) t_release_rr3(11);
+          if (chosen("release_loops_1k_g8")) t_release_loops(10, 8);
+          if (chosen("release_loops_1k_g16")) t_release_loops(10, 16);
+          if (chosen("release_loops_2k_g16")) t_release_loops(11, 16);
           begin
             @(negedge clk);
             if (!test_known) $fatal(1, "unknown test %s", test);
