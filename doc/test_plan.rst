@@ -38,8 +38,12 @@ Unit tests
        derotation. Every output of every segment against the branch
        coefficients' interpolation, in real arithmetic, of the input samples
        derotated with the words of their own input time and the gain of
-       5/16: within 1.25 of it and none on a rail. Word updates on the strobe
-       in tracking, taken from the next input sample; a reset in mid-stream
+       5/16: within 1.25 of it and none on a rail. Two word updates in
+       tracking at named outputs ``m``, with the rate from ``m`` and the
+       other words from input ``floor(t_m) + 1``: every output up to
+       ``m - 8`` matches the old words alone and every one from ``m + 8``
+       the new alone, a change one input early or late misses some outputs,
+       and words changed after the name wait for the next; a reset in mid-stream
        with a sample in the first cycle after it; FIFO overflow, each drop
        flagged 9 cycles after its sample. Headroom: full-scale corners in
        patterns that meet the interpolator's largest tap sum, at eight rates
@@ -92,7 +96,13 @@ Unit tests
        ``backoff_write`` and ``backoff_write_down`` write SYNC.BACKOFF in
        mid-window in TRACK at 8K
        (0 to 48, 96 to 8): each window must land on the timing less its own
-       offset and carry that offset in its descriptor (DR-25). LOCK must
+       offset and carry that offset in its descriptor (DR-25).
+       ``backoff_write_named`` and ``backoff_write_named_down`` write it 32
+       samples before a window ends, after the gap behind it was named, and
+       the window after next must be the first to take it. In every scenario
+       each gap between two filled windows in tracking must be named once, at
+       the sample 64 before the earlier window ends, with its middle
+       ``e + floor(L / 2)`` (DR-58). LOCK must
        be set exactly while the state is OFFSET or TRACK, checked at every
        change of either (DR-54). Each scenario
        starts with a software reset while the unit still works on the last
