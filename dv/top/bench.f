@@ -16,4 +16,5 @@ dv/sva/dln_sig_sva.sv
 dv/sva/dln_sig_engine_sva.sv
 dv/sva/dln_sync_sva.sv
 dv/sva/dln_trk_sva.sv
+dv/top/dln_tb_decisions.sv
 dv/top/tb.sv

@@ -376,8 +376,9 @@ class dln_sb;
   int bad_symbols;
   real sum_v2, sum_e_dut, sum_e_model, sum_e_dm;
   // per symbol, by sequence number: error sums and the input sample count at its tlast
-  real sym_v2, sym_e_dut, sym_e_model;
-  real done_v2[int], done_e_dut[int], done_e_model[int];
+  real sym_v2, sym_e_dut, sym_e_model, sym_e_dec;
+  real done_v2[int], done_e_dut[int], done_e_model[int], done_e_dec[int];
+  int no_window;  // output symbols whose window the monitor did not see
   int done_sent[int];
   int done_bad[int];  // wrong cells of each suspect symbol output
   int suspect_good, suspect_bad, suspect_bad_syms;
@@ -524,7 +525,8 @@ class dln_sb;
     int idx = user[11:0];
     bit first = user[12];
     bit p2f = user[13];
-    real yi, yq, er, ei, e2, me2, tol, d2;
+    real yi, yq, er, ei, e2, me2, de2, tol, d2;
+    real dr, di, dh2;
     int csi, csi_lo, csi_hi;
     real csi_real, csi_d, csi_t, csi_part;
     int restart_at;
@@ -607,6 +609,13 @@ class dln_sb;
       sym_v2 = 0.0;
       sym_e_dut = 0.0;
       sym_e_model = 0.0;
+      sym_e_dec = 0.0;
+      if (dln_decisions::present && !cur.dec_valid && !cur.suspect) begin
+        no_window++;
+        tb_error_limited($sformatf("symbol frame %0d l %0d is output, but no window of the core matched it",
+                                   cur.frame, cur.l), no_window <= 5);
+        note_failure($sformatf("symbol frame %0d l %0d has no window of the core", cur.frame, cur.l));
+      end
       if (cur.forbid) begin
         tb_error($sformatf("symbol frame %0d l %0d follows the preamble that ended tracking and is output",
                            cur.frame, cur.l));
@@ -659,12 +668,19 @@ class dln_sb;
     er = yi - cur.v_re[q];
     ei = yq - cur.v_im[q];
     e2 = er * er + ei * ei;
+    // The bounds take the reference receiver on the core's window and words; the MER of requirement 3(b)
+    // takes it on the true timing and offsets.
     me2 = (cur.m_re[q] - cur.v_re[q]) ** 2 + (cur.m_im[q] - cur.v_im[q]) ** 2;
-    d2 = (yi - cur.m_re[q]) ** 2 + (yq - cur.m_im[q]) ** 2;
-    tol = tol_sigma * $sqrt(cur.sig2[q]) + tol_model * $sqrt(me2) + tol_fixed;
+    dr = cur.dec_valid ? cur.d_re[q] : cur.m_re[q];
+    di = cur.dec_valid ? cur.d_im[q] : cur.m_im[q];
+    dh2 = cur.dec_valid ? cur.d_h2[q] : cur.h2[q];
+    de2 = (dr - cur.v_re[q]) ** 2 + (di - cur.v_im[q]) ** 2;
+    d2 = (yi - dr) ** 2 + (yq - di) ** 2;
+    tol = tol_sigma * $sqrt(cur.sig2[q]) + tol_model * $sqrt(de2) + tol_fixed;
     sym_v2 += cur.v_re[q] ** 2 + cur.v_im[q] ** 2;
     sym_e_dut += e2;
     sym_e_model += me2;
+    sym_e_dec += de2;
     if (cur.suspect) begin
       // good only against the noise alone, never by the reference receiver's own error
       if ($sqrt(e2) > tol_sigma * $sqrt(cur.sig2[q]) + tol_fixed) begin
@@ -691,14 +707,14 @@ class dln_sb;
       cell_errors++;
       sym_errors++;
       tb_error_limited($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), reference receiver (%0.4f, %0.4f), tolerance %0.3f",
-                         where, yi, yq, cur.v_re[q], cur.v_im[q], cur.m_re[q], cur.m_im[q], tol), cell_errors <= 10);
+                         where, yi, yq, cur.v_re[q], cur.v_im[q], dr, di, tol), cell_errors <= 10);
       note_failure($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), tolerance %0.3f", where, yi,
                              yq, cur.v_re[q], cur.v_im[q], tol));
     end
 
     // channel-state weight against the reference receiver's estimate
     // |H|^2 moves by at most 2 d sqrt(C) + d^2 in CSI units for an error of d in sqrt-CSI units
-    csi_real = cur.h2[q] / (2.0 ** cur.cfg.csi_shift);
+    csi_real = dh2 / (2.0 ** cur.cfg.csi_shift);
     csi_d = tol_csi * $sqrt(cur.cfg.csi_mean);
     csi_t = 2.0 * csi_d * $sqrt(csi_real) + csi_d * csi_d;
     csi_lo = (csi_real - csi_t >= 255.0) ? 255 : (csi_real - csi_t < 0.0) ? 0 : int'($floor(csi_real - csi_t));
@@ -730,6 +746,7 @@ class dln_sb;
         done_v2[cur.seq] = sym_v2;
         done_e_dut[cur.seq] = sym_e_dut;
         done_e_model[cur.seq] = sym_e_model;
+        if (cur.dec_valid) done_e_dec[cur.seq] = sym_e_dec;
         done_sent[cur.seq] = drv.sent;
       end else note_failure($sformatf("%s: tlast before the last cell", where));
       in_sym = 0;
@@ -1243,6 +1260,8 @@ class dln_monitor;
 endclass
 
 // ENVIRONMENT
+localparam real LOOP_ACC_FREQ = 0.002;  // carriers, RMS after settling (Tracking loops)
+localparam real LOOP_ACC_RATE = 2.0;  // ppm
 // Builds the streams of a test plan, runs the components and makes the final checks
 class dln_env;
   virtual dln_tb_if vif;
@@ -1449,6 +1468,15 @@ class dln_env;
           ref_im[n] = clean_im[n];
         end
       end
+    end
+
+    // the reference receiver on the core's decisions, replayed as the monitor reports each window
+    dln_decisions::replay = new(tx, ch, ppm, lvl, sigma);
+    dln_decisions::replay.in_re = new[drv.si.size()];
+    dln_decisions::replay.in_im = new[drv.sq.size()];
+    foreach (drv.si[n]) begin
+      dln_decisions::replay.in_re[n] = drv.si[n];
+      dln_decisions::replay.in_im[n] = drv.sq[n];
     end
 
     // CSI scale and the reference receiver
@@ -1858,7 +1886,94 @@ class dln_env;
     tb_check(sb.cells >= min_cells, $sformatf("only %0d cells compared, at least %0d needed", sb.cells, min_cells));
     $display("cells with errors %0d, CSI errors %0d, field errors %0d, input bursts %0d", sb.cell_errors,
              sb.csi_errors, sb.field_errors, drv.bursts);
+    decision_checks();
   endtask
+
+  // DECISION CHECKS
+  // The core's window positions and words against the truth, the update samples against the windows, and
+  // every output symbol against the reference receiver on the same decisions.
+  function void decision_checks();
+    dln_replay rp = dln_decisions::replay;
+    int n = 0, bad = 0;
+    real worst = 99.0;
+    string worst_at = "";
+    if (!dln_decisions::present) begin
+      $display("decisions: no monitor in this build, the bounds take the reference receiver on the true timing");
+      return;
+    end
+    $display("decisions: %0d windows, %0d matched no symbol sent; symbol timing %0.2f to %0.2f samples from the first path",
+             rp.windows, rp.unmatched, rp.timing_lo, rp.timing_hi);
+    tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window");
+    tb_check(rp.timing_bad == 0, $sformatf("decisions: %0d windows with the symbol timing outside the bound, first %s",
+                                           rp.timing_bad, rp.timing_first));
+    $display("decisions: %0d updates against the guard start their windows name, %0d off%s", rp.named_checked,
+             rp.named_bad, (rp.named_first == "") ? "" : {", first ", rp.named_first});
+    tb_check(rp.named_bad == 0, $sformatf("decisions: %0d updates off the sample the windows name, first %s", rp.named_bad,
+                                          rp.named_first));
+    $display("decisions: front end against the replayed words over %0d windows, worst %0.2f dB", rp.fe_windows,
+             rp.fe_worst);
+    tb_check(rp.fe_bad == 0, $sformatf("decisions: %0d windows below %0.0f dB, first %s", rp.fe_bad, FE_MER_MIN_DB,
+                                       rp.fe_first));
+    tb_check(sb.no_window == 0, $sformatf("decisions: %0d output symbols matched no window of the core", sb.no_window));
+
+    // every output symbol against the reference receiver on its window
+    if (mer_margin >= 0.0) begin
+      foreach (sb.done_e_dec[seq]) begin
+        dln_sym s = tx.syms[seq];
+        real md = 10.0 * $log10(sb.done_v2[seq] / sb.done_e_dut[seq]);
+        real mr = 10.0 * $log10(sb.done_v2[seq] / sb.done_e_dec[seq]);
+        n++;
+        if (md - mr < worst) begin
+          worst = md - mr;
+          worst_at = $sformatf("frame %0d l %0d at %0.2f dB against %0.2f dB", s.frame, s.l, md, mr);
+        end
+        if (md < mr - mer_margin) begin
+          bad++;
+          tb_error_limited($sformatf("symbol frame %0d l %0d MER %0.2f dB, reference receiver on its window %0.2f dB",
+                                     s.frame, s.l, md, mr), bad <= 5);
+          sb.note_failure($sformatf("symbol frame %0d l %0d MER %0.2f dB against %0.2f dB on its window", s.frame, s.l,
+                                    md, mr));
+        end
+      end
+      n_checks++;
+      $display("decisions: %0d symbols against the reference receiver on their windows, %0d more than %0.1f dB under, worst %0.2f dB (%s)",
+               n, bad, mer_margin, worst, worst_at);
+    end
+
+    // loop words from the settling point against the channel's offsets
+    if (base.trk_loops != 0 && rate_from < (1 << 30)) begin
+      real cw = 4294967296.0 / base.n;
+      real f0 = (base.cfo_int + base.cfo_frac_milli / 1000.0) / base.n;
+      real exp_rate = base.ppm_tenths / 10.0 * 4294.967296;
+      real sf = 0.0, sr = 0.0, wf = 0.0, wr = 0.0;
+      int count = 0;
+      foreach (rp.word_sample[i]) begin
+        real df, dr;
+        if (rp.word_sample[i] < rate_from) continue;
+        df = ($signed(rp.word_freq[i]) - ch.offset_at(f0, rp.word_sample[i]) * 4294967296.0) / cw;
+        df -= $floor(df * cw / 4294967296.0 + 0.5) * 4294967296.0 / cw;
+        dr = (rp.word_rate[i] - exp_rate) / 4294.967296;
+        sf += df * df;
+        sr += dr * dr;
+        if (rabs(df) > rabs(wf)) wf = df;
+        if (rabs(dr) > rabs(wr)) wr = dr;
+        count++;
+      end
+      if (count > 0) begin
+        $display("decisions: %0d updates from input sample %0d, FREQ_WORD RMS %0.5f worst %0.5f carrier, RATE_WORD RMS %0.2f worst %0.2f ppm",
+                 count, rate_from, $sqrt(sf / count), wf, $sqrt(sr / count), wr);
+        // the accuracy is stated for a flat channel at 30 dB
+        if (base.channel == CH_FLAT && base.snr_db >= 30) begin
+          tb_check($sqrt(sf / count) <= LOOP_ACC_FREQ, $sformatf(
+                   "decisions: FREQ_WORD RMS %0.5f carrier over the updates after settling, at most %0.3f", $sqrt(sf / count),
+                   LOOP_ACC_FREQ));
+          tb_check($sqrt(sr / count) <= LOOP_ACC_RATE, $sformatf(
+                   "decisions: RATE_WORD RMS %0.2f ppm over the updates after settling, at most %0.1f", $sqrt(sr / count),
+                   LOOP_ACC_RATE));
+        end
+      end
+    end
+  endfunction
 
   function void report(string test);
     if (sb.csi_worst_at != "") $display("largest CSI deviation, %0.2f of the tolerance: %s", sb.csi_worst, sb.csi_worst_at);

@@ -748,6 +748,11 @@ class dln_sym;
   bit held[];  // the estimate is a held or filtered grid value, not an interpolation
   real rho[];  // the estimate's noise variance over its noiseless value squared
   real pred2[];  // expected reference receiver error from its estimator noise and bias, unit-cell scale
+  // the reference receiver on the core's own window and offset words
+  bit dec_valid;
+  real d_re[], d_im[];
+  real d_h2[];
+  real timing_error;  // symbol timing less the first path, input samples
   int dpos[];  // carrier of data cell p
   int h[];  // interleaver sequence
 endclass
@@ -1127,8 +1132,8 @@ class dln_rx;
   real ls_err_max;  // largest pilot LS error against the true channel, relative
 
   // active bins turned back by the window offset, +2 pi (b - N/2) W / N for bin b
-  static function void turn_bins(dln_cfg cfg, ref real yr[], ref real yi[]);
-    int offset = cfg.window_offset();
+  static function void turn_bins(dln_cfg cfg, ref real yr[], ref real yi[], input int shift = -1);
+    int offset = (shift < 0) ? cfg.window_offset() : shift;
     for (int b = cfg.k0; b < cfg.k0 + cfg.c; b++) begin
       real angle = 2.0 * PI * real'(b - cfg.n / 2) * offset / cfg.n;
       real bin_re = yr[b];
@@ -1142,25 +1147,8 @@ class dln_rx;
                            input real noise_bin, dln_channel ch);
     dln_cfg cfg = sym.cfg;
     real wr[], wi[], yr[], yi[];
-    real lsr[], lsi[];
-    bit is_pt[];
-    real hr[], hi[];
-    int pts[$];
-    int t, pnb, k, a, b;
-    int unsigned prbs;
-    real ref_v, fr, chr, chi, den;
-    real t_mid = sym.start_tx + cfg.n / 2;
     int offset = cfg.window_offset();
     int first = sym.start_tx - offset;
-    bit anc[];
-    real er[], ei[];
-    bit filter;
-    int ph;
-    real mu;
-    real tr[], ti[];  // channel seen by the window
-    real var_ls[];
-    real er0[], ei0[], evar[];
-    real hr0[], hi0[], hvar[];
 
     // The window starts W = A + B ahead of the first useful sample, and its cells are turned back by W as the
     // core turns its own (FFT window), so the estimate sees the channel against the symbol timing.
@@ -1174,6 +1162,31 @@ class dln_rx;
     end
     dln_fft::fft_bins(wr, wi, yr, yi);
     turn_bins(cfg, yr, yi);
+    estimate(sym, yr, yi, gain, noise_bin, ch, 0);
+  endfunction
+
+  // Estimate and equalize a symbol from its turned bins. With dec set the results go to the symbol's
+  // decision fields and the truth fields are left alone.
+  function void estimate(dln_sym sym, ref real yr[], ref real yi[], input real gain, input real noise_bin,
+                         input dln_channel ch, input bit dec);
+    dln_cfg cfg = sym.cfg;
+    real lsr[], lsi[];
+    bit is_pt[];
+    real hr[], hi[];
+    int pts[$];
+    int t, pnb, k, a, b;
+    int unsigned prbs;
+    real ref_v, fr, chr, chi, den;
+    real t_mid = sym.start_tx + cfg.n / 2;
+    bit anc[];
+    real er[], ei[];
+    bit filter;
+    int ph;
+    real mu;
+    real tr[], ti[];  // channel seen by the window
+    real var_ls[];
+    real er0[], ei0[], evar[];
+    real hr0[], hi0[], hvar[];
 
     // least squares on the pilots of this symbol
     lsr = new[cfg.c];
@@ -1331,6 +1344,21 @@ class dln_rx;
     end
 
     // equalization in output order
+    if (dec) begin
+      sym.d_re = new[sym.cd];
+      sym.d_im = new[sym.cd];
+      sym.d_h2 = new[sym.cd];
+      for (int q = 0; q < sym.cd; q++) begin
+        k = sym.dpos[sym.h[q]];
+        den = hr[k] * hr[k] + hi[k] * hi[k];
+        if (den < 1e-30) den = 1e-30;
+        sym.d_re[q] = port_cell((yr[cfg.k0+k] * hr[k] + yi[cfg.k0+k] * hi[k]) / den);
+        sym.d_im[q] = port_cell((yi[cfg.k0+k] * hr[k] - yr[cfg.k0+k] * hi[k]) / den);
+        sym.d_h2[q] = den * FE_GAIN * FE_GAIN;
+      end
+      sym.dec_valid = 1;
+      return;
+    end
     sym.m_re = new[sym.cd];
     sym.m_im = new[sym.cd];
     sym.sig2 = new[sym.cd];
@@ -1368,6 +1396,356 @@ class dln_rx;
                          ((hr0[k] - tr[k]) ** 2 + (hi0[k] - ti[k]) ** 2) * (1.0 + r + 2.0 * r * r))) / h0;
       end
     end
+  endfunction
+endclass
+
+// DECISIONS OF THE CORE
+// Window positions and offset words recorded by the bound monitor, and the reference receiver replayed on
+// them. The words are applied at the sample that the specification names from the window positions, never
+// where the core applied them.
+localparam int RULE_GUARD_START = 0;  // from the input sample that output s + 12 is centred on
+localparam int RULE_MID_GAP = 1;  // from the input sample whose output is the middle of the gap
+localparam real FE_MER_MIN_DB = 40.0;  // resampler and derotator (Cell output)
+localparam real TIMING_EARLY = 2.0;  // symbol timing before the first path, at most (FFT window)
+
+class dln_window_rec;
+  int start;  // front-end sample index of the first sample
+  int shift;  // W of the descriptor
+  int l;
+  bit p2;
+  int log2;
+  bit warm;
+  bit discard;
+  longint at;
+  int epoch;
+endclass
+
+class dln_update_rec;
+  bit track_start;  // the words in force when tracking starts, not an update
+  int s;  // front-end sample index that sync had given last
+  longint k;  // input sample taken first after the pulse
+  int unsigned freq;
+  int unsigned phase;
+  int rate;
+  longint at;
+  int epoch;
+endclass
+
+typedef class dln_replay;
+
+class dln_decisions;
+  static bit present;
+  static int rule = RULE_GUARD_START;
+  static longint origin[$];  // input sample 0 of each epoch, in the driver's count
+  static bit hard[$];  // the epoch follows rst_n, which clears the words
+  static dln_update_rec pending[$];
+  static dln_replay replay;
+  static int fe_ring[65536];
+
+  static function void new_epoch(longint sample, bit hard_reset);
+    origin.push_back(sample);
+    hard.push_back(hard_reset);
+  endfunction
+
+  static function void fe_sample(int index, int data);
+    fe_ring[index & 16'hFFFF] = data;
+  endfunction
+
+  static function void add_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
+                                  int unsigned rate, longint at);
+    dln_update_rec u = new;
+    u.track_start = track_start;
+    u.s = s;
+    u.k = k;
+    u.freq = freq;
+    u.phase = phase & 16'hFFFF;
+    u.rate = (rate & 24'h800000) ? int'(rate | 32'hFF00_0000) : int'(rate & 24'hFFFFFF);
+    u.at = at;
+    u.epoch = origin.size() - 1;
+    pending.push_back(u);
+  endfunction
+
+  static function void add_window(int start, int shift, int l, bit p2, int log2, bit warm, bit discard, longint at);
+    dln_window_rec w = new;
+    w.start = start;
+    w.shift = shift;
+    w.l = l;
+    w.p2 = p2;
+    w.log2 = log2;
+    w.warm = warm;
+    w.discard = discard;
+    w.at = at;
+    w.epoch = origin.size() - 1;
+    if (replay != null) replay.window(w, pending);
+    pending.delete();
+  endfunction
+endclass
+
+class dln_replay;
+  dln_tx tx;
+  dln_channel ch;
+  dln_rx rx;
+  real in_re[], in_im[];  // the core's input, in the driver's order
+  real ppm;
+  real lvl, sigma;
+  // replay state of the current epoch: phase accumulator and input time in units of 2^-32
+  int epoch;
+  longint origin;
+  longint phi, k_ref;
+  int unsigned freq, phase;
+  longint tau, n_ref;
+  int rate;
+  bit have_words;
+  dln_window_rec prev;
+  // The phase accumulated in acquisition, where the words change at samples that the ports do not show, is
+  // measured on the first window of each tracking and held for the rest of it.
+  bit fe_fixed;
+  real fe_turn_re, fe_turn_im;
+  bit show;
+  // results
+  int windows, unmatched;
+  int timing_bad;
+  real timing_lo, timing_hi;
+  string timing_first;
+  int named_checked, named_bad;
+  string named_first;
+  int fe_windows, fe_bad;
+  real fe_worst;
+  string fe_first;
+  // words applied at each update, for the loop checks
+  longint word_sample[$];
+  int unsigned word_freq[$];
+  int word_rate[$];
+  int word_n[$];
+
+  function new(dln_tx t, dln_channel c, real p, real level, real sd);
+    tx = t;
+    ch = c;
+    rx = new;
+    ppm = p;
+    lvl = level;
+    sigma = sd;
+    epoch = -1;
+    timing_lo = 1e9;
+    timing_hi = -1e9;
+    fe_worst = 999.0;
+    show = $test$plusargs("SHOW_DECISIONS");
+  endfunction
+
+  // input time of front-end sample n, relative to the epoch's origin
+  function real time_of(int n);
+    longint t = tau + longint'(n - n_ref) * (64'sd4294967296 + rate);
+    return real'(t) / 4294967296.0;
+  endfunction
+
+  function void start_epoch(int e);
+    epoch = e;
+    origin = dln_decisions::origin[e];
+    if (dln_decisions::hard[e]) begin
+      rate = 0;
+      freq = 0;
+      phase = 0;
+    end
+    phi = 0;
+    k_ref = 0;
+    tau = 0;
+    n_ref = 0;
+    prev = null;
+  endfunction
+
+  // new words from input sample k and front-end sample n
+  function void apply(longint k, int n, dln_update_rec u);
+    phi += (k - k_ref) * longint'(freq);
+    k_ref = k;
+    tau += longint'(n - n_ref) * (64'sd4294967296 + rate);
+    n_ref = n;
+    freq = u.freq;
+    phase = u.phase;
+    rate = u.rate;
+    have_words = 1;
+  endfunction
+
+  // transmitted symbol whose first path starts nearest the window's timing
+  function dln_sym match(dln_window_rec w, real timing);
+    dln_sym best = null;
+    real best_d = 0.0;
+    foreach (tx.syms[i]) begin
+      dln_sym s = tx.syms[i];
+      real d;
+      if (s.l != w.l || s.p2 != w.p2 || s.cfg.fft_log2 != w.log2) continue;
+      d = timing - real'(s.start_tx) * (1.0 + ppm * 1e-6);
+      if (rabs(d) > (s.cfg.n + s.cfg.g) / 2) continue;
+      if (best == null || rabs(d) < rabs(best_d)) begin
+        best = s;
+        best_d = d;
+      end
+    end
+    return best;
+  endfunction
+
+  function void window(dln_window_rec w, ref dln_update_rec ups[$]);
+    int n = 1 << w.log2;
+    dln_sym sym;
+    real timing;
+    int g, advance;
+
+    if (w.epoch < 0) return;
+    windows++;
+
+    // Updates of an earlier epoch only carry their words over a software reset.
+    while (ups.size() > 0 && ups[0].epoch < w.epoch) begin
+      dln_update_rec u = ups.pop_front();
+      if (u.epoch < 0) continue;
+      if (u.epoch != epoch) start_epoch(u.epoch);
+      apply(u.track_start ? u.k - origin : longint'($floor(time_of(u.s + 12) + 0.5)), u.track_start ? u.s : u.s + 12, u);
+    end
+    if (w.epoch != epoch) start_epoch(w.epoch);
+
+    // guard of the window's format, from the symbol nearest the timing before the words of this gap
+    sym = match(w, real'(origin) + time_of(w.start + w.shift));
+    g = (sym != null) ? sym.cfg.g : 0;
+
+    // updates of the gap: the last one at the sample the specification names, earlier ones where the core gave them
+    foreach (ups[i]) begin
+      dln_update_rec u = ups[i];
+      int n_u;
+      longint k_u;
+      bit named = (i == ups.size() - 1) && !u.track_start && sym != null;
+      if (u.track_start) begin
+        // words in force when tracking starts: the phase reference starts here
+        apply(u.k - origin, u.s, u);
+        phi = 0;
+        prev = null;
+        fe_fixed = 0;
+        continue;
+      end
+      if (named && dln_decisions::rule == RULE_MID_GAP && prev != null)
+        n_u = (prev.start + (1 << prev.log2) + w.start) / 2;
+      else if (named) n_u = w.start + w.shift - g + 12;
+      else n_u = u.s + 12;
+      k_u = longint'($floor(time_of(n_u) + 0.5));
+      if (named && dln_decisions::rule == RULE_GUARD_START) begin
+        real centre = time_of(w.start + w.shift - g + 12);
+        named_checked++;
+        if (u.s != w.start + w.shift - g || rabs(real'(u.k - origin) - centre) > 1.0) begin
+          named_bad++;
+          if (named_first == "")
+            named_first = $sformatf("update at front-end sample %0d with input sample %0d next, the windows name guard start %0d and input sample %0.1f (window l %0d from %0d, W %0d, G %0d)",
+                                    u.s, u.k - origin, w.start + w.shift - g, centre, w.l, w.start, w.shift, g);
+        end
+      end
+      apply(k_u, n_u, u);
+      word_sample.push_back(origin + k_u);
+      word_freq.push_back(u.freq);
+      word_rate.push_back(u.rate);
+      word_n.push_back(n);
+    end
+    prev = w;
+    if (!have_words) return;
+
+    timing = real'(origin) + time_of(w.start + w.shift);
+    sym = match(w, timing);
+    if (sym == null) begin
+      unmatched++;
+      return;
+    end
+    sym.timing_error = timing - real'(sym.start_tx) * (1.0 + ppm * 1e-6);
+    advance = sym.cfg.g / 4;
+    if (advance > 32) advance = 32;
+    if (sym.timing_error < timing_lo) timing_lo = sym.timing_error;
+    if (sym.timing_error > timing_hi) timing_hi = sym.timing_error;
+    if (sym.timing_error < -TIMING_EARLY || sym.timing_error > advance) begin
+      timing_bad++;
+      if (timing_first == "")
+        timing_first = $sformatf("frame %0d l %0d: symbol timing %0.2f samples from the first path, allowed %0.0f to %0d",
+                                 sym.frame, sym.l, sym.timing_error, -TIMING_EARLY, advance);
+    end
+    run(w, sym);
+  endfunction
+
+  // the window's samples from the core's input with the replayed words, then the receiver on its bins
+  function void run(dln_window_rec w, dln_sym sym);
+    dln_cfg cfg = sym.cfg;
+    int n = cfg.n;
+    real wr[], wi[], yr[], yi[];
+    real xr[], xi[];
+    real t0 = time_of(w.start), t1 = time_of(w.start + n - 1);
+    longint lo = longint'($floor(t0)) - dln_channel::HALF, hi = longint'($floor(t1)) + dln_channel::HALF + 1;
+    real e2 = 0.0, s2 = 0.0, fe_db;
+
+    // derotated input over the window's span
+    xr = new[hi - lo + 1];
+    xi = new[hi - lo + 1];
+    for (longint k = lo; k <= hi; k++) begin
+      longint a = origin + k;
+      longint ph = phi + (k - k_ref) * longint'(freq);
+      real turns = real'(ph & 64'hFFFF_FFFF) / 4294967296.0 + real'(phase) / 65536.0;
+      real c = $cos(2.0 * PI * turns), sn = $sin(2.0 * PI * turns);
+      if (a < 0 || a >= in_re.size()) continue;
+      xr[k-lo] = in_re[a] * c + in_im[a] * sn;
+      xi[k-lo] = in_im[a] * c - in_re[a] * sn;
+    end
+
+    // interpolated at each front-end sample's input time
+    wr = new[n];
+    wi = new[n];
+    for (int m = 0; m < n; m++) begin
+      longint t = tau + longint'(w.start + m - n_ref) * (64'sd4294967296 + rate);
+      longint k0 = t >>> 32;
+      if ((t & 64'hFFFF_FFFF) == 0) begin
+        wr[m] = xr[k0-lo];
+        wi[m] = xi[k0-lo];
+      end else begin
+        real f = real'(t & 64'hFFFF_FFFF) / 4294967296.0;
+        for (longint k = k0 - dln_channel::HALF + 1; k <= k0 + dln_channel::HALF; k++) begin
+          real kw = ch.kernel(f + real'(k0 - k));
+          wr[m] += kw * xr[k-lo];
+          wi[m] += kw * xi[k-lo];
+        end
+      end
+    end
+
+    // the front end's own samples of the window against these
+    if (dln_decisions::present) begin
+      if (!fe_fixed) begin
+        real cr = 0.0, ci = 0.0, mag;
+        for (int m = 0; m < n; m++) begin
+          int v = dln_decisions::fe_ring[(w.start + m) & 16'hFFFF];
+          real fi = $signed(v[11:0]), fq = $signed(v[23:12]);
+          cr += fi * wr[m] + fq * wi[m];
+          ci += fq * wr[m] - fi * wi[m];
+        end
+        mag = $sqrt(cr * cr + ci * ci);
+        fe_turn_re = (mag > 0.0) ? cr / mag : 1.0;
+        fe_turn_im = (mag > 0.0) ? ci / mag : 0.0;
+        fe_fixed = 1;
+      end
+      for (int m = 0; m < n; m++) begin
+        int v = dln_decisions::fe_ring[(w.start + m) & 16'hFFFF];
+        real fi = $signed(v[11:0]), fq = $signed(v[23:12]);
+        real rr = FE_GAIN * (wr[m] * fe_turn_re - wi[m] * fe_turn_im);
+        real ri = FE_GAIN * (wr[m] * fe_turn_im + wi[m] * fe_turn_re);
+        e2 += (fi - rr) ** 2 + (fq - ri) ** 2;
+        s2 += rr * rr + ri * ri;
+      end
+      fe_db = (e2 <= 0.0) ? 999.0 : 10.0 * $log10(s2 / e2);
+      if (show)
+        $display("decisions: frame %0d l %0d window from %0d W %0d, timing %0.2f, words %0d %0d %0d, front end %0.2f dB, held turn %0.4f",
+                 sym.frame, sym.l, w.start, w.shift, sym.timing_error, $signed(freq), phase, rate, fe_db,
+                 $atan2(fe_turn_im, fe_turn_re) / (2.0 * PI));
+      fe_windows++;
+      if (fe_db < fe_worst) fe_worst = fe_db;
+      if (fe_db < FE_MER_MIN_DB) begin
+        fe_bad++;
+        if (fe_first == "")
+          fe_first = $sformatf("frame %0d l %0d: front-end samples %0d to %0d at %0.2f dB against the replayed words",
+                               sym.frame, sym.l, w.start, w.start + n - 1, fe_db);
+      end
+    end
+
+    dln_fft::fft_bins(wr, wi, yr, yi);
+    dln_rx::turn_bins(cfg, yr, yi, w.shift);
+    rx.estimate(sym, yr, yi, n * lvl * sym.scale, n * 2.0 * sigma * sigma, ch, 1);
   endfunction
 endclass
 
