@@ -726,6 +726,13 @@ error and leaves the rest of the guard to the delay spread. The readout turn
 is not scaled down with ``N``. SYNC.BACKOFF adds to ``A`` for channels with
 pre-echoes.
 
+In TRACK the symbol timing of every window lies between 4 samples before the
+first path of the channel and ``A`` samples after it. A timing later than
+``A`` lets a window without a backoff take samples of the next symbol. The
+preamble starts that the timing follows land on or after the first path, so
+an earlier timing comes only from their jitter, up to 4 samples on the test
+channels (Filters, under Tracking loops).
+
 A window that starts ``W = A + B`` samples ahead of the timing turns the cell
 of bin ``b`` by ``-2 pi (b - N/2) W / N``. The core turns every cell that it
 reads out of the FFT for the carrier stream back by ``+2 pi (b - N/2) W / N``,

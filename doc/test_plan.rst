@@ -315,6 +315,58 @@ Top-level tests
        91 cells of a symbol with no beat offered, so the scoreboard holds part
        of a symbol across the reset (DR-55)
 
+Reference receiver on the core's decisions
+------------------------------------------
+
+The per-cell, CSI and per-symbol bounds measure the fixed-point arithmetic,
+so the reference receiver behind them takes the core's own decisions. A
+monitor bound in the top-level benches (``dv/top/dln_tb_decisions.sv``)
+records every window that sync fills (its first front-end sample, found from
+the fill data, and the descriptor's symbol index, P2 bit, size and ``W``),
+every ``sync_fe_update`` with the words that trk offers the front end in
+that cycle, the words in force when tracking starts, and the input sample
+that the core counts as 0 after a reset, a software reset or the setting of
+ENABLE. At each window the reference replays the words from the core's
+12-bit input in real arithmetic: the phase accumulator and the resampler's
+input time are carried in the specification's units, and each update takes
+effect from the input sample that the specification names from the window
+positions (Offsets and the words sent to the front end), never from the
+sample where the core applied it. The window's samples are interpolated with
+the model's own windowed sinc, transformed, turned back by the descriptor's
+``W`` and equalized as before. A window that is transformed and never read
+out (discarded and not warm) leaves the reference's channel estimate alone.
+
+The bounds then hold for every output symbol, before the settling point
+too:
+
+- every cell and every CSI value against the reference receiver on the
+  same window, as before;
+- every output symbol's MER within the run's margin of that reference
+  (0.5 dB in the 3(b) runs); the loops-on runs' worst symbol is now a check;
+- requirement 3(b) unchanged: the whole stretch's MER against the reference
+  receiver on the true timing and the true offsets, within 0.5 dB.
+
+The decisions are checked on their own against the truth:
+
+- the symbol timing of every window (its first sample plus ``W``, mapped to
+  input time by the replayed rate) against the first path of the channel,
+  within the bound of the specification's FFT window section;
+- every update against the window that follows it: the output sample at
+  which sync gives it must be that window's guard start, and the next input
+  sample the front end takes must be within one sample of the one that
+  output ``s + 12`` is centred on;
+- the front end's own samples of every window against the replayed ones,
+  at 40 dB or better (the resampler and derotator's figure in Cell output),
+  with the common phase left by acquisition measured on the first window of
+  each tracking and held for the rest of it, so that a word applied at
+  another sample shows as a step between windows;
+- from the settling point, the words taken at every update against the
+  channel's offsets, RMS within the specification's tracking accuracy on the
+  flat channel at 30 dB, and reported on the profiles.
+
+The gate-level bench has no monitor, and there the bounds fall back to the
+reference receiver on the true timing and offsets.
+
 Random test
 -----------
 

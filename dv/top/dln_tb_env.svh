@@ -1894,6 +1894,9 @@ class dln_env;
   // every output symbol against the reference receiver on the same decisions.
   function void decision_checks();
     dln_replay rp = dln_decisions::replay;
+    // A run whose whole-run margin is off holds the pull-in, which the requirement leaves out, but the
+    // reference on the same decisions holds it too, so its symbols take the requirement's 0.5 dB.
+    real margin = (mer_margin >= 0.0) ? mer_margin : 0.5;
     int n = 0, bad = 0;
     real worst = 99.0;
     string worst_at = "";
@@ -1906,8 +1909,9 @@ class dln_env;
     tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window");
     tb_check(rp.timing_bad == 0, $sformatf("decisions: %0d windows with the symbol timing outside the bound, first %s",
                                            rp.timing_bad, rp.timing_first));
-    $display("decisions: %0d updates against the guard start their windows name, %0d off%s", rp.named_checked,
-             rp.named_bad, (rp.named_first == "") ? "" : {", first ", rp.named_first});
+    $display("decisions: %0d updates against the guard start their windows name, %0d off%s; next input sample %0.1f to %0.1f from the one output s + 12 is centred on",
+             rp.named_checked, rp.named_bad, (rp.named_first == "") ? "" : {", first ", rp.named_first}, rp.input_lo,
+             rp.input_hi);
     tb_check(rp.named_bad == 0, $sformatf("decisions: %0d updates off the sample the windows name, first %s", rp.named_bad,
                                           rp.named_first));
     $display("decisions: front end against the replayed words over %0d windows, worst %0.2f dB", rp.fe_windows,
@@ -1917,7 +1921,7 @@ class dln_env;
     tb_check(sb.no_window == 0, $sformatf("decisions: %0d output symbols matched no window of the core", sb.no_window));
 
     // every output symbol against the reference receiver on its window
-    if (mer_margin >= 0.0) begin
+    begin
       foreach (sb.done_e_dec[seq]) begin
         dln_sym s = tx.syms[seq];
         real md = 10.0 * $log10(sb.done_v2[seq] / sb.done_e_dut[seq]);
@@ -1927,7 +1931,7 @@ class dln_env;
           worst = md - mr;
           worst_at = $sformatf("frame %0d l %0d at %0.2f dB against %0.2f dB", s.frame, s.l, md, mr);
         end
-        if (md < mr - mer_margin) begin
+        if (md < mr - margin) begin
           bad++;
           tb_error_limited($sformatf("symbol frame %0d l %0d MER %0.2f dB, reference receiver on its window %0.2f dB",
                                      s.frame, s.l, md, mr), bad <= 5);
@@ -1937,7 +1941,7 @@ class dln_env;
       end
       n_checks++;
       $display("decisions: %0d symbols against the reference receiver on their windows, %0d more than %0.1f dB under, worst %0.2f dB (%s)",
-               n, bad, mer_margin, worst, worst_at);
+               n, bad, margin, worst, worst_at);
     end
 
     // loop words from the settling point against the channel's offsets
