@@ -901,3 +901,38 @@ above. ``W`` is the window offset ``A + B`` of the specification (FFT window).
        ``top_model`` (a symbol cut after 12 held beats by a software reset,
        its offered beat and a P2 symbol after it, fails before the fix with
        the two errors of the random run)
+
+Review of the changes before release 1.0
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-59
+     - The core applies a word update one sample inside a window (an
+       off-by-one in the sample that sync names or in the front end's
+       compare). A reference receiver that replays the words at the samples
+       where the core applied them reproduces the same blend, so every
+       per-cell, CSI and per-symbol bound passes, and the whole-run MER
+       averages the one damaged symbol away.
+     - major
+     - The reference receiver takes only each window's position (from the
+       fill and the descriptor, through a monitor bound in the top-level
+       benches) and the values of the words that trk offers the front end.
+       It applies each update from the input sample that the specification
+       names from the window positions. The monitor checks every update's
+       output sample against the guard start that the next window names,
+       and the front end's samples of every window against the replayed
+       words at 40 dB, with the phase left by acquisition held from the
+       first window of each tracking. Every output symbol's MER is bounded
+       against the reference on its own window, and the symbol timing and
+       the loop words are checked against the truth on their own.
+     - Every top-level run in the RTL benches (``top_e2e_1k``: 28 updates,
+       none off, front end 44.95 dB or better). No planted fault has been
+       run against the monitor yet.

@@ -84,7 +84,8 @@ module dln_tb_decisions (
       end
       recent_index[0] <= fe_index;
       recent_data[0]  <= {fe_q, fe_i};
-      dln_decisions::fe_sample(int'(fe_index), int'({fe_q, fe_i}));
+      dln_decisions::fe_sample(int'(fe_index), int'({fe_q, fe_i}), trk_freq_word, 32'(trk_phase_word),
+                               32'(trk_rate_word));
       if (recent_count < RECENT) recent_count <= recent_count + 1;
     end
     if (!rst_n || sw_rst) window_open <= 0;

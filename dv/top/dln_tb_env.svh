@@ -86,6 +86,11 @@ localparam int ST_SYNC = 4;
 localparam int ST_OFFSET = 5;
 localparam int ST_TRACK = 6;
 
+// DECISION CHECK LIMITS
+localparam real NOTCH_RATIO = 0.0031623;  // 25 dB under the mean |H|^2
+localparam real LOOP_ACC_FREQ = 0.002;  // carriers, RMS after settling (Tracking loops)
+localparam real LOOP_ACC_RATE = 2.0;  // ppm
+
 // APB FIRMWARE MODEL
 class dln_apb;
   virtual dln_tb_if vif;
@@ -378,6 +383,10 @@ class dln_sb;
   // per symbol, by sequence number: error sums and the input sample count at its tlast
   real sym_v2, sym_e_dut, sym_e_model, sym_e_dec;
   real done_v2[int], done_e_dut[int], done_e_model[int], done_e_dec[int];
+  // the same sums over the cells whose |H|^2 is more than 25 dB under the symbol mean
+  real sym_notch_v2, sym_notch_dut, sym_notch_dec;
+  real done_notch_v2[int], done_notch_dut[int], done_notch_dec[int];
+  int sym_notch_cells, done_notch_cells[int];
   int no_window;  // output symbols whose window the monitor did not see
   int done_sent[int];
   int done_bad[int];  // wrong cells of each suspect symbol output
@@ -610,6 +619,10 @@ class dln_sb;
       sym_e_dut = 0.0;
       sym_e_model = 0.0;
       sym_e_dec = 0.0;
+      sym_notch_v2 = 0.0;
+      sym_notch_dut = 0.0;
+      sym_notch_dec = 0.0;
+      sym_notch_cells = 0;
       if (dln_decisions::present && !cur.dec_valid && !cur.suspect) begin
         no_window++;
         tb_error_limited($sformatf("symbol frame %0d l %0d is output, but no window of the core matched it",
@@ -681,6 +694,12 @@ class dln_sb;
     sym_e_dut += e2;
     sym_e_model += me2;
     sym_e_dec += de2;
+    if (dh2 / (2.0 ** cur.cfg.csi_shift) < cur.cfg.csi_mean * NOTCH_RATIO) begin
+      sym_notch_v2 += cur.v_re[q] ** 2 + cur.v_im[q] ** 2;
+      sym_notch_dut += e2;
+      sym_notch_dec += de2;
+      sym_notch_cells++;
+    end
     if (cur.suspect) begin
       // good only against the noise alone, never by the reference receiver's own error
       if ($sqrt(e2) > tol_sigma * $sqrt(cur.sig2[q]) + tol_fixed) begin
@@ -746,7 +765,13 @@ class dln_sb;
         done_v2[cur.seq] = sym_v2;
         done_e_dut[cur.seq] = sym_e_dut;
         done_e_model[cur.seq] = sym_e_model;
-        if (cur.dec_valid) done_e_dec[cur.seq] = sym_e_dec;
+        if (cur.dec_valid) begin
+          done_e_dec[cur.seq] = sym_e_dec;
+          done_notch_v2[cur.seq] = sym_notch_v2;
+          done_notch_dut[cur.seq] = sym_notch_dut;
+          done_notch_dec[cur.seq] = sym_notch_dec;
+          done_notch_cells[cur.seq] = sym_notch_cells;
+        end
         done_sent[cur.seq] = drv.sent;
       end else note_failure($sformatf("%s: tlast before the last cell", where));
       in_sym = 0;
@@ -1260,8 +1285,6 @@ class dln_monitor;
 endclass
 
 // ENVIRONMENT
-localparam real LOOP_ACC_FREQ = 0.002;  // carriers, RMS after settling (Tracking loops)
-localparam real LOOP_ACC_RATE = 2.0;  // ppm
 // Builds the streams of a test plan, runs the components and makes the final checks
 class dln_env;
   virtual dln_tb_if vif;
@@ -1472,6 +1495,8 @@ class dln_env;
 
     // the reference receiver on the core's decisions, replayed as the monitor reports each window
     dln_decisions::replay = new(tx, ch, ppm, lvl, sigma);
+    // +FE_UPDATE_GAP takes the update sample from the middle of the gap between two windows
+    if ($test$plusargs("FE_UPDATE_GAP")) dln_decisions::rule = RULE_MID_GAP;
     dln_decisions::replay.in_re = new[drv.si.size()];
     dln_decisions::replay.in_im = new[drv.sq.size()];
     foreach (drv.si[n]) begin
@@ -1918,6 +1943,10 @@ class dln_env;
              rp.fe_worst);
     tb_check(rp.fe_bad == 0, $sformatf("decisions: %0d windows below %0.0f dB, first %s", rp.fe_bad, FE_MER_MIN_DB,
                                        rp.fe_first));
+    $display("decisions: window edges against the rest over %0d windows, worst %0.2f times", rp.edge_windows,
+             rp.edge_worst);
+    tb_check(rp.edge_bad == 0, $sformatf("decisions: %0d windows with a word change at an edge, first %s", rp.edge_bad,
+                                         rp.edge_first));
     tb_check(sb.no_window == 0, $sformatf("decisions: %0d output symbols matched no window of the core", sb.no_window));
 
     // every output symbol against the reference receiver on its window
@@ -1932,9 +1961,18 @@ class dln_env;
           worst_at = $sformatf("frame %0d l %0d at %0.2f dB against %0.2f dB", s.frame, s.l, md, mr);
         end
         if (md < mr - margin) begin
+          // the cells in the notches, where the arithmetic's white error is raised most by the equalization
+          real extra = sb.done_e_dut[seq] - sb.done_e_dec[seq];
+          real notch_extra = sb.done_notch_dut[seq] - sb.done_notch_dec[seq];
+          real md_out = 10.0 * $log10((sb.done_v2[seq] - sb.done_notch_v2[seq]) / (sb.done_e_dut[seq] - sb.done_notch_dut[seq]));
+          real mr_out = 10.0 * $log10((sb.done_v2[seq] - sb.done_notch_v2[seq]) / (sb.done_e_dec[seq] - sb.done_notch_dec[seq]));
           bad++;
-          tb_error_limited($sformatf("symbol frame %0d l %0d MER %0.2f dB, reference receiver on its window %0.2f dB",
-                                     s.frame, s.l, md, mr), bad <= 5);
+          tb_error_limited($sformatf("symbol frame %0d l %0d MER %0.2f dB, reference receiver on its window %0.2f dB; its %0d cells 25 dB down carry %0.0f %% of the extra error, and without them %0.2f against %0.2f dB",
+                                     s.frame, s.l, md, mr, sb.done_notch_cells[seq], 100.0 * notch_extra / extra, md_out, mr_out),
+                           bad <= 5);
+          if (bad <= 40 && bad > 5)
+            $display("symbol frame %0d l %0d MER %0.2f dB against %0.2f dB; %0d cells 25 dB down carry %0.0f %% of the extra error, without them %0.2f against %0.2f dB",
+                     s.frame, s.l, md, mr, sb.done_notch_cells[seq], 100.0 * notch_extra / extra, md_out, mr_out);
           sb.note_failure($sformatf("symbol frame %0d l %0d MER %0.2f dB against %0.2f dB on its window", s.frame, s.l,
                                     md, mr));
         end

@@ -1406,6 +1406,10 @@ endclass
 localparam int RULE_GUARD_START = 0;  // from the input sample that output s + 12 is centred on
 localparam int RULE_MID_GAP = 1;  // from the input sample whose output is the middle of the gap
 localparam real FE_MER_MIN_DB = 40.0;  // resampler and derotator (Cell output)
+// The mean of 16 samples' error power passes three times the window's mean with a probability below 1e-8
+// for a white error.
+localparam int EDGE = 16;
+localparam real EDGE_RATIO = 3.0;
 localparam real TIMING_EARLY = 4.0;  // symbol timing before the first path, at most (FFT window)
 
 class dln_window_rec;
@@ -1440,19 +1444,25 @@ class dln_decisions;
   static bit hard[$];  // the epoch follows rst_n, which clears the words
   static dln_update_rec pending[$];
   static dln_replay replay;
-  static int fe_ring[65536];
+  // each front-end sample and the words that trk offered in its cycle, by sample index
+  localparam int RING = 1 << 17;
+  static int fe_ring[RING];
+  static int unsigned freq_ring[RING], phase_ring[RING], rate_ring[RING];
 
   static function void new_epoch(longint sample, bit hard_reset);
     origin.push_back(sample);
     hard.push_back(hard_reset);
   endfunction
 
-  static function void fe_sample(int index, int data);
-    fe_ring[index & 16'hFFFF] = data;
+  static function void fe_sample(int index, int data, int unsigned freq, int unsigned phase, int unsigned rate);
+    fe_ring[index & (RING - 1)] = data;
+    freq_ring[index & (RING - 1)] = freq;
+    phase_ring[index & (RING - 1)] = phase;
+    rate_ring[index & (RING - 1)] = rate;
   endfunction
 
-  static function void add_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
-                                  int unsigned rate, longint at);
+  static function dln_update_rec make_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
+                                            int unsigned rate, longint at);
     dln_update_rec u = new;
     u.track_start = track_start;
     u.s = s;
@@ -1462,7 +1472,12 @@ class dln_decisions;
     u.rate = (rate & 24'h800000) ? int'(rate | 32'hFF00_0000) : int'(rate & 24'hFFFFFF);
     u.at = at;
     u.epoch = origin.size() - 1;
-    pending.push_back(u);
+    return u;
+  endfunction
+
+  static function void add_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
+                                  int unsigned rate, longint at);
+    pending.push_back(make_update(track_start, s, k, freq, phase, rate, at));
   endfunction
 
   static function void add_window(int start, int shift, int l, bit p2, int log2, bit warm, bit discard, longint at);
@@ -1513,6 +1528,9 @@ class dln_replay;
   int fe_windows, fe_bad;
   real fe_worst;
   string fe_first;
+  int edge_windows, edge_bad;
+  real edge_worst;
+  string edge_first;
   // words applied at each update, for the loop checks
   longint word_sample[$];
   int unsigned word_freq[$];
@@ -1608,6 +1626,37 @@ class dln_replay;
     sym = match(w, real'(origin) + time_of(w.start + w.shift));
     g = (sym != null) ? sym.cfg.g : 0;
 
+    // Gap rule: the words that trk offered when the front end produced sample s_l + N - 64 of the window
+    // before, from the gap's middle sample m = e + floor(L / 2). A window with no filled one before it in this
+    // tracking takes the grid's previous position with the same W and no move.
+    if (dln_decisions::rule == RULE_MID_GAP) begin
+      foreach (ups[i]) if (ups[i].track_start) begin
+        apply(ups[i].k - origin, ups[i].s, ups[i]);
+        phi = 0;
+        prev = null;
+        fe_fixed = 0;
+      end
+      if (sym != null) begin
+        int n_prev = (prev != null) ? (1 << prev.log2) : n;
+        int s_prev = (prev != null) ? prev.start : w.start - n - g - ((w.l == 0) ? 2048 : 0);
+        int e = s_prev + n_prev + ((w.l == 0) ? 2048 : 0);
+        int m = e + (w.start - e) / 2;
+        int named = (s_prev + n_prev - 64) & (dln_decisions::RING - 1);
+        dln_update_rec u = dln_decisions::make_update(0, m, 0, dln_decisions::freq_ring[named],
+                                                      dln_decisions::phase_ring[named],
+                                                      dln_decisions::rate_ring[named], w.at);
+        longint k_u;
+        // t_m is reached with the old rate word, and K = floor(t_m) + 1 is the first input sample turned anew
+        k_u = longint'($floor(time_of(m))) + 1;
+        apply(k_u, m, u);
+        word_sample.push_back(origin + k_u);
+        word_freq.push_back(u.freq);
+        word_rate.push_back(u.rate);
+        word_n.push_back(n);
+      end
+      ups.delete();
+    end
+
     // updates of the gap: the last one at the sample the specification names, earlier ones where the core gave them
     foreach (ups[i]) begin
       dln_update_rec u = ups[i];
@@ -1680,7 +1729,7 @@ class dln_replay;
     real xr[], xi[];
     real t0 = time_of(w.start), t1 = time_of(w.start + n - 1);
     longint lo = longint'($floor(t0)) - dln_channel::HALF, hi = longint'($floor(t1)) + dln_channel::HALF + 1;
-    real e2 = 0.0, s2 = 0.0, fe_db;
+    real e2 = 0.0, s2 = 0.0, fe_db, e_head = 0.0, e_tail = 0.0;
 
     // derotated input over the window's span
     xr = new[hi - lo + 1];
@@ -1719,7 +1768,7 @@ class dln_replay;
       if (!fe_fixed) begin
         real cr = 0.0, ci = 0.0, mag;
         for (int m = 0; m < n; m++) begin
-          int v = dln_decisions::fe_ring[(w.start + m) & 16'hFFFF];
+          int v = dln_decisions::fe_ring[(w.start + m) & (dln_decisions::RING - 1)];
           real fi = $signed(v[11:0]), fq = $signed(v[23:12]);
           cr += fi * wr[m] + fq * wi[m];
           ci += fq * wr[m] - fi * wi[m];
@@ -1730,14 +1779,32 @@ class dln_replay;
         fe_fixed = 1;
       end
       for (int m = 0; m < n; m++) begin
-        int v = dln_decisions::fe_ring[(w.start + m) & 16'hFFFF];
+        int v = dln_decisions::fe_ring[(w.start + m) & (dln_decisions::RING - 1)];
         real fi = $signed(v[11:0]), fq = $signed(v[23:12]);
         real rr = FE_GAIN * (wr[m] * fe_turn_re - wi[m] * fe_turn_im);
         real ri = FE_GAIN * (wr[m] * fe_turn_im + wi[m] * fe_turn_re);
-        e2 += (fi - rr) ** 2 + (fq - ri) ** 2;
+        real em = (fi - rr) ** 2 + (fq - ri) ** 2;
+        e2 += em;
         s2 += rr * rr + ri * ri;
+        if (m < EDGE) e_head += em;
+        if (m >= n - EDGE) e_tail += em;
       end
       fe_db = (e2 <= 0.0) ? 999.0 : 10.0 * $log10(s2 / e2);
+
+      // A word applied inside the window shows first at its edges. Where the specification lets the
+      // change reach a window (a gap under 20 samples), the edges are not compared.
+      if (sym.cfg.g - w.shift >= 20 && e2 > 0.0) begin
+        real head = (e_head / EDGE) / (e2 / n), tail = (e_tail / EDGE) / (e2 / n);
+        edge_windows++;
+        if (head > edge_worst) edge_worst = head;
+        if (tail > edge_worst) edge_worst = tail;
+        if (head > EDGE_RATIO || tail > EDGE_RATIO) begin
+          edge_bad++;
+          if (edge_first == "")
+            edge_first = $sformatf("frame %0d l %0d: error power of the first and last %0d samples %0.2f and %0.2f times the window's",
+                                   sym.frame, sym.l, EDGE, head, tail);
+        end
+      end
       if (show)
         $display("decisions: frame %0d l %0d window from %0d W %0d, timing %0.2f, words %0d %0d %0d, front end %0.2f dB, held turn %0.4f",
                  sym.frame, sym.l, w.start, w.shift, sym.timing_error, $signed(freq), phase, rate, fe_db,
