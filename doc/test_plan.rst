@@ -352,20 +352,40 @@ The decisions are checked on their own against the truth:
   input time by the replayed rate) against the first path of the channel,
   within the bound of the specification's FFT window section;
 - every update against the window that follows it: the output sample at
-  which sync gives it must be that window's guard start, and the next input
-  sample the front end takes must be within one sample of the one that
-  output ``s + 12`` is centred on;
+  which sync gives it must be that window's guard start. The next input
+  sample that the front end takes is only reported, because under input
+  bursts it moves with the FIFO's fill (2 or 3 samples either way of the
+  one that output ``s + 12`` is centred on);
 - the front end's own samples of every window against the replayed ones,
   at 40 dB or better (the resampler and derotator's figure in Cell output),
   with the common phase left by acquisition measured on the first window of
   each tracking and held for the rest of it, so that a word applied at
   another sample shows as a step between windows;
+- the error power of the first and of the last 16 samples of every window
+  against the window's mean, at most three times it, because a word that
+  reaches into a window shows at its edge first (not where the
+  specification lets a gap of under 20 samples carry the change);
 - from the settling point, the words taken at every update against the
   channel's offsets, RMS within the specification's tracking accuracy on the
   flat channel at 30 dB, and reported on the profiles.
 
 The gate-level bench has no monitor, and there the bounds fall back to the
 reference receiver on the true timing and offsets.
+
+``+FE_UPDATE_GAP`` replays the words by the rule of the gap between two
+windows instead: the words that trk offers when the front end produces
+sample ``s_l + N - 64``, with the new rate word from the gap's middle output
+``m`` and the new frequency and phase words from input sample
+``floor(t_m) + 1``. The front end does not show that sample at its ports, so
+under this rule the window comparisons above are the check of where the
+words landed. Run on the core that takes the words at the guard start, the
+rule's later sample and later words cost the 1K twelve-tap seed 301 4.3 dB
+in the front-end comparison (worst window 38.3 dB against 42.6 dB), which
+shows what misplaced words do to it.
+
+A symbol that misses its MER bound is reported with the share of its extra
+error that the cells more than 25 dB under the symbol's mean ``|H|^2``
+carry, and its MER without them.
 
 Random test
 -----------

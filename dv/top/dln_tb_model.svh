@@ -1442,6 +1442,8 @@ class dln_decisions;
   static int rule = RULE_GUARD_START;
   static longint origin[$];  // input sample 0 of each epoch, in the driver's count
   static bit hard[$];  // the epoch follows rst_n, which clears the words
+  static int first_out[$];  // sample index of the front end's output 0 of each epoch
+  static bit want_first;
   static dln_update_rec pending[$];
   static dln_replay replay;
   // each front-end sample and the words that trk offered in its cycle, by sample index
@@ -1452,9 +1454,14 @@ class dln_decisions;
   static function void new_epoch(longint sample, bit hard_reset);
     origin.push_back(sample);
     hard.push_back(hard_reset);
+    want_first = 1;
   endfunction
 
   static function void fe_sample(int index, int data, int unsigned freq, int unsigned phase, int unsigned rate);
+    if (want_first) begin
+      first_out.push_back(index);
+      want_first = 0;
+    end
     fe_ring[index & (RING - 1)] = data;
     freq_ring[index & (RING - 1)] = freq;
     phase_ring[index & (RING - 1)] = phase;
@@ -1570,7 +1577,8 @@ class dln_replay;
     phi = 0;
     k_ref = 0;
     tau = 0;
-    n_ref = 0;
+    // the sample index need not restart with the epoch
+    n_ref = (e < dln_decisions::first_out.size()) ? dln_decisions::first_out[e] : 0;
     prev = null;
   endfunction
 
