@@ -111,8 +111,10 @@ function automatic void check_symbol_mer(int from, real margin, int min_symbols,
   foreach (env.sb.done_v2[seq]) begin
     dln_sym s = env.tx.syms[seq];
     real md, mm;
+    // a symbol's bound takes the reference receiver on the core's own window and words where the monitor saw them
     md = 10.0 * $log10(env.sb.done_v2[seq] / env.sb.done_e_dut[seq]);
-    mm = 10.0 * $log10(env.sb.done_v2[seq] / env.sb.done_e_model[seq]);
+    mm = 10.0 * $log10(env.sb.done_v2[seq] / (env.sb.done_e_dec.exists(seq) ? env.sb.done_e_dec[seq] :
+                                              env.sb.done_e_model[seq]));
     if (show) $display("%s: symbol frame %0d l %0d at input sample %0d, MER %0.2f dB, reference %0.2f dB", what, s.frame, s.l,
                        s.start_tx, md, mm);
     if (s.start_tx < from) continue;
