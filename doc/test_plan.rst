@@ -362,9 +362,12 @@ The decisions are checked on their own against the truth:
   each tracking and held for the rest of it, so that a word applied at
   another sample shows as a step between windows;
 - the error power of the first and of the last 16 samples of every window
-  against the window's mean, at most three times it, because a word that
+  against the window's mean, at most six times it, because a word that
   reaches into a window shows at its edge first (not where the
-  specification lets a gap of under 20 samples carry the change);
+  specification lets a gap of under 20 samples carry the change). The
+  front end's own error is not white, and its 16-sample means reached 3.2
+  times the mean in the runs made; six times catches a step of about
+  0.013 rad where the front end is at 45 dB;
 - from the settling point, the words taken at every update against the
   channel's offsets, RMS within the specification's tracking accuracy on the
   flat channel at 30 dB, and reported on the profiles.

@@ -32,7 +32,6 @@ module dln_tb_decisions (
   longint  taken;  // input samples offered since time 0, the driver's index of the next one
   bit      enabled;
   bit      epoch_open;  // the next counted sample is input sample 0 of the core
-  bit      hard_pending;  // rst_n has cleared the words since the last epoch
   bit      tracking_q;
   int      window_start;
   bit      window_open;
@@ -45,7 +44,6 @@ module dln_tb_decisions (
     taken = 0;
     enabled = 0;
     epoch_open = 0;
-    hard_pending = 1;
     tracking_q = 0;
     window_open = 0;
     recent_count = 0;
@@ -59,12 +57,10 @@ module dln_tb_decisions (
     if (!rst_n) begin
       enabled <= 0;
       epoch_open <= 0;
-      hard_pending <= 1;
     end else begin
       if (in_valid && !sw_rst && enabled && epoch_open) begin
-        dln_decisions::new_epoch(taken, hard_pending);
+        dln_decisions::new_epoch(taken);
         epoch_open <= 0;
-        hard_pending <= 0;
       end
       if (sw_rst) epoch_open <= 1;
       if (enable_write) begin

@@ -1406,10 +1406,11 @@ endclass
 localparam int RULE_GUARD_START = 0;  // from the input sample that output s + 12 is centred on
 localparam int RULE_MID_GAP = 1;  // from the input sample whose output is the middle of the gap
 localparam real FE_MER_MIN_DB = 40.0;  // resampler and derotator (Cell output)
-// The mean of 16 samples' error power passes three times the window's mean with a probability below 1e-8
-// for a white error.
+// The front end's own error is not white: over 16 samples its power reached 3.2 times the window's mean in
+// the runs made. A word step of d rad on the edge samples adds d^2 of their power, so six times the mean
+// catches a step above about 0.013 rad where the front end is at 45 dB.
 localparam int EDGE = 16;
-localparam real EDGE_RATIO = 3.0;
+localparam real EDGE_RATIO = 6.0;
 localparam real TIMING_EARLY = 4.0;  // symbol timing before the first path, at most (FFT window)
 
 class dln_window_rec;
@@ -1441,7 +1442,6 @@ class dln_decisions;
   static bit present;
   static int rule = RULE_GUARD_START;
   static longint origin[$];  // input sample 0 of each epoch, in the driver's count
-  static bit hard[$];  // the epoch follows rst_n, which clears the words
   static int first_out[$];  // sample index of the front end's output 0 of each epoch
   static bit want_first;
   static dln_update_rec pending[$];
@@ -1451,9 +1451,8 @@ class dln_decisions;
   static int fe_ring[RING];
   static int unsigned freq_ring[RING], phase_ring[RING], rate_ring[RING];
 
-  static function void new_epoch(longint sample, bit hard_reset);
+  static function void new_epoch(longint sample);
     origin.push_back(sample);
-    hard.push_back(hard_reset);
     want_first = 1;
   endfunction
 
@@ -1569,11 +1568,10 @@ class dln_replay;
   function void start_epoch(int e);
     epoch = e;
     origin = dln_decisions::origin[e];
-    if (dln_decisions::hard[e]) begin
-      rate = 0;
-      freq = 0;
-      phase = 0;
-    end
+    // a reset, a software reset and the clearing of ENABLE all clear the offset words (Resets)
+    rate = 0;
+    freq = 0;
+    phase = 0;
     phi = 0;
     k_ref = 0;
     tau = 0;
@@ -1621,7 +1619,7 @@ class dln_replay;
     if (w.epoch < 0) return;
     windows++;
 
-    // Updates of an earlier epoch only carry their words over a software reset.
+    // updates of an earlier epoch, for the record
     while (ups.size() > 0 && ups[0].epoch < w.epoch) begin
       dln_update_rec u = ups.pop_front();
       if (u.epoch < 0) continue;
@@ -1820,6 +1818,23 @@ class dln_replay;
       fe_windows++;
       if (fe_db < fe_worst) fe_worst = fe_db;
       if (fe_db < FE_MER_MIN_DB) begin
+        // where the front end's samples match best, for the report
+        int best_d = 0;
+        real best_c = -1.0;
+        for (int d = -8; d <= 8; d++) begin
+          real cr = 0.0, ci = 0.0;
+          for (int m = 8; m < n - 8; m++) begin
+            int v = dln_decisions::fe_ring[(w.start + m) & (dln_decisions::RING - 1)];
+            real fi = $signed(v[11:0]), fq = $signed(v[23:12]);
+            cr += fi * wr[m+d] + fq * wi[m+d];
+            ci += fq * wr[m+d] - fi * wi[m+d];
+          end
+          if (cr * cr + ci * ci > best_c) begin
+            best_c = cr * cr + ci * ci;
+            best_d = d;
+          end
+        end
+        if (show) $display("decisions: frame %0d l %0d: the front end's samples match the replay best %0d samples on", sym.frame, sym.l, best_d);
         fe_bad++;
         if (fe_first == "")
           fe_first = $sformatf("frame %0d l %0d: front-end samples %0d to %0d at %0.2f dB against the replayed words",
