@@ -934,5 +934,10 @@ Review of the changes before release 1.0
        against the reference on its own window, and the symbol timing and
        the loop words are checked against the truth on their own.
      - Every top-level run in the RTL benches (``top_e2e_1k``: 28 updates,
-       none off, front end 44.95 dB or better). No planted fault has been
-       run against the monitor yet.
+       none off, front end 44.95 dB or better). It found sync's update one
+       sample early when ``W = G``
+       (``top_turn_8k_dx12_dy4_cubic_filter_b224_long``, listed). No fault
+       has been planted in the RTL. Replaying ``top_random_1k_twelve_s301``
+       by the gap rule (``+FE_UPDATE_GAP``) on the core that takes the words
+       at the guard start lowers the front end's worst window from 42.6 to
+       38.3 dB and fails the check.

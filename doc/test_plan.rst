@@ -390,6 +390,35 @@ A symbol that misses its MER bound is reported with the share of its extra
 error that the cells more than 25 dB under the symbol's mean ``|H|^2``
 carry, and its MER without them.
 
+We reran the listed misses in the simulator with the reference on the
+decisions:
+
+- The CSI and cell misses of ``top_random_1k_twelve_s301``,
+  ``top_random_s113``, ``top_random_swreset_1k_twelve_s2024`` and
+  ``top_case_dr24_16k_p45`` and ``_m50`` came from the reference's timing at
+  the first path and its exactly removed offsets. None remains, and seeds
+  301 and 2024 pass.
+- The single symbols under the per-symbol bound on the twelve-tap and
+  long-echo profiles remain against the reference on the same windows and
+  words, with the timing inside its bound and the words after settling
+  well inside the tracking accuracy, so neither the loops' noise nor a
+  window move makes them. The cells more than 25 dB under the symbol's mean
+  ``|H|^2`` carry 64 to 99 % of each such symbol's extra error, and without
+  them the symbols are within 0.1 to 0.3 dB. Every CSI value stays inside
+  the bound of Cell output, so the estimates keep the arithmetic error that
+  the specification states, and the notches raise it after equalization.
+  With the bound on every output symbol, the loops-on runs on the profiles
+  (``top_mer_loops_8k_long_*``, ``_twelve_*``, ``top_backoff_write_*``, the
+  DR-24 cases and two readout-turn runs) fail on it.
+- ``top_random`` (seed 1, 4K twelve taps at 35 dB) has three P2 symbols
+  1.7 to 1.9 dB under the reference on their windows, and there the notch
+  cells carry almost none of it. Its source is not found.
+- In ``top_turn_8k_dx12_dy4_cubic_filter_b224_long`` (``W = G``) sync gives
+  every update one front-end sample before the guard start that the next
+  window names. Against the reference on its windows every symbol of that
+  run is within 0.5 dB, so its listed misses came from the reference's own
+  timing.
+
 Random test
 -----------
 
@@ -607,9 +636,12 @@ linear interpolation over 6 carriers and a delay spread of 49 samples the
 two estimates differ by more than the arithmetic errors that the CSI bound
 covers. A noise-free NumPy model of the interpolation (200 draws of the
 tap phases) puts 0.18 % of the CSI values outside the bound at a timing 9
-samples late and 2.75 % at 14 samples, the timings of the two seeds. The
-reference receiver would have to take the core's timing, which no port
-shows, so both seeds stay listed.
+samples late and 2.75 % at 14 samples, the timings of the two seeds. Since
+the reference receiver takes the core's own windows (Reference receiver on
+the core's decisions, above), no CSI value of either seed misses, and
+``top_random_1k_twelve_s301`` passes. ``top_random_s113`` stays listed for
+one symbol 1.58 dB under the reference on its window, most of it in two
+notch cells.
 
 The rest of the failures were the testbench's and are fixed: the checkers of
 three internal streams did not leave out the edge a software reset acts on,
