@@ -411,8 +411,12 @@ decisions:
   (``top_mer_loops_8k_long_*``, ``_twelve_*``, ``top_backoff_write_*``, the
   DR-24 cases and two readout-turn runs) fail on it.
 - ``top_random`` (seed 1, 4K twelve taps at 35 dB) has three P2 symbols
-  1.7 to 1.9 dB under the reference on their windows, and there the notch
-  cells carry almost none of it. Its source is not found.
+  1.7 to 1.9 dB under the reference on their windows. The cells 25 dB down
+  carry almost none of it, but every cell of frame 8 l 0 where the core and
+  the reference differ by more than 0.01 lies 15 to 27 dB under the mean
+  ``|H|^2``, in the three notches of that draw. At 35 dB the reference's own
+  error there is small, so the same arithmetic error shows over a wider
+  part of each notch.
 - In ``top_turn_8k_dx12_dy4_cubic_filter_b224_long`` (``W = G``) sync gives
   every update one front-end sample before the guard start that the next
   window names. Against the reference on its windows every symbol of that
