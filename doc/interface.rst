@@ -726,8 +726,10 @@ error and leaves the rest of the guard to the delay spread. The readout turn
 is not scaled down with ``N``. SYNC.BACKOFF adds to ``A`` for channels with
 pre-echoes.
 
-In TRACK the symbol timing of every window lies between 4 samples before the
-first path of the channel and ``A`` samples after it. A timing later than
+In TRACK the symbol timing of every window whose cells are output lies
+between 4 samples before the first path of the channel and ``A`` samples
+after it. Warm windows (Symbols before the output) may lie outside, because
+the timing drifts with the clock offset until the rate loop has pulled in. A timing later than
 ``A`` lets a window without a backoff take samples of the next symbol. The
 preamble starts that the timing follows land on or after the first path, so
 an earlier timing comes only from their jitter, up to 4 samples on the test

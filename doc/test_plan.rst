@@ -348,9 +348,10 @@ too:
 
 The decisions are checked on their own against the truth:
 
-- the symbol timing of every window (its first sample plus ``W``, mapped to
-  input time by the replayed rate) against the first path of the channel,
-  within the bound of the specification's FFT window section;
+- the symbol timing of every window whose cells are output (its first
+  sample plus ``W``, mapped to input time by the replayed rate) against the
+  first path of the channel, within the bound of the specification's FFT
+  window section;
 - every update against the window that follows it: the output sample at
   which sync gives it must be that window's guard start. The next input
   sample that the front end takes is only reported, because under input
@@ -368,9 +369,12 @@ The decisions are checked on their own against the truth:
   front end's own error is not white, and its 16-sample means reached 3.2
   times the mean in the runs made; six times catches a step of about
   0.013 rad where the front end is at 45 dB;
-- from the settling point, the words taken at every update against the
+- from the settling point (60 pairs after TRACK starts, and two symbol
+  periods for the last update), the words taken at every update against the
   channel's offsets, RMS within the specification's tracking accuracy on the
-  flat channel at 30 dB, and reported on the profiles.
+  flat channel at 30 dB, and reported on the profiles. Runs with a carrier
+  drift, a jump, a fade or a loss of lock check their words in their own
+  way.
 
 The gate-level bench has no monitor, and there the bounds fall back to the
 reference receiver on the true timing and offsets.

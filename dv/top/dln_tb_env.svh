@@ -90,6 +90,7 @@ localparam int ST_TRACK = 6;
 localparam real NOTCH_RATIO = 0.0031623;  // 25 dB under the mean |H|^2
 localparam real LOOP_ACC_FREQ = 0.002;  // carriers, RMS after settling (Tracking loops)
 localparam real LOOP_ACC_RATE = 2.0;  // ppm
+localparam int LOOP_SETTLE = 60;  // pairs
 
 // APB FIRMWARE MODEL
 class dln_apb;
@@ -1914,6 +1915,21 @@ class dln_env;
     decision_checks();
   endtask
 
+  // Input sample from which the loops must have settled: 60 pairs of consecutive data symbols of one frame
+  // after TRACK starts (Tracking loops), then two symbol periods for the last pair's update.
+  function int settle_from();
+    int count = 0;
+    if (mon.track_start_sent.size() == 0) return 1 << 30;
+    for (int i = 1; i < tx.syms.size(); i++) begin
+      dln_sym s = tx.syms[i];
+      dln_sym p = tx.syms[i-1];
+      if (p.start_tx - p.cfg.g < mon.track_start_sent[0] || p.frame != s.frame || s.l <= s.cfg.np2) continue;
+      count++;
+      if (count == LOOP_SETTLE) return s.start_tx + s.cfg.n + 2 * (base.n + base.g);
+    end
+    return 1 << 30;
+  endfunction
+
   // DECISION CHECKS
   // The core's window positions and words against the truth, the update samples against the windows, and
   // every output symbol against the reference receiver on the same decisions.
@@ -1929,8 +1945,8 @@ class dln_env;
       $display("decisions: no monitor in this build, the bounds take the reference receiver on the true timing");
       return;
     end
-    $display("decisions: %0d windows, %0d matched no symbol sent; symbol timing %0.2f to %0.2f samples from the first path",
-             rp.windows, rp.unmatched, rp.timing_lo, rp.timing_hi);
+    $display("decisions: %0d windows, %0d matched no symbol sent; symbol timing %0.2f to %0.2f samples from the first path over the windows read out, %0d warm or discarded ones left out",
+             rp.windows, rp.unmatched, rp.timing_lo, rp.timing_hi, rp.timing_skipped);
     tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window");
     tb_check(rp.timing_bad == 0, $sformatf("decisions: %0d windows with the symbol timing outside the bound, first %s",
                                            rp.timing_bad, rp.timing_first));
@@ -1982,8 +1998,10 @@ class dln_env;
                n, bad, margin, worst, worst_at);
     end
 
-    // loop words from the settling point against the channel's offsets
-    if (base.trk_loops != 0 && rate_from < (1 << 30)) begin
+    // Loop words from the settling point of the first tracking against the channel's offsets, for a static
+    // channel offset in one tracking; a test with a drift, a jump, a fade or a loss of lock checks its own.
+    if (base.trk_loops != 0 && ch.drift == 0.0 && ch.jump_at < 0 && ch.fade_len == 0 && ch.step_at.size() == 0 &&
+        mon.track_start_sent.size() == 1 && settle_from() < (1 << 30)) begin
       real cw = 4294967296.0 / base.n;
       real f0 = (base.cfo_int + base.cfo_frac_milli / 1000.0) / base.n;
       real exp_rate = base.ppm_tenths / 10.0 * 4294.967296;
@@ -1991,7 +2009,7 @@ class dln_env;
       int count = 0;
       foreach (rp.word_sample[i]) begin
         real df, dr;
-        if (rp.word_sample[i] < rate_from) continue;
+        if (rp.word_sample[i] < settle_from() || rp.word_sample[i] < rate_from) continue;
         df = ($signed(rp.word_freq[i]) - ch.offset_at(f0, rp.word_sample[i]) * 4294967296.0) / cw;
         df -= $floor(df * cw / 4294967296.0 + 0.5) * 4294967296.0 / cw;
         dr = (rp.word_rate[i] - exp_rate) / 4294.967296;
@@ -2003,7 +2021,7 @@ class dln_env;
       end
       if (count > 0) begin
         $display("decisions: %0d updates from input sample %0d, FREQ_WORD RMS %0.5f worst %0.5f carrier, RATE_WORD RMS %0.2f worst %0.2f ppm",
-                 count, rate_from, $sqrt(sf / count), wf, $sqrt(sr / count), wr);
+                 count, (settle_from() > rate_from) ? settle_from() : rate_from, $sqrt(sf / count), wf, $sqrt(sr / count), wr);
         // the accuracy is stated for a flat channel at 30 dB
         if (base.channel == CH_FLAT && base.snr_db >= 30) begin
           tb_check($sqrt(sf / count) <= LOOP_ACC_FREQ, $sformatf(

@@ -1525,7 +1525,7 @@ class dln_replay;
   bit show;
   // results
   int windows, unmatched;
-  int timing_bad;
+  int timing_bad, timing_skipped;
   real timing_lo, timing_hi;
   string timing_first;
   int named_checked, named_bad;
@@ -1714,9 +1714,13 @@ class dln_replay;
     sym.timing_error = timing - real'(sym.start_tx) * (1.0 + ppm * 1e-6);
     advance = sym.cfg.g / 4;
     if (advance > 32) advance = 32;
-    if (sym.timing_error < timing_lo) timing_lo = sym.timing_error;
-    if (sym.timing_error > timing_hi) timing_hi = sym.timing_error;
-    if (sym.timing_error < -TIMING_EARLY || sym.timing_error > advance) begin
+    // the bound holds for the windows read out to the output; warm windows serve the loops' pull-in
+    if (w.warm || w.discard) timing_skipped++;
+    else begin
+      if (sym.timing_error < timing_lo) timing_lo = sym.timing_error;
+      if (sym.timing_error > timing_hi) timing_hi = sym.timing_error;
+    end
+    if (!w.warm && !w.discard && (sym.timing_error < -TIMING_EARLY || sym.timing_error > advance)) begin
       timing_bad++;
       if (timing_first == "")
         timing_first = $sformatf("frame %0d l %0d: symbol timing %0.2f samples from the first path, allowed %0.0f to %0d",
