@@ -101,7 +101,7 @@ module dln_tb_decisions (
       if (sync_fill_done && window_open) begin
         dln_decisions::add_window(window_start, int'(sync_fill_desc[46:32]), int'(sync_fill_desc[11:0]),
                                   sync_fill_desc[12], int'(sync_fill_desc[19:16]), sync_fill_desc[29],
-                                  sync_fill_desc[25], $time);
+                                  sync_fill_desc[25]);
         window_open <= 0;
       end
     end
@@ -115,10 +115,10 @@ module dln_tb_decisions (
     else begin
       if (sync_tracking && !tracking_q)
         dln_decisions::add_update(1, int'(recent_index[0]), taken + longint'(in_valid), trk_freq_word, trk_phase_word,
-                                  trk_rate_word, $time);
+                                  trk_rate_word);
       if (sync_fe_update && sync_tracking)
         dln_decisions::add_update(0, int'(recent_index[0]), taken + longint'(in_valid), trk_freq_word, trk_phase_word,
-                                  trk_rate_word, $time);
+                                  trk_rate_word);
       tracking_q <= sync_tracking;
     end
   end

@@ -1421,7 +1421,6 @@ class dln_window_rec;
   int log2;
   bit warm;
   bit discard;
-  longint at;
   int epoch;
 endclass
 
@@ -1432,7 +1431,6 @@ class dln_update_rec;
   int unsigned freq;
   int unsigned phase;
   int rate;
-  longint at;
   int epoch;
 endclass
 
@@ -1468,7 +1466,7 @@ class dln_decisions;
   endfunction
 
   static function dln_update_rec make_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
-                                            int unsigned rate, longint at);
+                                            int unsigned rate);
     dln_update_rec u = new;
     u.track_start = track_start;
     u.s = s;
@@ -1476,17 +1474,16 @@ class dln_decisions;
     u.freq = freq;
     u.phase = phase & 16'hFFFF;
     u.rate = (rate & 24'h800000) ? int'(rate | 32'hFF00_0000) : int'(rate & 24'hFFFFFF);
-    u.at = at;
     u.epoch = origin.size() - 1;
     return u;
   endfunction
 
   static function void add_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
-                                  int unsigned rate, longint at);
-    pending.push_back(make_update(track_start, s, k, freq, phase, rate, at));
+                                  int unsigned rate);
+    pending.push_back(make_update(track_start, s, k, freq, phase, rate));
   endfunction
 
-  static function void add_window(int start, int shift, int l, bit p2, int log2, bit warm, bit discard, longint at);
+  static function void add_window(int start, int shift, int l, bit p2, int log2, bit warm, bit discard);
     dln_window_rec w = new;
     w.start = start;
     w.shift = shift;
@@ -1495,7 +1492,6 @@ class dln_decisions;
     w.log2 = log2;
     w.warm = warm;
     w.discard = discard;
-    w.at = at;
     w.epoch = origin.size() - 1;
     if (replay != null) replay.window(w, pending);
     pending.delete();
@@ -1541,7 +1537,6 @@ class dln_replay;
   longint word_sample[$];
   int unsigned word_freq[$];
   int word_rate[$];
-  int word_n[$];
 
   function new(dln_tx t, dln_channel c, real p, real level, real sd);
     tx = t;
@@ -1650,7 +1645,7 @@ class dln_replay;
         int named = (s_prev + n_prev - 64) & (dln_decisions::RING - 1);
         dln_update_rec u = dln_decisions::make_update(0, m, 0, dln_decisions::freq_ring[named],
                                                       dln_decisions::phase_ring[named],
-                                                      dln_decisions::rate_ring[named], w.at);
+                                                      dln_decisions::rate_ring[named]);
         longint k_u;
         // t_m is reached with the old rate word, and K = floor(t_m) + 1 is the first input sample turned anew
         k_u = longint'($floor(time_of(m))) + 1;
@@ -1658,7 +1653,6 @@ class dln_replay;
         word_sample.push_back(origin + k_u);
         word_freq.push_back(u.freq);
         word_rate.push_back(u.rate);
-        word_n.push_back(n);
       end
       ups.delete();
     end
@@ -1700,7 +1694,6 @@ class dln_replay;
       word_sample.push_back(origin + k_u);
       word_freq.push_back(u.freq);
       word_rate.push_back(u.rate);
-      word_n.push_back(n);
     end
     prev = w;
     if (!have_words) return;
