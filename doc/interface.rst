@@ -728,12 +728,13 @@ pre-echoes.
 
 In TRACK the symbol timing of every window whose cells are output lies
 between 4 samples before the first path of the channel and ``A`` samples
-after it. Warm windows (Symbols before the output) may lie outside, because
-the timing drifts with the clock offset until the rate loop has pulled in. A timing later than
-``A`` lets a window without a backoff take samples of the next symbol. The
-preamble starts that the timing follows land on or after the first path, so
-an earlier timing comes only from their jitter, up to 4 samples on the test
-channels (Filters, under Tracking loops).
+after it. A timing later than ``A`` lets a window without a backoff take
+samples of the next symbol. The preamble starts that the timing follows land
+on or after the first path, so an earlier timing comes only from their
+jitter, up to 4 samples on the test channels (Filters, under Tracking
+loops). Warm windows (Symbols before the output) may lie outside the bound,
+because the timing drifts with the clock offset until the rate loop has
+pulled in.
 
 A window that starts ``W = A + B`` samples ahead of the timing turns the cell
 of bin ``b`` by ``-2 pi (b - N/2) W / N``. The core turns every cell that it
