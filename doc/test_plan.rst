@@ -407,13 +407,16 @@ decisions:
   words, with the timing inside its bound and the words after settling
   well inside the tracking accuracy, so neither the loops' noise nor a
   window move makes them. The cells more than 25 dB under the symbol's mean
-  ``|H|^2`` carry 64 to 99 % of each such symbol's extra error, and without
-  them the symbols are within 0.1 to 0.3 dB. Every CSI value stays inside
+  ``|H|^2`` carry 61 to 99 % of each first miss's extra error, and without
+  them the symbols are within 0.1 to 0.4 dB. Every CSI value stays inside
   the bound of Cell output, so the estimates keep the arithmetic error that
   the specification states, and the notches raise it after equalization.
-  With the bound on every output symbol, the loops-on runs on the profiles
-  (``top_mer_loops_8k_long_*``, ``_twelve_*``, ``top_backoff_write_*``, the
-  DR-24 cases and two readout-turn runs) fail on it.
+  With the bound on every output symbol, every run on the profiles that we
+  made fails on it: the 3(b) runs with the loops off and on
+  (``top_mer_8k_*``, ``top_mer_loops_8k_*``), the estimator runs
+  (``top_chest_8k_*``), ``top_backoff_write_*``, ``top_guard_8k_long``,
+  ``top_plateau_8k``, the DR-24 cases, two readout-turn runs and
+  ``top_random_s2``.
 - ``top_random`` (seed 1, 4K twelve taps at 35 dB) has three P2 symbols
   1.7 to 1.9 dB under the reference on their windows. The cells 25 dB down
   carry almost none of it, but every cell of frame 8 l 0 where the core and
@@ -421,11 +424,15 @@ decisions:
   ``|H|^2``, in the three notches of that draw. At 35 dB the reference's own
   error there is small, so the same arithmetic error shows over a wider
   part of each notch.
-- In ``top_turn_8k_dx12_dy4_cubic_filter_b224_long`` (``W = G``) sync gives
-  every update one front-end sample before the guard start that the next
-  window names. Against the reference on its windows every symbol of that
-  run is within 0.5 dB, so its listed misses came from the reference's own
-  timing.
+- In the three readout-turn runs with a backoff of 224 (``W = G``) sync
+  gives every update one front-end sample before the guard start that the
+  next window names. Against the reference on its windows every symbol of
+  ``top_turn_8k_dx12_dy4_cubic_filter_b224_long`` is within 0.5 dB, so its
+  listed misses came from the reference's own timing.
+- ``top_plateau_1k`` has one symbol 0.55 dB under with no cell in a notch,
+  and in ``top_random_s3`` the front end's error rises over the last 14
+  samples of one window to 4 to 6 times its level in the rest, with the
+  same words on both sides of the gap. Neither source is found.
 
 Random test
 -----------
