@@ -429,10 +429,16 @@ decisions:
   next window names. Against the reference on its windows every symbol of
   ``top_turn_8k_dx12_dy4_cubic_filter_b224_long`` is within 0.5 dB, so its
   listed misses came from the reference's own timing.
-- ``top_plateau_1k`` has one symbol 0.55 dB under with no cell in a notch,
-  and in ``top_random_s3`` the front end's error rises over the last 14
-  samples of one window to 4 to 6 times its level in the rest, with the
-  same words on both sides of the gap. Neither source is found.
+- ``top_plateau_1k`` has one symbol 0.55 dB under with no cell in a notch.
+  Its source is not found.
+- In ``top_random_s3`` (4K) and ``top_random_swreset_stall_s2004`` (1K),
+  both with ``G = 32`` and ``W = 8``, the front end's error against the
+  replay rises over the last 5 to 14 samples of some windows (1 of 40 and
+  15 of 100) to 4 to 40 times its level in the rest, although trk offers
+  the same words over the whole window and the gap's update lies 9 samples
+  after its end. An input-side change about 4 samples after the window's
+  end would reach those outputs through the interpolator's span. Its source
+  is not found.
 
 Random test
 -----------
