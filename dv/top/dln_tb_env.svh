@@ -1945,6 +1945,11 @@ class dln_env;
       $display("decisions: no monitor in this build, the bounds take the reference receiver on the true timing");
       return;
     end
+    // a plan built by the test itself outputs no cell and has no reference receiver
+    if (rp == null) begin
+      tb_check(sb.symbols == 0, "decisions: symbols output, but the plan has no reference receiver");
+      return;
+    end
     $display("decisions: %0d windows, %0d matched no symbol sent; symbol timing %0.2f to %0.2f samples from the first path over the windows read out, %0d warm or discarded ones left out",
              rp.windows, rp.unmatched, rp.timing_lo, rp.timing_hi, rp.timing_skipped);
     tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window");
