@@ -1051,3 +1051,30 @@ path. Both continue the ids of the tables above.
        (take-back before and after the extra cell, the second fails with
        two ends when pmap's old rule is put back in a copy of the design);
        the top-level RR-2 run is not in this tree yet
+   * - DR-59
+     - The core applies a word update one sample inside a window (an
+       off-by-one in the sample that sync names or in the front end's
+       compare). A reference receiver that replays the words at the samples
+       where the core applied them reproduces the same blend, so every
+       per-cell, CSI and per-symbol bound passes, and the whole-run MER
+       averages the one damaged symbol away.
+     - major
+     - The reference receiver takes only each window's position (from the
+       fill and the descriptor, through a monitor bound in the top-level
+       benches) and the values of the words that trk offers the front end.
+       It applies each update from the input sample that the specification
+       names from the window positions. The monitor checks every update's
+       output sample against the guard start that the next window names,
+       and the front end's samples of every window against the replayed
+       words at 40 dB, with the phase left by acquisition held from the
+       first window of each tracking. Every output symbol's MER is bounded
+       against the reference on its own window, and the symbol timing and
+       the loop words are checked against the truth on their own.
+     - Every top-level run in the RTL benches (``top_e2e_1k``: 28 updates,
+       none off, front end 44.95 dB or better). It found sync's update one
+       sample early when ``W = G``
+       (``top_turn_8k_dx12_dy4_cubic_filter_b224_long``, listed). No fault
+       has been planted in the RTL. Replaying ``top_random_1k_twelve_s301``
+       by the gap rule (``+FE_UPDATE_GAP``) on the core that takes the words
+       at the guard start lowers the front end's worst window from 42.6 to
+       38.3 dB and fails the check.

@@ -341,6 +341,131 @@ Top-level tests
        91 cells of a symbol with no beat offered, so the scoreboard holds part
        of a symbol across the reset (DR-55)
 
+Reference receiver on the core's decisions
+------------------------------------------
+
+The per-cell, CSI and per-symbol bounds measure the fixed-point arithmetic,
+so the reference receiver behind them takes the core's own decisions. A
+monitor bound in the top-level benches (``dv/top/dln_tb_decisions.sv``)
+records every window that sync fills (its first front-end sample, found from
+the fill data, and the descriptor's symbol index, P2 bit, size and ``W``),
+every ``sync_fe_update`` with the words that trk offers the front end in
+that cycle, the words in force when tracking starts, and the input sample
+that the core counts as 0 after a reset, a software reset or the setting of
+ENABLE. At each window the reference replays the words from the core's
+12-bit input in real arithmetic: the phase accumulator and the resampler's
+input time are carried in the specification's units, and each update takes
+effect from the input sample that the specification names from the window
+positions (Offsets and the words sent to the front end), never from the
+sample where the core applied it. The window's samples are interpolated with
+the model's own windowed sinc, transformed, turned back by the descriptor's
+``W`` and equalized as before. A window that is transformed and never read
+out (discarded and not warm) leaves the reference's channel estimate alone.
+
+The bounds then hold for every output symbol, before the settling point
+too:
+
+- every cell and every CSI value against the reference receiver on the
+  same window, as before;
+- every output symbol's MER within the run's margin of that reference
+  (0.5 dB in the 3(b) runs); the loops-on runs' worst symbol is now a check;
+- requirement 3(b) unchanged: the whole stretch's MER against the reference
+  receiver on the true timing and the true offsets, within 0.5 dB.
+
+The decisions are checked on their own against the truth:
+
+- the symbol timing of every window whose cells are output (its first
+  sample plus ``W``, mapped to input time by the replayed rate) against the
+  first path of the channel, within the bound of the specification's FFT
+  window section;
+- every update against the window that follows it: the output sample at
+  which sync gives it must be that window's guard start. The next input
+  sample that the front end takes is only reported, because under input
+  bursts it moves with the FIFO's fill (2 or 3 samples either way of the
+  one that output ``s + 12`` is centred on);
+- the front end's own samples of every window against the replayed ones,
+  at 40 dB or better (the resampler and derotator's figure in Cell output),
+  with the common phase left by acquisition measured on the first window of
+  each tracking and held for the rest of it, so that a word applied at
+  another sample shows as a step between windows;
+- the error power of the first and of the last 16 samples of every window
+  against the window's mean, at most six times it, because a word that
+  reaches into a window shows at its edge first (not where the
+  specification lets a gap of under 20 samples carry the change). The
+  front end's own error is not white, and its 16-sample means reached 3.2
+  times the mean in the runs made; six times catches a step of about
+  0.013 rad where the front end is at 45 dB;
+- from the settling point (60 pairs after TRACK starts, and two symbol
+  periods for the last update), the words taken at every update against the
+  channel's offsets, RMS within the specification's tracking accuracy on the
+  flat channel at 30 dB, and reported on the profiles. Runs with a carrier
+  drift, a jump, a fade or a loss of lock check their words in their own
+  way.
+
+The gate-level bench has no monitor, and there the bounds fall back to the
+reference receiver on the true timing and offsets.
+
+``+FE_UPDATE_GAP`` replays the words by the rule of the gap between two
+windows instead: the words that trk offers when the front end produces
+sample ``s_l + N - 64``, with the new rate word from the gap's middle output
+``m`` and the new frequency and phase words from input sample
+``floor(t_m) + 1``. The front end does not show that sample at its ports, so
+under this rule the window comparisons above are the check of where the
+words landed. Run on the core that takes the words at the guard start, the
+rule's later sample and later words cost the 1K twelve-tap seed 301 4.3 dB
+in the front-end comparison (worst window 38.3 dB against 42.6 dB), which
+shows what misplaced words do to it.
+
+A symbol that misses its MER bound is reported with the share of its extra
+error that the cells more than 25 dB under the symbol's mean ``|H|^2``
+carry, and its MER without them.
+
+We reran the listed misses in the simulator with the reference on the
+decisions:
+
+- The CSI and cell misses of ``top_random_1k_twelve_s301``,
+  ``top_random_s113``, ``top_random_swreset_1k_twelve_s2024`` and
+  ``top_case_dr24_16k_p45`` and ``_m50`` came from the reference's timing at
+  the first path and its exactly removed offsets. None remains, and seeds
+  301 and 2024 pass.
+- The single symbols under the per-symbol bound on the twelve-tap and
+  long-echo profiles remain against the reference on the same windows and
+  words, with the timing inside its bound and the words after settling
+  well inside the tracking accuracy, so neither the loops' noise nor a
+  window move makes them. The cells more than 25 dB under the symbol's mean
+  ``|H|^2`` carry 61 to 99 % of each first miss's extra error, and without
+  them the symbols are within 0.1 to 0.4 dB. Every CSI value stays inside
+  the bound of Cell output, so the estimates keep the arithmetic error that
+  the specification states, and the notches raise it after equalization.
+  With the bound on every output symbol, every run on the profiles that we
+  made fails on it: the 3(b) runs with the loops off and on
+  (``top_mer_8k_*``, ``top_mer_loops_8k_*``), the estimator runs
+  (``top_chest_8k_*``), ``top_backoff_write_*``, ``top_guard_8k_long``,
+  ``top_plateau_8k``, the DR-24 cases, two readout-turn runs and
+  ``top_random_s2``.
+- ``top_random`` (seed 1, 4K twelve taps at 35 dB) has three P2 symbols
+  1.7 to 1.9 dB under the reference on their windows. The cells 25 dB down
+  carry almost none of it, but every cell of frame 8 l 0 where the core and
+  the reference differ by more than 0.01 lies 15 to 27 dB under the mean
+  ``|H|^2``, in the three notches of that draw. At 35 dB the reference's own
+  error there is small, so the same arithmetic error shows over a wider
+  part of each notch.
+- In the three readout-turn runs with a backoff of 224 (``W = G``) sync
+  gives every update one front-end sample before the guard start that the
+  next window names. Against the reference on its windows every symbol of
+  ``top_turn_8k_dx12_dy4_cubic_filter_b224_long`` is within 0.5 dB, so its
+  listed misses came from the reference's own timing.
+- ``top_plateau_1k`` has one symbol 0.55 dB under with no cell in a notch.
+  Its source is not found.
+- In ``top_random_s3`` (4K) and ``top_random_swreset_stall_s2004`` (1K),
+  both with ``G = 32`` and ``W = 8``, the front end's error against the
+  replay rises over the last 5 to 14 samples of some windows (1 of 40 and
+  15 of 100) to 4 to 40 times its level in the rest, although trk offers
+  the same words over the whole window and the gap's update lies 9 samples
+  after its end. An input-side change about 4 samples after the window's
+  end would reach those outputs through the interpolator's span. Its source
+  is not found.
+
 Random test
 -----------
 
@@ -558,9 +683,12 @@ linear interpolation over 6 carriers and a delay spread of 49 samples the
 two estimates differ by more than the arithmetic errors that the CSI bound
 covers. A noise-free NumPy model of the interpolation (200 draws of the
 tap phases) puts 0.18 % of the CSI values outside the bound at a timing 9
-samples late and 2.75 % at 14 samples, the timings of the two seeds. The
-reference receiver would have to take the core's timing, which no port
-shows, so both seeds stay listed.
+samples late and 2.75 % at 14 samples, the timings of the two seeds. Since
+the reference receiver takes the core's own windows (Reference receiver on
+the core's decisions, above), no CSI value of either seed misses, and
+``top_random_1k_twelve_s301`` passes. ``top_random_s113`` stays listed for
+one symbol 1.58 dB under the reference on its window, most of it in two
+notch cells.
 
 The rest of the failures were the testbench's and are fixed: the checkers of
 three internal streams did not leave out the edge a software reset acts on,

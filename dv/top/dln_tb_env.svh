@@ -86,6 +86,12 @@ localparam int ST_SYNC = 4;
 localparam int ST_OFFSET = 5;
 localparam int ST_TRACK = 6;
 
+// DECISION CHECK LIMITS
+localparam real NOTCH_RATIO = 0.0031623;  // 25 dB under the mean |H|^2
+localparam real LOOP_ACC_FREQ = 0.002;  // carriers, RMS after settling (Tracking loops)
+localparam real LOOP_ACC_RATE = 2.0;  // ppm
+localparam int LOOP_SETTLE = 60;  // pairs
+
 // APB FIRMWARE MODEL
 class dln_apb;
   virtual dln_tb_if vif;
@@ -384,8 +390,13 @@ class dln_sb;
   int bad_symbols;
   real sum_v2, sum_e_dut, sum_e_model, sum_e_dm;
   // per symbol, by sequence number: error sums and the input sample count at its tlast
-  real sym_v2, sym_e_dut, sym_e_model;
-  real done_v2[int], done_e_dut[int], done_e_model[int];
+  real sym_v2, sym_e_dut, sym_e_model, sym_e_dec;
+  real done_v2[int], done_e_dut[int], done_e_model[int], done_e_dec[int];
+  // the same sums over the cells whose |H|^2 is more than 25 dB under the symbol mean
+  real sym_notch_v2, sym_notch_dut, sym_notch_dec;
+  real done_notch_v2[int], done_notch_dut[int], done_notch_dec[int];
+  int sym_notch_cells, done_notch_cells[int];
+  int no_window;  // output symbols whose window the monitor did not see
   int done_sent[int];
   int done_bad[int];  // wrong cells of each suspect symbol output
   int suspect_good, suspect_bad, suspect_bad_syms;
@@ -542,7 +553,8 @@ class dln_sb;
     int idx = user[11:0];
     bit first = user[12];
     bit p2f = user[13];
-    real yi, yq, er, ei, e2, me2, tol, d2;
+    real yi, yq, er, ei, e2, me2, de2, tol, d2;
+    real dr, di, dh2;
     int csi, csi_lo, csi_hi;
     real csi_real, csi_d, csi_t, csi_part;
     int restart_at;
@@ -625,6 +637,17 @@ class dln_sb;
       sym_v2 = 0.0;
       sym_e_dut = 0.0;
       sym_e_model = 0.0;
+      sym_e_dec = 0.0;
+      sym_notch_v2 = 0.0;
+      sym_notch_dut = 0.0;
+      sym_notch_dec = 0.0;
+      sym_notch_cells = 0;
+      if (dln_decisions::present && !cur.dec_valid && !cur.suspect) begin
+        no_window++;
+        tb_error_limited($sformatf("symbol frame %0d l %0d is output, but no window of the core matched it",
+                                   cur.frame, cur.l), no_window <= 5);
+        note_failure($sformatf("symbol frame %0d l %0d has no window of the core", cur.frame, cur.l));
+      end
       if (cur.forbid) begin
         tb_error($sformatf("symbol frame %0d l %0d follows the preamble that ended tracking and is output",
                            cur.frame, cur.l));
@@ -677,12 +700,25 @@ class dln_sb;
     er = yi - cur.v_re[q];
     ei = yq - cur.v_im[q];
     e2 = er * er + ei * ei;
+    // The bounds take the reference receiver on the core's window and words; the MER of requirement 3(b)
+    // takes it on the true timing and offsets.
     me2 = (cur.m_re[q] - cur.v_re[q]) ** 2 + (cur.m_im[q] - cur.v_im[q]) ** 2;
-    d2 = (yi - cur.m_re[q]) ** 2 + (yq - cur.m_im[q]) ** 2;
-    tol = tol_sigma * $sqrt(cur.sig2[q]) + tol_model * $sqrt(me2) + tol_fixed;
+    dr = cur.dec_valid ? cur.d_re[q] : cur.m_re[q];
+    di = cur.dec_valid ? cur.d_im[q] : cur.m_im[q];
+    dh2 = cur.dec_valid ? cur.d_h2[q] : cur.h2[q];
+    de2 = (dr - cur.v_re[q]) ** 2 + (di - cur.v_im[q]) ** 2;
+    d2 = (yi - dr) ** 2 + (yq - di) ** 2;
+    tol = tol_sigma * $sqrt(cur.sig2[q]) + tol_model * $sqrt(de2) + tol_fixed;
     sym_v2 += cur.v_re[q] ** 2 + cur.v_im[q] ** 2;
     sym_e_dut += e2;
     sym_e_model += me2;
+    sym_e_dec += de2;
+    if (dh2 / (2.0 ** cur.cfg.csi_shift) < cur.cfg.csi_mean * NOTCH_RATIO) begin
+      sym_notch_v2 += cur.v_re[q] ** 2 + cur.v_im[q] ** 2;
+      sym_notch_dut += e2;
+      sym_notch_dec += de2;
+      sym_notch_cells++;
+    end
     if (cur.suspect) begin
       // good only against the noise alone, never by the reference receiver's own error
       if ($sqrt(e2) > tol_sigma * $sqrt(cur.sig2[q]) + tol_fixed) begin
@@ -709,14 +745,14 @@ class dln_sb;
       cell_errors++;
       sym_errors++;
       tb_error_limited($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), reference receiver (%0.4f, %0.4f), tolerance %0.3f",
-                         where, yi, yq, cur.v_re[q], cur.v_im[q], cur.m_re[q], cur.m_im[q], tol), cell_errors <= 10);
+                         where, yi, yq, cur.v_re[q], cur.v_im[q], dr, di, tol), cell_errors <= 10);
       note_failure($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), tolerance %0.3f", where, yi,
                              yq, cur.v_re[q], cur.v_im[q], tol));
     end
 
     // channel-state weight against the reference receiver's estimate
     // |H|^2 moves by at most 2 d sqrt(C) + d^2 in CSI units for an error of d in sqrt-CSI units
-    csi_real = cur.h2[q] / (2.0 ** cur.cfg.csi_shift);
+    csi_real = dh2 / (2.0 ** cur.cfg.csi_shift);
     csi_d = tol_csi * $sqrt(cur.cfg.csi_mean);
     csi_t = 2.0 * csi_d * $sqrt(csi_real) + csi_d * csi_d;
     csi_lo = (csi_real - csi_t >= 255.0) ? 255 : (csi_real - csi_t < 0.0) ? 0 : int'($floor(csi_real - csi_t));
@@ -748,6 +784,13 @@ class dln_sb;
         done_v2[cur.seq] = sym_v2;
         done_e_dut[cur.seq] = sym_e_dut;
         done_e_model[cur.seq] = sym_e_model;
+        if (cur.dec_valid) begin
+          done_e_dec[cur.seq] = sym_e_dec;
+          done_notch_v2[cur.seq] = sym_notch_v2;
+          done_notch_dut[cur.seq] = sym_notch_dut;
+          done_notch_dec[cur.seq] = sym_notch_dec;
+          done_notch_cells[cur.seq] = sym_notch_cells;
+        end
         done_sent[cur.seq] = drv.sent;
       end else note_failure($sformatf("%s: tlast before the last cell", where));
       in_sym = 0;
@@ -1469,6 +1512,17 @@ class dln_env;
       end
     end
 
+    // the reference receiver on the core's decisions, replayed as the monitor reports each window
+    dln_decisions::replay = new(tx, ch, ppm, lvl, sigma);
+    // +FE_UPDATE_GAP takes the update sample from the middle of the gap between two windows
+    if ($test$plusargs("FE_UPDATE_GAP")) dln_decisions::rule = RULE_MID_GAP;
+    dln_decisions::replay.in_re = new[drv.si.size()];
+    dln_decisions::replay.in_im = new[drv.sq.size()];
+    foreach (drv.si[n]) begin
+      dln_decisions::replay.in_re[n] = drv.si[n];
+      dln_decisions::replay.in_im[n] = drv.sq[n];
+    end
+
     // CSI scale and the reference receiver
     foreach (tx.frame_cfg[i]) begin
       dln_cfg c = tx.frame_cfg[i];
@@ -1897,7 +1951,133 @@ class dln_env;
     tb_check(sb.cells >= min_cells, $sformatf("only %0d cells compared, at least %0d needed", sb.cells, min_cells));
     $display("cells with errors %0d, CSI errors %0d, field errors %0d, input bursts %0d", sb.cell_errors,
              sb.csi_errors, sb.field_errors, drv.bursts);
+    decision_checks();
   endtask
+
+  // Input sample from which the loops must have settled: 60 pairs of consecutive data symbols of one frame
+  // after TRACK starts (Tracking loops), then two symbol periods for the last pair's update.
+  function int settle_from();
+    int count = 0;
+    if (mon.track_start_sent.size() == 0) return 1 << 30;
+    for (int i = 1; i < tx.syms.size(); i++) begin
+      dln_sym s = tx.syms[i];
+      dln_sym p = tx.syms[i-1];
+      if (p.start_tx - p.cfg.g < mon.track_start_sent[0] || p.frame != s.frame || s.l <= s.cfg.np2) continue;
+      count++;
+      if (count == LOOP_SETTLE) return s.start_tx + s.cfg.n + 2 * (base.n + base.g);
+    end
+    return 1 << 30;
+  endfunction
+
+  // DECISION CHECKS
+  // The core's window positions and words against the truth, the update samples against the windows, and
+  // every output symbol against the reference receiver on the same decisions.
+  function void decision_checks();
+    dln_replay rp = dln_decisions::replay;
+    // A run whose whole-run margin is off holds the pull-in, which the requirement leaves out, but the
+    // reference on the same decisions holds it too, so its symbols take the requirement's 0.5 dB.
+    real margin = (mer_margin >= 0.0) ? mer_margin : 0.5;
+    int n = 0, bad = 0;
+    real worst = 99.0;
+    string worst_at = "";
+    if (!dln_decisions::present) begin
+      $display("decisions: no monitor in this build, the bounds take the reference receiver on the true timing");
+      return;
+    end
+    // a plan built by the test itself outputs no cell and has no reference receiver
+    if (rp == null) begin
+      tb_check(sb.symbols == 0, "decisions: symbols output, but the plan has no reference receiver");
+      return;
+    end
+    $display("decisions: %0d windows, %0d matched no symbol sent; symbol timing %0.2f to %0.2f samples from the first path over the windows read out, %0d warm or discarded ones left out",
+             rp.windows, rp.unmatched, rp.timing_lo, rp.timing_hi, rp.timing_skipped);
+    tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window");
+    tb_check(rp.timing_bad == 0, $sformatf("decisions: %0d windows with the symbol timing outside the bound, first %s",
+                                           rp.timing_bad, rp.timing_first));
+    $display("decisions: %0d updates against the guard start their windows name, %0d off%s; next input sample %0.1f to %0.1f from the one output s + 12 is centred on",
+             rp.named_checked, rp.named_bad, (rp.named_first == "") ? "" : {", first ", rp.named_first}, rp.input_lo,
+             rp.input_hi);
+    tb_check(rp.named_bad == 0, $sformatf("decisions: %0d updates off the sample the windows name, first %s", rp.named_bad,
+                                          rp.named_first));
+    $display("decisions: front end against the replayed words over %0d windows, worst %0.2f dB", rp.fe_windows,
+             rp.fe_worst);
+    tb_check(rp.fe_bad == 0, $sformatf("decisions: %0d windows below %0.0f dB, first %s", rp.fe_bad, FE_MER_MIN_DB,
+                                       rp.fe_first));
+    $display("decisions: window edges against the rest over %0d windows, worst %0.2f times", rp.edge_windows,
+             rp.edge_worst);
+    tb_check(rp.edge_bad == 0, $sformatf("decisions: %0d windows with a word change at an edge, first %s", rp.edge_bad,
+                                         rp.edge_first));
+    tb_check(sb.no_window == 0, $sformatf("decisions: %0d output symbols matched no window of the core", sb.no_window));
+
+    // every output symbol against the reference receiver on its window
+    begin
+      foreach (sb.done_e_dec[seq]) begin
+        dln_sym s = tx.syms[seq];
+        real md = 10.0 * $log10(sb.done_v2[seq] / sb.done_e_dut[seq]);
+        real mr = 10.0 * $log10(sb.done_v2[seq] / sb.done_e_dec[seq]);
+        n++;
+        if (md - mr < worst) begin
+          worst = md - mr;
+          worst_at = $sformatf("frame %0d l %0d at %0.2f dB against %0.2f dB", s.frame, s.l, md, mr);
+        end
+        if (md < mr - margin) begin
+          // the cells in the notches, where the arithmetic's white error is raised most by the equalization
+          real extra = sb.done_e_dut[seq] - sb.done_e_dec[seq];
+          real notch_extra = sb.done_notch_dut[seq] - sb.done_notch_dec[seq];
+          real md_out = 10.0 * $log10((sb.done_v2[seq] - sb.done_notch_v2[seq]) / (sb.done_e_dut[seq] - sb.done_notch_dut[seq]));
+          real mr_out = 10.0 * $log10((sb.done_v2[seq] - sb.done_notch_v2[seq]) / (sb.done_e_dec[seq] - sb.done_notch_dec[seq]));
+          bad++;
+          tb_error_limited($sformatf("symbol frame %0d l %0d MER %0.2f dB, reference receiver on its window %0.2f dB; its %0d cells 25 dB down carry %0.0f %% of the extra error, and without them %0.2f against %0.2f dB",
+                                     s.frame, s.l, md, mr, sb.done_notch_cells[seq], 100.0 * notch_extra / extra, md_out, mr_out),
+                           bad <= 5);
+          if (bad <= 40 && bad > 5)
+            $display("symbol frame %0d l %0d MER %0.2f dB against %0.2f dB; %0d cells 25 dB down carry %0.0f %% of the extra error, without them %0.2f against %0.2f dB",
+                     s.frame, s.l, md, mr, sb.done_notch_cells[seq], 100.0 * notch_extra / extra, md_out, mr_out);
+          sb.note_failure($sformatf("symbol frame %0d l %0d MER %0.2f dB against %0.2f dB on its window", s.frame, s.l,
+                                    md, mr));
+        end
+      end
+      n_checks++;
+      $display("decisions: %0d symbols against the reference receiver on their windows, %0d more than %0.1f dB under, worst %0.2f dB (%s)",
+               n, bad, margin, worst, worst_at);
+    end
+
+    // Loop words from the settling point of the first tracking against the channel's offsets, for a static
+    // channel offset in one tracking; a test with a drift, a jump, a fade or a loss of lock checks its own.
+    if (base.trk_loops != 0 && ch.drift == 0.0 && ch.jump_at < 0 && ch.fade_len == 0 && ch.step_at.size() == 0 &&
+        mon.track_start_sent.size() == 1 && settle_from() < (1 << 30)) begin
+      real cw = 4294967296.0 / base.n;
+      real f0 = (base.cfo_int + base.cfo_frac_milli / 1000.0) / base.n;
+      real exp_rate = base.ppm_tenths / 10.0 * 4294.967296;
+      real sf = 0.0, sr = 0.0, wf = 0.0, wr = 0.0;
+      int count = 0;
+      foreach (rp.word_sample[i]) begin
+        real df, dr;
+        if (rp.word_sample[i] < settle_from() || rp.word_sample[i] < rate_from) continue;
+        df = ($signed(rp.word_freq[i]) - ch.offset_at(f0, rp.word_sample[i]) * 4294967296.0) / cw;
+        df -= $floor(df * cw / 4294967296.0 + 0.5) * 4294967296.0 / cw;
+        dr = (rp.word_rate[i] - exp_rate) / 4294.967296;
+        sf += df * df;
+        sr += dr * dr;
+        if (rabs(df) > rabs(wf)) wf = df;
+        if (rabs(dr) > rabs(wr)) wr = dr;
+        count++;
+      end
+      if (count > 0) begin
+        $display("decisions: %0d updates from input sample %0d, FREQ_WORD RMS %0.5f worst %0.5f carrier, RATE_WORD RMS %0.2f worst %0.2f ppm",
+                 count, (settle_from() > rate_from) ? settle_from() : rate_from, $sqrt(sf / count), wf, $sqrt(sr / count), wr);
+        // the accuracy is stated for a flat channel at 30 dB
+        if (base.channel == CH_FLAT && base.snr_db >= 30) begin
+          tb_check($sqrt(sf / count) <= LOOP_ACC_FREQ, $sformatf(
+                   "decisions: FREQ_WORD RMS %0.5f carrier over the updates after settling, at most %0.3f", $sqrt(sf / count),
+                   LOOP_ACC_FREQ));
+          tb_check($sqrt(sr / count) <= LOOP_ACC_RATE, $sformatf(
+                   "decisions: RATE_WORD RMS %0.2f ppm over the updates after settling, at most %0.1f", $sqrt(sr / count),
+                   LOOP_ACC_RATE));
+        end
+      end
+    end
+  endfunction
 
   function void report(string test);
     if (sb.csi_worst_at != "") $display("largest CSI deviation, %0.2f of the tolerance: %s", sb.csi_worst, sb.csi_worst_at);
