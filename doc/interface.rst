@@ -245,7 +245,7 @@ the word with a relative error equal to the clock offset, at most 50 ppm:
   frequency path integrates its error to zero, so it costs nothing.
 - An acquisition estimate ``e`` made while RATE_WORD is ``r`` is off by
   ``e * r * 2^-32``. RATE_WORD is 0 in the first acquisition after a reset.
-  It keeps its value when tracking ends, and the largest estimate, an integer
+  It keeps its value when tracking ends (a software reset clears it), and the largest estimate, an integer
   offset of 32 preamble carriers, is then off by at most 0.0016 carrier at 1K
   and 0.051 carrier at 32K. The guard correlator's fraction, measured after
   the preamble's estimates, takes it out, and the fine loop's pull-in range
@@ -1351,7 +1351,8 @@ offset below about 20 ppm.
 
 FREQ_WORD and PHASE_WORD wrap modulo their width, and ``I_f`` saturates at
 plus and minus ``2^24 - 1``. The integrals and the carried fraction clear when
-tracking ends and at a software reset, and the words keep their values. The
+tracking ends and at a software reset. The words keep their values when
+tracking ends, and a software reset clears them (Resets). The
 front end takes the words at the update sample of the next gap between two
 windows (Offsets and the words sent to the front end). The common-phase path turns the
 following symbols back by part of the phase that the pair measured, so the
