@@ -922,49 +922,54 @@ path. Both continue the ids of the tables above.
      - Severity
      - Fix
      - Covered by
-   * - DR-60
-     - ``top_round_32k`` with TRK and MER_CTRL at their reset values, which
-       were 0: loops off and the MER loss of lock off. The clock estimate's
-       floor of 12 samples over the span at lock (about 36 ppm over the
-       shortest span of two frames, 334,336 samples, and 23.9 ppm over the
-       three frames of this run) leaves RATE_WORD at 0 at +20 ppm, and every
-       cell from frame 6 on is wrong while LOCK stays set, with nothing
-       flagged.
+   * - DR-56
+     - 1K, GI 1/128, a strong preamble 3,000 samples early at ``P``. The
+       first window behind ``P`` enters fdi whole about 1,380 samples after
+       ``P`` and waits in the cell buffer until the next readout, about 2,160
+       samples after ``P``. If its slot were freed at its last carrier into
+       fdi, the third window would take the slot at about 1,973, and a
+       report between 2,000 and 2,160 would either let old-timing cells out
+       or cancel the wrong symbol and count a drop.
+     - critical
+     - A slot is released only when no take-back can act on its symbol: when
+       fdi starts the read pass, flush or exchange that outputs its first
+       cell, or when the symbol leaves the path another way (Symbols in
+       flight in the specification). The bank-use end stays at the last
+       carrier into fdi. fdi reads the cancel bit of the stored symbol's
+       slot in the cycle it decides the read pass or exchange, which also
+       closes the two cycles between taking the next symbol's settings and
+       starting the exchange.
+     - ``unit_fdi`` (a take-back between the next symbol's settings and
+       the exchange, which fails with symbol 0's cells out when that read
+       of the cancel bit is left out of a copy of the design; four
+       take-backs at once; a take-back discarded upstream followed at once
+       by the same index and bank); ``top_release_rr1_1k`` (1K, GI 1/128,
+       a preamble 3,070 samples early, the report after the first window
+       behind it is stored in fdi: no cell behind the preamble is output and
+       no drop is counted)
+   * - DR-57
+     - 8K tracking. A size change or a timing miss cuts window ``l``'s fill,
+       and a held symbol is dropped at the next fill without ever being
+       tagged. If slots were taken at the start of a fill and freed only with
+       the bank use, each such event would leak a slot, and after two a fill
+       would find the table full: a stall or a silent reuse.
      - major
-     - TRK resets to the recommended shifts with LOOP_ENABLE set
-       (0x30162200), MER_CTRL to the recommended loss of lock (0x04081801,
-       15 dB for 4 pairs) and TRACK to one warm frame. Loops off is a
-       measurement mode whose clock-offset range the specification states
-       from the shortest span (Tracking loops, Loops off). The testbench
-       writes TRK and MER_CTRL in every test.
-     - ``top_round_mer_32k`` (long list: the same run with TRK written 0
-       and MER_CTRL at reset ends tracking with cause 4 and IRQ LOCK_LOST
-       within the detection time, and locks again);
-       ``top_reset_mode_p40_1k`` and ``top_reset_mode_p40_8k`` (40 ppm,
-       TRK and MER_CTRL left at reset, every cell checked);
-       ``unit_csr``, ``regs_large`` and ``regs_small`` (reset values);
-       ``top_round_loops_32k``
-   * - DR-61
-     - Small build after layout: a CTRL write drove the software reset
-       combinationally from ``paddr``, ``pwdata`` and ``pstrb`` into the
-       synchronous clear of every unit, the worst path of the build (0.181
-       ns of setup slack, from ``paddr[4]`` into sync's rate divider). An
-       input with 5 ns of external delay fanned out to the whole core in one
-       cycle.
-     - major
-     - The CTRL write is taken in its setup phase into csr's registers and
-       completes with one wait state. The software reset and ENABLE leave
-       csr from those registers and act in the wait cycle, so an access
-       after ``pready`` sees the result. No other output of csr depends on
-       an APB input in the same cycle. Other register accesses keep no wait
-       state.
-     - ``unit_csr`` and ``csr_small`` (wait state, ``sw_rst`` at each edge of
-       the write, STATE read in the cycle after ``pready`` for SOFT_RESET,
-       ENABLE cleared and set); ``regs_large`` and ``regs_small`` (the same
-       after a decode in GUARD); the bound checkers; the software-reset top
-       tests; make synth, which names the latest path from an APB input in
-       each build: it ends at a register of csr (``paddr[11]`` into SYNC in
-       the small build, ``paddr[2]`` into the read data in the large one)
+     - A slot is taken when a window's fill completes, so a fill cut short
+       takes none. Every path out releases it exactly once: fft for a symbol
+       that leaves the work buffer before pmap takes it, pmap for one it
+       discards unread or refuses, chest for one it refuses, fdi for every
+       symbol that reached the stream, and the software reset for all. A
+       bound checker (``dv/sva/dln_slots_sva.sv``) asserts that every
+       allocation takes a free slot, that every release names a slot in use,
+       that no two units release one slot in a cycle, and that no fill finds
+       the table full. pmap no longer ends the bank use of a symbol taken
+       back after its extra data cell, which fdi has ended at that cell.
+     - The checker in ``unit_sync`` and every top-level run; ``unit_pmap``
+       (take-back before and after the extra cell, the second fails with
+       two ends when pmap's old rule is put back in a copy of the design);
+       ``top_release_rr2`` (a size change and a timing miss each cutting a
+       fill, two losses of lock and a held symbol dropped at the next fill,
+       then a re-lock that outputs every later symbol)
    * - DR-58
      - The front end took new words two cycles after the first sample of a
        guard reached sync, and they reached the outputs 12 to 19 samples
@@ -1007,50 +1012,6 @@ path. Both continue the ids of the tables above.
        and ``top_release_loops_2k_g16`` (every symbol within 0.5 dB of the
        reference receiver on the core's windows and words, worst 0.31, 0.28
        and 0.27 dB under), ``top_release_rr3_2k`` and ``top_release_rr3_8k``
-   * - DR-56
-     - 1K, GI 1/128, a strong preamble 3,000 samples early at ``P``. The
-       first window behind ``P`` enters fdi whole about 1,380 samples after
-       ``P`` and waits in the cell buffer until the next readout, about 2,160
-       samples after ``P``. If its slot were freed at its last carrier into
-       fdi, the third window would take the slot at about 1,973, and a
-       report between 2,000 and 2,160 would either let old-timing cells out
-       or cancel the wrong symbol and count a drop.
-     - critical
-     - A slot is released only when no take-back can act on its symbol: when
-       fdi starts the read pass, flush or exchange that outputs its first
-       cell, or when the symbol leaves the path another way (Symbols in
-       flight in the specification). The bank-use end stays at the last
-       carrier into fdi. fdi reads the cancel bit of the stored symbol's
-       slot in the cycle it decides the read pass or exchange, which also
-       closes the two cycles between taking the next symbol's settings and
-       starting the exchange.
-     - ``unit_fdi`` (a take-back between the next symbol's settings and
-       the exchange, which fails with symbol 0's cells out when that read
-       of the cancel bit is left out of a copy of the design; four
-       take-backs at once; a take-back discarded upstream followed at once
-       by the same index and bank); the top-level RR-1 run is not in this
-       tree yet
-   * - DR-57
-     - 8K tracking. A size change or a timing miss cuts window ``l``'s fill,
-       and a held symbol is dropped at the next fill without ever being
-       tagged. If slots were taken at the start of a fill and freed only with
-       the bank use, each such event would leak a slot, and after two a fill
-       would find the table full: a stall or a silent reuse.
-     - major
-     - A slot is taken when a window's fill completes, so a fill cut short
-       takes none. Every path out releases it exactly once: fft for a symbol
-       that leaves the work buffer before pmap takes it, pmap for one it
-       discards unread or refuses, chest for one it refuses, fdi for every
-       symbol that reached the stream, and the software reset for all. A
-       bound checker (``dv/sva/dln_slots_sva.sv``) asserts that every
-       allocation takes a free slot, that every release names a slot in use,
-       that no two units release one slot in a cycle, and that no fill finds
-       the table full. pmap no longer ends the bank use of a symbol taken
-       back after its extra data cell, which fdi has ended at that cell.
-     - The checker in ``unit_sync`` and every top-level run; ``unit_pmap``
-       (take-back before and after the extra cell, the second fails with
-       two ends when pmap's old rule is put back in a copy of the design);
-       the top-level RR-2 run is not in this tree yet
    * - DR-59
      - The core applies a word update one sample inside a window (an
        off-by-one in the sample that sync names or in the front end's
@@ -1078,3 +1039,47 @@ path. Both continue the ids of the tables above.
        by the gap rule (``+FE_UPDATE_GAP``) on the core that takes the words
        at the guard start lowers the front end's worst window from 42.6 to
        38.3 dB and fails the check.
+   * - DR-60
+     - ``top_round_32k`` with TRK and MER_CTRL at their reset values, which
+       were 0: loops off and the MER loss of lock off. The clock estimate's
+       floor of 12 samples over the span at lock (about 36 ppm over the
+       shortest span of two frames, 334,336 samples, and 23.9 ppm over the
+       three frames of this run) leaves RATE_WORD at 0 at +20 ppm, and every
+       cell from frame 6 on is wrong while LOCK stays set, with nothing
+       flagged.
+     - major
+     - TRK resets to the recommended shifts with LOOP_ENABLE set
+       (0x30162200), MER_CTRL to the recommended loss of lock (0x04081801,
+       15 dB for 4 pairs) and TRACK to one warm frame. Loops off is a
+       measurement mode whose clock-offset range the specification states
+       from the shortest span (Tracking loops, Loops off). The testbench
+       writes TRK and MER_CTRL in every test.
+     - ``top_round_mer_32k`` (long list: the same run with TRK written 0
+       and MER_CTRL at reset ends tracking with cause 4 and IRQ LOCK_LOST
+       within the detection time, and locks again);
+       ``top_reset_mode_p40_1k`` and ``top_reset_mode_p40_8k`` (40 ppm,
+       TRK and MER_CTRL left at reset, every cell checked);
+       ``unit_csr``, ``regs_large`` and ``regs_small`` (reset values);
+       ``top_round_loops_32k``
+   * - DR-61
+     - Small build after layout: a CTRL write drove the software reset
+       combinationally from ``paddr``, ``pwdata`` and ``pstrb`` into the
+       synchronous clear of every unit, the worst path of the build (0.181
+       ns of setup slack, from ``paddr[4]`` into sync's rate divider). An
+       input with 5 ns of external delay fanned out to the whole core in one
+       cycle.
+     - major
+     - The CTRL write is taken in its setup phase into csr's registers and
+       completes with one wait state. The software reset and ENABLE leave
+       csr from those registers and act in the wait cycle, so an access
+       after ``pready`` sees the result. No other output of csr depends on
+       an APB input in the same cycle. Other register accesses keep no wait
+       state.
+     - ``unit_csr`` and ``csr_small`` (wait state, ``sw_rst`` at each edge of
+       the write, STATE read in the cycle after ``pready`` for SOFT_RESET,
+       ENABLE cleared and set); ``regs_large`` and ``regs_small`` (the same
+       after a decode in GUARD); the bound checkers; the software-reset top
+       tests; make synth, which names the latest path from an APB input in
+       each build: it ends at a register of csr (``paddr[4]`` into the read
+       data in the large build, ``paddr[15]`` into the table write data in
+       the small one)
