@@ -29,7 +29,9 @@ Each item runs in `make test` (see the known issues for what fails):
   sample), a 4-entry FIFO with overflow flag and counter, and a Farrow
   resampler with 16-tap branch filters that sees the centred spectrum; every
   rotation of every 12-bit input stays unclipped and the sample is rounded to
-  12 bits once, at the output (dln_fe).
+  12 bits once, at the output. In tracking the new words take effect at the
+  sample that sync names in the middle of the gap between two windows
+  (dln_fe).
 - Preamble correlator, adaptive threshold, gradient peak search with plateau
   hold-off, coarse fractional offset and part-A capture (dln_pre).
 - Preamble transform on the shared FFT, integer offset search over plus or
@@ -45,9 +47,13 @@ Each item runs in `make test` (see the known issues for what fails):
   spectrum's centroid taken out, symbol counter with rounding and the
   frame-parameter controller (dln_gi).
 - Symbol timing, distance detector, lock, a clock estimate from the preamble
-  starts with a 12-sample drift floor against echoes, window placement with a fixed advance and a backoff (a backoff
-  write takes effect at the next window placed), fill, descriptors with
-  shadow-bank tags and the window offset, the preamble-decode hold with
+  starts with a 12-sample drift floor against echoes, window placement with a
+  fixed advance and a backoff, the front end's update sample named in each
+  gap with the next window's position fixed from then on (a backoff write
+  takes effect at the first window whose gap was not yet named), fill,
+  descriptors with shadow-bank tags, the window offset and the slot of a
+  table of symbols in flight whose cancel bits carry take-backs to every
+  unit, the preamble-decode hold with
   confirmed frame starts, the symbols before the output read out for the
   loops with a programmable number of whole warm frames, the preamble arrival
   averaged in blocks of strong decodes of the current size, the windows
@@ -72,10 +78,13 @@ Each item runs in `make test` (see the known issues for what fails):
   and LOCK_CAUSE 5 (dln_trk).
 - Frequency de-interleaver in one cell buffer, in-place or drained mode,
   flush, count-mismatch and drop handling, symbols abandoned at full rate
-  after a late readout (DR-14), elastic buffer and AXI4-Stream output
-  (dln_fdi).
-- APB4 registers, two shadow banks with per-bank use counts that include
-  warm symbols, table apertures, status, MER and loss-of-lock cause, eleven
+  after a late readout (DR-14), symbols taken back by the cancel bit of
+  their slot, which fdi releases when it starts the pass that outputs the
+  symbol's first cell, elastic buffer and AXI4-Stream output (dln_fdi).
+- APB4 registers, with the software reset and ENABLE from registers (a CTRL
+  write completes with one wait state) and reset values that select the
+  receiving mode (loops on, MER loss of lock on, one warm frame), two shadow
+  banks with per-bank use counts that include warm symbols, table apertures, status, MER and loss-of-lock cause, eleven
   counters and the interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
 
 Both builds come from one source: `rtl/dln_large.f` (1K to 32K) and
@@ -107,7 +116,7 @@ make lint           # Verilator -Wall and slang on both builds
 make test           # NumPy cross-check, header check, unit and top-level tests (dv/tests.list)
 make elab           # elaboration check of both builds: latches, loops, drivers
 make coverage       # line, branch and cover-point counts of the coverage set (dv/tests_coverage.list) in Verilator
-make formal         # the proofs
+make formal         # the proofs (six sby tasks)
 make mutants        # every mutant row of dv/mutants/mutants.tsv against its test
 make test-long      # the 16K and 32K runs and the slowest ones (dv/tests_long.list), outside CI
 make synth          # resource count and synthesis of both builds (outside CI)
@@ -140,8 +149,8 @@ the tree this README ships with; other figures say when they were taken.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.28 ns to spare, 295,211 cells (estimate before layout; worst path in the FFT butterfly) | `make synth` |
-| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.37 ns to spare, 309,496 cells (estimate before layout; worst path in pre's CORDIC) | `make synth` |
+| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.13 ns to spare, 296,418 cells (estimate before layout; worst path in pre's CORDIC); the latest path from an APB input ends in csr (`paddr[4]` into the read data, 3.47 ns to spare); on this tree | `make synth` |
+| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.15 ns to spare, 313,313 cells (estimate before layout; worst path in pre's CORDIC); the latest path from an APB input ends in csr (`paddr[15]` into the table write data, 3.70 ns to spare); on this tree | `make synth` |
 | Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.94 / 28.94 dB against 29.02 / 29.11 / 29.15 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.95 against 29.13 dB; 28.61 against 28.80 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 19.00 against 19.27 dB; 20.77 against 21.13 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
@@ -318,20 +327,27 @@ Weaknesses found by tests, probes, reviews or reasoning:
   skew after layout is about 1.8 ns, and the hold repair after the clock
   tree stops at its buffer limit; the later repair clears the remaining
   violations.
-- The front end's word update now lands 12 to 19 output samples after the
-  strobe (the derotator sits before the resampler), so with G - A - B under
-  20 samples (1K with a guard of 8 or 16, 2K with 16, or a large backoff)
-  the first samples of a window see the change. Firing the strobe at the end
-  of the previous window would give the whole gap.
+- At G = 8, or where a backoff increase or a negative timing move shortens
+  one gap below 15 samples, the window samples within 7 of the gap's update
+  sample (at G = 8, the last 3 of one window and the first 4 of the next)
+  are made with both sets of words, as the specification states.
+- A SYNC.BACKOFF write or an arrival move that lands in the last 64 samples
+  of a window takes effect one window later, because that gap is already
+  named. A write that completes within about a cycle of the naming sample
+  can land on either window.
+- After an input FIFO overflow in tracking, the frequency and phase update
+  lands off by the number of dropped input samples until the next software
+  reset, because the front end counts dropped samples where the resampler
+  does not (found by reading, not tested).
+- sync's fix that names a gap only at its own sample (a lock late in a
+  window leaves that gap to the words in force) has no unit case, because
+  the unit bench's lock never falls in a window's last 64 samples.
 - At 2K with a short PRBS the P2 pilots can add up to an input peak that the
   12-bit input clips (3 samples in the 2K loop runs). The reference receiver
   sees the same clipped input, so the comparison holds, but the loss of
   about 0.3 dB on that symbol is real.
-- The reference receiver places and turns every window by its own offset,
-  as the core does, but times every symbol from the first path, and until
-  the loops settle it does not see their residual offsets, since it takes
-  the input with the offsets removed exactly. Both make its checks stricter
-  than the specification in places (the CSI misses listed above).
+- The gate-level bench has no decisions monitor, so there the bounds use
+  the reference receiver on the true timing and offsets.
 - The preamble starts that the arrival average follows land up to 16
   samples after the first path on the twelve-tap profile, where the FFT
   window section of the specification measured 4.
@@ -339,12 +355,15 @@ Weaknesses found by tests, probes, reviews or reasoning:
   applies only where the delay spread fits in G - W, the specification's
   condition (DR-53); one 2K draw with a spread of 49 against 48 fell
   outside it.
-- On the twelve-tap profile single settled symbols fall up to 3 dB under the
-  reference receiver with no register write (14 of 39 in the settled frames
-  of `top_backoff_write_8k`), while each stretch of symbols holds; the
-  loops-on runs check the whole stretch after settling and only print the
-  worst single symbol (2.86 dB under in `top_mer_loops_8k_long_s1`, 1.32 dB
-  in `top_case_dr24_16k_m50`).
+- On the long-echo and twelve-tap profiles single symbols fall up to 3 dB
+  under the reference receiver that follows the core's windows and words.
+  The loops' words stay within 0.00023 carrier and 0.15 ppm of the channel
+  after settling and no miss falls on a window move; the extra error sits in
+  the few cells more than 25 dB down in the channel's notches, whose
+  estimates are as small as the FFT words' arithmetic error (a few LSB), and
+  without those cells every symbol is within 0.4 dB. These cells carry CSI
+  0. The per-symbol bound now applies to every output symbol, so the profile
+  runs that show this are listed as known failures (see above).
 - The clock estimate's drift floor of 12 samples makes it 0 at 32K for
   offsets under about 15 to 20 ppm, and at 8K and below with frames of a few
   symbols, so the rate loop starts from the whole offset. Firmware therefore
@@ -354,18 +373,17 @@ Weaknesses found by tests, probes, reviews or reasoning:
   out (`top_round_32k`).
 - A false detection off the expected start that takes the capture also
   takes back the windows behind it, so at 1K up to three windows can be lost
-  before its decode shows it was false. fdi keeps a take-back until its
-  symbol has passed (DR-51), but found by reading and not tested: a kept
-  take-back whose symbol was discarded in the FFT lapses only after 256
-  idle input cycles, so a later symbol with the same tag could be dropped;
-  a new report that reuses one of the three take-back slots overwrites a
-  kept entry; and a take-back that names the stored symbol between fdi
-  taking the next symbol and starting the exchange lets the stored symbol
-  out. The escape bounds at 2K and 4K in the specification come from
+  before its decode shows it was false. The escape bounds at 2K and 4K in
+  the specification come from
   estimated, not measured, readout times, and were not recomputed for the
   larger 1K and 2K advance of DR-53.
-- pmap also ends the bank use of a symbol with an extra cell when it is
-  taken back, so that case ends it twice (found by reading, not tested).
+- The table of symbols in flight has 7 slots from a count of six symbols
+  that can hold one at once; the top-level runs reached at most 3.
+- A symbol with an extra data cell whose readout is aborted while fdi
+  discards symbols after a late readout ends its bank use nowhere, so an
+  adoption into that bank would wait until a software reset. The same was
+  already true of such a symbol dropped at the swap (found by reading, not
+  tested).
 - The CSI bound cites the resampler's 40 dB and the transform's 42 dB unit
   thresholds as error budgets, and the reference receiver's per-class check
   leaves out cells whose relative noise is above 0.05 (in the notches).
@@ -389,7 +407,8 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - Synthesis builds for 80 % of the period (`tools/README.rst`), and its
   estimate before layout shows no path over 12.5 ns; the plan's rule is met
   by that estimate, with one path pipelined (pre's detector shift). The
-  margin to the rule is small (0.16 ns on the large build) and moves by
+  margin to the rule is very small (0.005 ns on the large build, in pre's
+  CORDIC, a path no change of this tree touched) and moves by
   about 0.15 ns with changes in other units, as synthesis spends spare time
   on area; sync's sample-index compare, the worst path of an earlier run,
   could be registered a cycle ahead if it comes back.
