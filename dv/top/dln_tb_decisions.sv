@@ -21,11 +21,13 @@ module dln_tb_decisions (
     input logic [47:0] sync_fill_desc,
     input logic        sync_tracking,
     input logic        sync_fe_update,
+    input logic [15:0] sync_fe_sample,
     input logic [31:0] trk_freq_word,
     input logic [15:0] trk_phase_word,
     input logic [23:0] trk_rate_word
 );
   import dln_tb_pkg::*;
+`include "dln_defs.vh"
 
   localparam int RECENT = 4;  // front-end samples kept to find the one a fill write carries
 
@@ -50,10 +52,11 @@ module dln_tb_decisions (
   end
 
   // Samples are counted by the core from the first one taken after a reset, a software reset or the
-  // setting of ENABLE, and never in the cycle of a software reset.
+  // setting of ENABLE, and never in the cycle of a software reset. ENABLE acts from the wait cycle of its
+  // write, so the sample in the cycle that completes the write is already counted.
   always @(posedge clk) begin
     bit enable_write;
-    enable_write = psel && penable && pready && pwrite && paddr == 16'h0004;
+    enable_write = psel && penable && !pready && pwrite && paddr == 16'h0004;
     if (!rst_n) begin
       enabled <= 0;
       epoch_open <= 0;
@@ -99,9 +102,10 @@ module dln_tb_decisions (
         end
       end
       if (sync_fill_done && window_open) begin
-        dln_decisions::add_window(window_start, int'(sync_fill_desc[46:32]), int'(sync_fill_desc[11:0]),
-                                  sync_fill_desc[12], int'(sync_fill_desc[19:16]), sync_fill_desc[29],
-                                  sync_fill_desc[25]);
+        dln_decisions::add_window(window_start, int'(sync_fill_desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]),
+                                  int'(sync_fill_desc[DLN_DESC_SYM_LSB+:12]), sync_fill_desc[DLN_DESC_P2],
+                                  int'(sync_fill_desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]), sync_fill_desc[DLN_DESC_WARM],
+                                  sync_fill_desc[DLN_DESC_DISCARD]);
         window_open <= 0;
       end
     end
@@ -114,11 +118,11 @@ module dln_tb_decisions (
     if (!rst_n) tracking_q <= 0;
     else begin
       if (sync_tracking && !tracking_q)
-        dln_decisions::add_update(1, int'(recent_index[0]), taken + longint'(in_valid), trk_freq_word, trk_phase_word,
-                                  trk_rate_word);
+        dln_decisions::add_update(1, int'(recent_index[0]), taken + longint'(in_valid), 0, trk_freq_word,
+                                  trk_phase_word, trk_rate_word);
       if (sync_fe_update && sync_tracking)
-        dln_decisions::add_update(0, int'(recent_index[0]), taken + longint'(in_valid), trk_freq_word, trk_phase_word,
-                                  trk_rate_word);
+        dln_decisions::add_update(0, int'(recent_index[0]), taken + longint'(in_valid), int'(sync_fe_sample),
+                                  trk_freq_word, trk_phase_word, trk_rate_word);
       tracking_q <= sync_tracking;
     end
   end
@@ -147,6 +151,7 @@ bind dln_top dln_tb_decisions u_tb_decisions (
     .sync_fill_desc (sync_fill_desc),
     .sync_tracking  (sync_tracking),
     .sync_fe_update (sync_fe_update),
+    .sync_fe_sample (sync_fe_sample),
     .trk_freq_word  (trk_freq_word),
     .trk_phase_word (trk_phase_word),
     .trk_rate_word  (trk_rate_word)

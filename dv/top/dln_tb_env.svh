@@ -1514,8 +1514,6 @@ class dln_env;
 
     // the reference receiver on the core's decisions, replayed as the monitor reports each window
     dln_decisions::replay = new(tx, ch, ppm, lvl, sigma);
-    // +FE_UPDATE_GAP takes the update sample from the middle of the gap between two windows
-    if ($test$plusargs("FE_UPDATE_GAP")) dln_decisions::rule = RULE_MID_GAP;
     dln_decisions::replay.in_re = new[drv.si.size()];
     dln_decisions::replay.in_im = new[drv.sq.size()];
     foreach (drv.si[n]) begin
@@ -1994,18 +1992,19 @@ class dln_env;
     tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window");
     tb_check(rp.timing_bad == 0, $sformatf("decisions: %0d windows with the symbol timing outside the bound, first %s",
                                            rp.timing_bad, rp.timing_first));
-    $display("decisions: %0d updates against the guard start their windows name, %0d off%s; next input sample %0.1f to %0.1f from the one output s + 12 is centred on",
-             rp.named_checked, rp.named_bad, (rp.named_first == "") ? "" : {", first ", rp.named_first}, rp.input_lo,
-             rp.input_hi);
-    tb_check(rp.named_bad == 0, $sformatf("decisions: %0d updates off the sample the windows name, first %s", rp.named_bad,
-                                          rp.named_first));
+    rp.finish();
+    $display("decisions: %0d update samples against the gaps their windows give, %0d off%s; %0d gaps after a window not filled left out",
+             rp.named_checked, rp.named_bad, (rp.named_first == "") ? "" : {", first ", rp.named_first}, rp.named_skipped);
+    tb_check(rp.named_bad == 0, $sformatf("decisions: %0d gaps whose update sample is not the specification's, first %s",
+                                          rp.named_bad, rp.named_first));
+    tb_check(rp.named_checked > 0 || sb.symbols == 0, "decisions: symbols output, but no gap between two filled windows");
     $display("decisions: front end against the replayed words over %0d windows, worst %0.2f dB", rp.fe_windows,
              rp.fe_worst);
     tb_check(rp.fe_bad == 0, $sformatf("decisions: %0d windows below %0.0f dB, first %s", rp.fe_bad, FE_MER_MIN_DB,
                                        rp.fe_first));
-    $display("decisions: window edges against the rest over %0d windows, worst %0.2f times", rp.edge_windows,
+    $display("decisions: window edges against the rest over %0d edges, worst %0.2f times", rp.edge_count,
              rp.edge_worst);
-    tb_check(rp.edge_bad == 0, $sformatf("decisions: %0d windows with a word change at an edge, first %s", rp.edge_bad,
+    tb_check(rp.edge_bad == 0, $sformatf("decisions: %0d window edges with a word change, first %s", rp.edge_bad,
                                          rp.edge_first));
     tb_check(sb.no_window == 0, $sformatf("decisions: %0d output symbols matched no window of the core", sb.no_window));
 

@@ -1403,14 +1403,13 @@ endclass
 // Window positions and offset words recorded by the bound monitor, and the reference receiver replayed on
 // them. The words are applied at the sample that the specification names from the window positions, never
 // where the core applied them.
-localparam int RULE_GUARD_START = 0;  // from the input sample that output s + 12 is centred on
-localparam int RULE_MID_GAP = 1;  // from the input sample whose output is the middle of the gap
 localparam real FE_MER_MIN_DB = 40.0;  // resampler and derotator (Cell output)
 // The front end's own error is not white: over 16 samples its power reached 3.2 times the window's mean in
 // the runs made. A word step of d rad on the edge samples adds d^2 of their power, so six times the mean
 // catches a step above about 0.013 rad where the front end is at 45 dB.
 localparam int EDGE = 16;
 localparam real EDGE_RATIO = 6.0;
+localparam int EDGE_GAP = 20;  // shortest gap whose update leaves both windows' edges clean, with margin
 localparam real TIMING_EARLY = 4.0;  // symbol timing before the first path, at most (FFT window)
 
 class dln_window_rec;
@@ -1428,6 +1427,7 @@ class dln_update_rec;
   bit track_start;  // the words in force when tracking starts, not an update
   int s;  // front-end sample index that sync had given last
   longint k;  // input sample taken first after the pulse
+  int sample;  // update sample that sync names, 16 bits
   int unsigned freq;
   int unsigned phase;
   int rate;
@@ -1438,7 +1438,6 @@ typedef class dln_replay;
 
 class dln_decisions;
   static bit present;
-  static int rule = RULE_GUARD_START;
   static longint origin[$];  // input sample 0 of each epoch, in the driver's count
   static int first_out[$];  // sample index of the front end's output 0 of each epoch
   static bit want_first;
@@ -1465,12 +1464,13 @@ class dln_decisions;
     rate_ring[index & (RING - 1)] = rate;
   endfunction
 
-  static function dln_update_rec make_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
-                                            int unsigned rate);
+  static function dln_update_rec make_update(bit track_start, int s, longint k, int sample, int unsigned freq,
+                                            int unsigned phase, int unsigned rate);
     dln_update_rec u = new;
     u.track_start = track_start;
     u.s = s;
     u.k = k;
+    u.sample = sample;
     u.freq = freq;
     u.phase = phase & 16'hFFFF;
     u.rate = (rate & 24'h800000) ? int'(rate | 32'hFF00_0000) : int'(rate & 24'hFFFFFF);
@@ -1478,9 +1478,9 @@ class dln_decisions;
     return u;
   endfunction
 
-  static function void add_update(bit track_start, int s, longint k, int unsigned freq, int unsigned phase,
-                                  int unsigned rate);
-    pending.push_back(make_update(track_start, s, k, freq, phase, rate));
+  static function void add_update(bit track_start, int s, longint k, int sample, int unsigned freq,
+                                  int unsigned phase, int unsigned rate);
+    pending.push_back(make_update(track_start, s, k, sample, freq, phase, rate));
   endfunction
 
   static function void add_window(int start, int shift, int l, bit p2, int log2, bit warm, bit discard);
@@ -1514,6 +1514,12 @@ class dln_replay;
   int rate;
   bit have_words;
   dln_window_rec prev;
+  dln_update_rec named[$];  // updates of this tracking not yet matched to a gap
+  // tail edge of the last window, compared once the gap after it is known
+  bit tail_open;
+  real tail_ratio;
+  int tail_g;
+  string tail_at;
   // The phase accumulated in acquisition, where the words change at samples that the ports do not show, is
   // measured on the first window of each tracking and held for the rest of it.
   bit fe_fixed;
@@ -1524,13 +1530,12 @@ class dln_replay;
   int timing_bad, timing_skipped;
   real timing_lo, timing_hi;
   string timing_first;
-  int named_checked, named_bad;
+  int named_checked, named_bad, named_skipped;
   string named_first;
-  real input_lo, input_hi;  // first input sample after each update less the one output s + 12 is centred on
   int fe_windows, fe_bad;
   real fe_worst;
   string fe_first;
-  int edge_windows, edge_bad;
+  int edge_count, edge_bad;
   real edge_worst;
   string edge_first;
   // words applied at each update, for the loop checks
@@ -1548,8 +1553,6 @@ class dln_replay;
     epoch = -1;
     timing_lo = 1e9;
     timing_hi = -1e9;
-    input_lo = 1e9;
-    input_hi = -1e9;
     fe_worst = 999.0;
     show = $test$plusargs("SHOW_DECISIONS");
   endfunction
@@ -1573,6 +1576,8 @@ class dln_replay;
     // the sample index need not restart with the epoch
     n_ref = (e < dln_decisions::first_out.size()) ? dln_decisions::first_out[e] : 0;
     prev = null;
+    named.delete();
+    tail_open = 0;
   endfunction
 
   // new words from input sample k and front-end sample n
@@ -1610,87 +1615,94 @@ class dln_replay;
     dln_sym sym;
     real timing;
     int g, advance;
+    int gap;
 
     if (w.epoch < 0) return;
     windows++;
-
-    // updates of an earlier epoch, for the record
-    while (ups.size() > 0 && ups[0].epoch < w.epoch) begin
-      dln_update_rec u = ups.pop_front();
-      if (u.epoch < 0) continue;
-      if (u.epoch != epoch) start_epoch(u.epoch);
-      apply(u.track_start ? u.k - origin : longint'($floor(time_of(u.s + 12) + 0.5)), u.track_start ? u.s : u.s + 12, u);
-    end
     if (w.epoch != epoch) start_epoch(w.epoch);
 
-    // guard of the window's format, from the symbol nearest the timing before the words of this gap
-    sym = match(w, real'(origin) + time_of(w.start + w.shift));
-    g = (sym != null) ? sym.cfg.g : 0;
-
-    // Gap rule: the words that trk offered when the front end produced sample s_l + N - 64 of the window
-    // before, from the gap's middle sample m = e + floor(L / 2). A window with no filled one before it in this
-    // tracking takes the grid's previous position with the same W and no move.
-    if (dln_decisions::rule == RULE_MID_GAP) begin
-      foreach (ups[i]) if (ups[i].track_start) begin
+    // A new epoch clears the words, so updates of an earlier one are dropped. The words in force when
+    // tracking starts begin the phase reference, and updates named before it belong to no gap.
+    foreach (ups[i]) begin
+      if (ups[i].epoch != w.epoch) continue;
+      if (ups[i].track_start) begin
         apply(ups[i].k - origin, ups[i].s, ups[i]);
         phi = 0;
         prev = null;
         fe_fixed = 0;
-      end
-      if (sym != null) begin
-        int n_prev = (prev != null) ? (1 << prev.log2) : n;
-        int s_prev = (prev != null) ? prev.start : w.start - n - g - ((w.l == 0) ? 2048 : 0);
-        int e = s_prev + n_prev + ((w.l == 0) ? 2048 : 0);
-        int m = e + (w.start - e) / 2;
-        int named = (s_prev + n_prev - 64) & (dln_decisions::RING - 1);
-        dln_update_rec u = dln_decisions::make_update(0, m, 0, dln_decisions::freq_ring[named],
-                                                      dln_decisions::phase_ring[named],
-                                                      dln_decisions::rate_ring[named]);
-        longint k_u;
-        // t_m is reached with the old rate word, and K = floor(t_m) + 1 is the first input sample turned anew
-        k_u = longint'($floor(time_of(m))) + 1;
-        apply(k_u, m, u);
-        word_sample.push_back(origin + k_u);
-        word_freq.push_back(u.freq);
-        word_rate.push_back(u.rate);
-      end
-      ups.delete();
+        named.delete();
+        tail_open = 0;
+      end else named.push_back(ups[i]);
     end
+    ups.delete();
 
-    // updates of the gap: the last one at the sample the specification names, earlier ones where the core gave them
-    foreach (ups[i]) begin
-      dln_update_rec u = ups[i];
-      int n_u;
+    // guard of the window's format, from the symbol nearest the timing before the words of this gap
+    sym = match(w, real'(origin) + time_of(w.start + w.shift));
+    g = (sym != null) ? sym.cfg.g : 0;
+    gap = g;
+
+    // GAP BEFORE THE WINDOW
+    // The words that the core named for the gap, applied at the gap's update sample m = e + floor(L / 2):
+    // the rate word from output m, frequency and phase from input sample K = floor(t_m) + 1. The sample
+    // that sync names is checked against m. A window whose earlier neighbour was not filled in this
+    // tracking takes the grid's previous position with the same W and no move, and its gap goes unchecked.
+    if (sym != null) begin
+      bit known = (prev != null);
+      int n_prev = known ? (1 << prev.log2) : n;
+      int s_prev = known ? prev.start : 0;
+      int e, m, count = 0;
       longint k_u;
-      bit named = (i == ups.size() - 1) && !u.track_start && sym != null;
-      if (u.track_start) begin
-        // words in force when tracking starts: the phase reference starts here
-        apply(u.k - origin, u.s, u);
-        phi = 0;
-        prev = null;
-        fe_fixed = 0;
-        continue;
+      dln_update_rec u = null;
+      if (known) begin
+        e = s_prev + n_prev + ((w.l == 0) ? 2048 : 0);
+        // a window missing in between leaves two gaps here
+        if (w.start - e < 0 || w.start - e >= n_prev / 2) known = 0;
       end
-      if (named && dln_decisions::rule == RULE_MID_GAP && prev != null)
-        n_u = (prev.start + (1 << prev.log2) + w.start) / 2;
-      else if (named) n_u = w.start + w.shift - g + 12;
-      else n_u = u.s + 12;
-      k_u = longint'($floor(time_of(n_u) + 0.5));
-      // The update's output sample is exact. The input sample that the front end takes next also depends on
-      // its FIFO's fill under input bursts, so its distance from s + 12 is reported only.
-      if (named && dln_decisions::rule == RULE_GUARD_START) begin
-        real centre = time_of(w.start + w.shift - g + 12);
-        named_checked++;
-        if (real'(u.k - origin) - centre < input_lo) input_lo = real'(u.k - origin) - centre;
-        if (real'(u.k - origin) - centre > input_hi) input_hi = real'(u.k - origin) - centre;
-        if (u.s != w.start + w.shift - g) begin
-          named_bad++;
-          if (named_first == "")
-            named_first = $sformatf("update at front-end sample %0d with input sample %0d next, the windows name guard start %0d and input sample %0.1f (window l %0d from %0d, W %0d, G %0d)",
-                                    u.s, u.k - origin, w.start + w.shift - g, centre, w.l, w.start, w.shift, g);
+      if (!known) begin
+        n_prev = n;
+        s_prev = w.start - n - g - ((w.l == 0) ? 2048 : 0);
+        e = s_prev + n_prev + ((w.l == 0) ? 2048 : 0);
+        named_skipped++;
+      end
+      gap = w.start - e;
+      m = e + gap / 2;
+
+      // updates named from the earlier window's start on belong to this gap
+      while (named.size() > 0 && named[0].s < w.start) begin
+        dln_update_rec v = named.pop_front();
+        if (v.s >= s_prev) begin
+          u = v;
+          count++;
         end
       end
-      apply(k_u, n_u, u);
+      if (known) begin
+        string at = $sformatf("gap from %0d to %0d before window l %0d (L %0d, W %0d after %0d)", e, w.start - 1,
+                              w.l, gap, w.shift, prev.shift);
+        named_checked++;
+        if (count != 1 || u.sample != (m & 16'hFFFF)) begin
+          named_bad++;
+          if (named_first == "") begin
+            if (count == 0) named_first = $sformatf("no update named in the %s, m %0d", at, m);
+            else if (count > 1) named_first = $sformatf("%0d updates named in the %s, m %0d", count, at, m);
+            else
+              named_first = $sformatf("update sample %0d named at front-end sample %0d for the %s, m %0d (%0d)",
+                                      u.sample, u.s, at, m & 16'hFFFF, m);
+          end
+        end
+
+        // the earlier window's tail, now that its gap is known
+        if (tail_open && gap >= EDGE_GAP) edge_check(tail_ratio, tail_at, "last");
+      end
+      tail_open = 0;
+
+      // without a named update the words at the naming sample stand in, so a lost update shows in the front end
+      if (u == null) begin
+        int index = (s_prev + n_prev - 64) & (dln_decisions::RING - 1);
+        u = dln_decisions::make_update(0, s_prev + n_prev - 64, 0, 0, dln_decisions::freq_ring[index],
+                                       dln_decisions::phase_ring[index], dln_decisions::rate_ring[index]);
+      end
+      k_u = longint'($floor(time_of(m))) + 1;
+      apply(k_u, m, u);
       word_sample.push_back(origin + k_u);
       word_freq.push_back(u.freq);
       word_rate.push_back(u.rate);
@@ -1721,11 +1733,27 @@ class dln_replay;
     end
     // a window transformed but never read out leaves the channel estimate alone
     if (w.discard && !w.warm) return;
-    run(w, sym);
+    run(w, sym, gap);
+  endfunction
+
+  function void edge_check(real ratio, string at, string which);
+    edge_count++;
+    if (ratio > edge_worst) edge_worst = ratio;
+    if (ratio > EDGE_RATIO) begin
+      edge_bad++;
+      if (edge_first == "")
+        edge_first = $sformatf("%s: error power of the %s %0d samples %0.2f times the window's", at, which, EDGE, ratio);
+    end
+  endfunction
+
+  // the last window's tail, with the gap after it taken as G
+  function void finish();
+    if (tail_open && tail_g >= EDGE_GAP) edge_check(tail_ratio, tail_at, "last");
+    tail_open = 0;
   endfunction
 
   // the window's samples from the core's input with the replayed words, then the receiver on its bins
-  function void run(dln_window_rec w, dln_sym sym);
+  function void run(dln_window_rec w, dln_sym sym, int gap);
     dln_cfg cfg = sym.cfg;
     int n = cfg.n;
     real wr[], wi[], yr[], yi[];
@@ -1795,18 +1823,14 @@ class dln_replay;
       fe_db = (e2 <= 0.0) ? 999.0 : 10.0 * $log10(s2 / e2);
 
       // A word applied inside the window shows first at its edges. Where the specification lets the
-      // change reach a window (a gap under 20 samples), the edges are not compared.
-      if (sym.cfg.g - w.shift >= 20 && e2 > 0.0) begin
-        real head = (e_head / EDGE) / (e2 / n), tail = (e_tail / EDGE) / (e2 / n);
-        edge_windows++;
-        if (head > edge_worst) edge_worst = head;
-        if (tail > edge_worst) edge_worst = tail;
-        if (head > EDGE_RATIO || tail > EDGE_RATIO) begin
-          edge_bad++;
-          if (edge_first == "")
-            edge_first = $sformatf("frame %0d l %0d: error power of the first and last %0d samples %0.2f and %0.2f times the window's",
-                                   sym.frame, sym.l, EDGE, head, tail);
-        end
+      // change reach a window (a gap under EDGE_GAP samples), that edge is not compared.
+      if (e2 > 0.0) begin
+        string at = $sformatf("frame %0d l %0d", sym.frame, sym.l);
+        if (gap >= EDGE_GAP) edge_check((e_head / EDGE) / (e2 / n), at, "first");
+        tail_open = 1;
+        tail_ratio = (e_tail / EDGE) / (e2 / n);
+        tail_g = sym.cfg.g;
+        tail_at = at;
       end
       if (show)
         $display("decisions: frame %0d l %0d window from %0d W %0d, timing %0.2f, words %0d %0d %0d, front end %0.2f dB, held turn %0.4f",
