@@ -349,8 +349,9 @@ so the reference receiver behind them takes the core's own decisions. A
 monitor bound in the top-level benches (``dv/top/dln_tb_decisions.sv``)
 records every window that sync fills (its first front-end sample, found from
 the fill data, and the descriptor's symbol index, P2 bit, size and ``W``),
-every ``sync_fe_update`` with the words that trk offers the front end in
-that cycle, the words in force when tracking starts, and the input sample
+every ``sync_fe_update`` with the update sample that sync names
+(``sync_fe_sample``) and the words that trk offers the front end in that
+cycle, the words in force when tracking starts, and the input sample
 that the core counts as 0 after a reset, a software reset or the setting of
 ENABLE. At each window the reference replays the words from the core's
 12-bit input in real arithmetic: the phase accumulator and the resampler's
@@ -378,11 +379,14 @@ The decisions are checked on their own against the truth:
   sample plus ``W``, mapped to input time by the replayed rate) against the
   first path of the channel, within the bound of the specification's FFT
   window section;
-- every update against the window that follows it: the output sample at
-  which sync gives it must be that window's guard start. The next input
-  sample that the front end takes is only reported, because under input
-  bursts it moves with the FIFO's fill (2 or 3 samples either way of the
-  one that output ``s + 12`` is centred on);
+- every gap between two filled windows of a tracking: exactly one update
+  must be named for it, and its ``sync_fe_sample`` must equal the gap's
+  update sample ``m = e + floor(L / 2)`` (modulo 2^16) computed from the two
+  windows' first samples and sizes (FFT window). The reference replays the
+  update's words from that ``m``, the rate word from output ``m`` and the
+  frequency and phase words from input sample ``floor(t_m) + 1``. A gap
+  after a window that was not filled is not checked, and the reference
+  then takes the grid's previous position with the same ``W`` and no move;
 - the front end's own samples of every window against the replayed ones,
   at 40 dB or better (the resampler and derotator's figure in Cell output),
   with the common phase left by acquisition measured on the first window of
@@ -390,11 +394,12 @@ The decisions are checked on their own against the truth:
   another sample shows as a step between windows;
 - the error power of the first and of the last 16 samples of every window
   against the window's mean, at most six times it, because a word that
-  reaches into a window shows at its edge first (not where the
-  specification lets a gap of under 20 samples carry the change). The
-  front end's own error is not white, and its 16-sample means reached 3.2
-  times the mean in the runs made; six times catches a step of about
-  0.013 rad where the front end is at 45 dB;
+  reaches into a window shows at its edge first. An edge is not compared
+  where the gap next to it is under 20 samples, since the specification
+  lets the change reach the window there. The front end's own error is not
+  white, and its 16-sample means reached 3.2 times the mean in the runs
+  made; six times catches a step of about 0.013 rad where the front end is
+  at 45 dB;
 - from the settling point (60 pairs after TRACK starts, and two symbol
   periods for the last update), the words taken at every update against the
   channel's offsets, RMS within the specification's tracking accuracy on the
@@ -404,17 +409,6 @@ The decisions are checked on their own against the truth:
 
 The gate-level bench has no monitor, and there the bounds fall back to the
 reference receiver on the true timing and offsets.
-
-``+FE_UPDATE_GAP`` replays the words by the rule of the gap between two
-windows instead: the words that trk offers when the front end produces
-sample ``s_l + N - 64``, with the new rate word from the gap's middle output
-``m`` and the new frequency and phase words from input sample
-``floor(t_m) + 1``. The front end does not show that sample at its ports, so
-under this rule the window comparisons above are the check of where the
-words landed. Run on the core that takes the words at the guard start, the
-rule's later sample and later words cost the 1K twelve-tap seed 301 4.3 dB
-in the front-end comparison (worst window 38.3 dB against 42.6 dB), which
-shows what misplaced words do to it.
 
 A symbol that misses its MER bound is reported with the share of its extra
 error that the cells more than 25 dB under the symbol's mean ``|H|^2``
