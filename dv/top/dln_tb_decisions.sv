@@ -4,12 +4,6 @@ module dln_tb_decisions (
     input logic        rst_n,
     input logic        sw_rst,
     input logic        in_valid,
-    input logic [15:0] paddr,
-    input logic        psel,
-    input logic        penable,
-    input logic        pwrite,
-    input logic [31:0] pwdata,
-    input logic        pready,
     input logic        fe_valid,
     input logic [11:0] fe_i,
     input logic [11:0] fe_q,
@@ -32,7 +26,6 @@ module dln_tb_decisions (
   localparam int RECENT = 4;  // front-end samples kept to find the one a fill write carries
 
   longint  taken;  // input samples offered since time 0, the driver's index of the next one
-  bit      enabled;
   bit      epoch_open;  // the next counted sample is input sample 0 of the core
   bit      tracking_q;
   int      window_start;
@@ -44,7 +37,6 @@ module dln_tb_decisions (
   initial begin
     dln_decisions::present = 1;
     taken = 0;
-    enabled = 0;
     epoch_open = 0;
     tracking_q = 0;
     window_open = 0;
@@ -52,24 +44,16 @@ module dln_tb_decisions (
   end
 
   // Samples are counted by the core from the first one taken after a reset, a software reset or the
-  // setting of ENABLE, and never in the cycle of a software reset. ENABLE acts from the wait cycle of its
-  // write, so the sample in the cycle that completes the write is already counted.
+  // setting of ENABLE. sw_rst is high in the cycle of a software reset and while ENABLE is 0, which it
+  // leaves in the wait cycle of the write that sets it, so the core takes exactly the samples without it.
   always @(posedge clk) begin
-    bit enable_write;
-    enable_write = psel && penable && !pready && pwrite && paddr == 16'h0004;
-    if (!rst_n) begin
-      enabled <= 0;
-      epoch_open <= 0;
-    end else begin
-      if (in_valid && !sw_rst && enabled && epoch_open) begin
+    if (!rst_n) epoch_open <= 1;
+    else begin
+      if (in_valid && !sw_rst && epoch_open) begin
         dln_decisions::new_epoch(taken);
         epoch_open <= 0;
       end
       if (sw_rst) epoch_open <= 1;
-      if (enable_write) begin
-        if (pwdata[0] && !enabled) epoch_open <= 1;
-        enabled <= pwdata[0];
-      end
     end
     if (in_valid) taken <= taken + 1;
   end
@@ -134,12 +118,6 @@ bind dln_top dln_tb_decisions u_tb_decisions (
     .rst_n          (rst_n),
     .sw_rst         (sw_rst),
     .in_valid       (in_valid),
-    .paddr          (paddr),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .pwdata         (pwdata),
-    .pready         (pready),
     .fe_valid       (fe_valid),
     .fe_i           (fe_i),
     .fe_q           (fe_q),

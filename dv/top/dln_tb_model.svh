@@ -1738,6 +1738,7 @@ class dln_replay;
 
   function void edge_check(real ratio, string at, string which);
     edge_count++;
+    if (show) $display("decisions: %s, error power of the %s %0d samples %0.2f times the window's", at, which, EDGE, ratio);
     if (ratio > edge_worst) edge_worst = ratio;
     if (ratio > EDGE_RATIO) begin
       edge_bad++;
