@@ -4,12 +4,6 @@ module dln_tb_decisions (
     input logic        rst_n,
     input logic        sw_rst,
     input logic        in_valid,
-    input logic [15:0] paddr,
-    input logic        psel,
-    input logic        penable,
-    input logic        pwrite,
-    input logic [31:0] pwdata,
-    input logic        pready,
     input logic        fe_valid,
     input logic [11:0] fe_i,
     input logic [11:0] fe_q,
@@ -21,16 +15,17 @@ module dln_tb_decisions (
     input logic [47:0] sync_fill_desc,
     input logic        sync_tracking,
     input logic        sync_fe_update,
+    input logic [15:0] sync_fe_sample,
     input logic [31:0] trk_freq_word,
     input logic [15:0] trk_phase_word,
     input logic [23:0] trk_rate_word
 );
   import dln_tb_pkg::*;
+`include "dln_defs.vh"
 
   localparam int RECENT = 4;  // front-end samples kept to find the one a fill write carries
 
   longint  taken;  // input samples offered since time 0, the driver's index of the next one
-  bit      enabled;
   bit      epoch_open;  // the next counted sample is input sample 0 of the core
   bit      tracking_q;
   int      window_start;
@@ -42,7 +37,6 @@ module dln_tb_decisions (
   initial begin
     dln_decisions::present = 1;
     taken = 0;
-    enabled = 0;
     epoch_open = 0;
     tracking_q = 0;
     window_open = 0;
@@ -50,23 +44,16 @@ module dln_tb_decisions (
   end
 
   // Samples are counted by the core from the first one taken after a reset, a software reset or the
-  // setting of ENABLE, and never in the cycle of a software reset.
+  // setting of ENABLE. sw_rst is high in the cycle of a software reset and while ENABLE is 0, which it
+  // leaves in the wait cycle of the write that sets it, so the core takes exactly the samples without it.
   always @(posedge clk) begin
-    bit enable_write;
-    enable_write = psel && penable && pready && pwrite && paddr == 16'h0004;
-    if (!rst_n) begin
-      enabled <= 0;
-      epoch_open <= 0;
-    end else begin
-      if (in_valid && !sw_rst && enabled && epoch_open) begin
+    if (!rst_n) epoch_open <= 1;
+    else begin
+      if (in_valid && !sw_rst && epoch_open) begin
         dln_decisions::new_epoch(taken);
         epoch_open <= 0;
       end
       if (sw_rst) epoch_open <= 1;
-      if (enable_write) begin
-        if (pwdata[0] && !enabled) epoch_open <= 1;
-        enabled <= pwdata[0];
-      end
     end
     if (in_valid) taken <= taken + 1;
   end
@@ -99,9 +86,10 @@ module dln_tb_decisions (
         end
       end
       if (sync_fill_done && window_open) begin
-        dln_decisions::add_window(window_start, int'(sync_fill_desc[46:32]), int'(sync_fill_desc[11:0]),
-                                  sync_fill_desc[12], int'(sync_fill_desc[19:16]), sync_fill_desc[29],
-                                  sync_fill_desc[25]);
+        dln_decisions::add_window(window_start, int'(sync_fill_desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]),
+                                  int'(sync_fill_desc[DLN_DESC_SYM_LSB+:12]), sync_fill_desc[DLN_DESC_P2],
+                                  int'(sync_fill_desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]), sync_fill_desc[DLN_DESC_WARM],
+                                  sync_fill_desc[DLN_DESC_DISCARD]);
         window_open <= 0;
       end
     end
@@ -114,11 +102,11 @@ module dln_tb_decisions (
     if (!rst_n) tracking_q <= 0;
     else begin
       if (sync_tracking && !tracking_q)
-        dln_decisions::add_update(1, int'(recent_index[0]), taken + longint'(in_valid), trk_freq_word, trk_phase_word,
-                                  trk_rate_word);
+        dln_decisions::add_update(1, int'(recent_index[0]), taken + longint'(in_valid), 0, trk_freq_word,
+                                  trk_phase_word, trk_rate_word);
       if (sync_fe_update && sync_tracking)
-        dln_decisions::add_update(0, int'(recent_index[0]), taken + longint'(in_valid), trk_freq_word, trk_phase_word,
-                                  trk_rate_word);
+        dln_decisions::add_update(0, int'(recent_index[0]), taken + longint'(in_valid), int'(sync_fe_sample),
+                                  trk_freq_word, trk_phase_word, trk_rate_word);
       tracking_q <= sync_tracking;
     end
   end
@@ -130,12 +118,6 @@ bind dln_top dln_tb_decisions u_tb_decisions (
     .rst_n          (rst_n),
     .sw_rst         (sw_rst),
     .in_valid       (in_valid),
-    .paddr          (paddr),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .pwdata         (pwdata),
-    .pready         (pready),
     .fe_valid       (fe_valid),
     .fe_i           (fe_i),
     .fe_q           (fe_q),
@@ -147,6 +129,7 @@ bind dln_top dln_tb_decisions u_tb_decisions (
     .sync_fill_desc (sync_fill_desc),
     .sync_tracking  (sync_tracking),
     .sync_fe_update (sync_fe_update),
+    .sync_fe_sample (sync_fe_sample),
     .trk_freq_word  (trk_freq_word),
     .trk_phase_word (trk_phase_word),
     .trk_rate_word  (trk_rate_word)
