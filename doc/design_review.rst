@@ -1023,22 +1023,22 @@ path. Both continue the ids of the tables above.
      - The reference receiver takes only each window's position (from the
        fill and the descriptor, through a monitor bound in the top-level
        benches) and the values of the words that trk offers the front end.
-       It applies each update from the input sample that the specification
-       names from the window positions. The monitor checks every update's
-       output sample against the guard start that the next window names,
-       and the front end's samples of every window against the replayed
-       words at 40 dB, with the phase left by acquisition held from the
+       It applies each update from the sample that the specification
+       names from the window positions. The monitor checks, for every gap
+       between two filled windows, that the update sample sync names equals
+       ``m = e + floor(L / 2)`` from those windows, and the front end's
+       samples of every window against the replayed words at 40 dB and at
+       the window edges, with the phase left by acquisition held from the
        first window of each tracking. Every output symbol's MER is bounded
        against the reference on its own window, and the symbol timing and
        the loop words are checked against the truth on their own.
-     - Every top-level run in the RTL benches (``top_e2e_1k``: 28 updates,
-       none off, front end 44.95 dB or better). It found sync's update one
-       sample early when ``W = G``
-       (``top_turn_8k_dx12_dy4_cubic_filter_b224_long``, listed). No fault
-       has been planted in the RTL. Replaying ``top_random_1k_twelve_s301``
-       by the gap rule (``+FE_UPDATE_GAP``) on the core that takes the words
-       at the guard start lowers the front end's worst window from 42.6 to
-       38.3 dB and fails the check.
+     - Every top-level run in the RTL benches (no update sample off in any
+       run made). A bench copy that feeds the monitor the named sample plus
+       one fails ``top_e2e_1k`` with 27 of 27 gaps off. Before the update
+       sample was named, the same monitor found the core's update one
+       sample early when ``W = G`` (the 8K readout-turn runs with a backoff
+       of 224), which the named sample removed. No fault has been planted in
+       the RTL.
    * - DR-60
      - ``top_round_32k`` with TRK and MER_CTRL at their reset values, which
        were 0: loops off and the MER loss of lock off. The clock estimate's
