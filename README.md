@@ -226,64 +226,73 @@ flat `make pnr`.
 
 ## Known issues
 
-Failing tests, each listed with its reason in `dv/known_failing.list` and
-reported by `make test` without failing it. No listed test hangs, and since
-the window advance change (DR-53) no listed test outputs a wrong cell in the
-simulator but `top_round_32k`, whose offset the specification leaves to the
-loops.
+Failing tests, each listed with its reason and first miss in
+`dv/known_failing.list` and reported by `make test` without failing it. No
+listed test hangs. Only `top_round_32k` (the measurement mode outside its
+range) outputs wrong cells against the reference receiver that follows the
+core's windows and words, and `top_release_rr1_1k_s2` outputs cells far
+from the truth while LOCK is set; both run with the loops off, and both
+hold back release 1.0.
 
-In `make test`:
+Per-symbol MER on the echo profiles (`make test`). The reference receiver
+now takes each window's position and the offset words from the core, and
+every output symbol is held to the per-symbol bound (0.5 dB, 1.5 dB in the
+random runs). On the long-echo, twelve-tap and plateau channels single
+symbols miss it, while the whole settled stretch of every run stays within
+0.5 dB of the real-arithmetic receiver on the true timing and offsets
+(requirement 3(b)). In every miss examined the extra error sits in the few
+cells more than 25 dB down in the channel's notches (61 to 99 % of it), and
+without them the symbols are within 0.1 to 0.4 dB. The loops' words, the
+window moves and the symbol timing were checked and are not the cause. The
+specification gives no per-symbol figure, so whether the bound should leave
+out or weight these cells (which carry CSI 0), or the FFT words be widened,
+is for the architecture lead. The tests: `top_random` (seed 1),
+`top_random_s113`, `top_mer_8k_long_s1`, `_s2`, `top_mer_8k_twelve_s1`,
+`_s2`, the four `top_mer_loops_8k` long-echo and twelve-tap runs, the seven
+`top_chest_8k` runs on the two profiles but twelve-tap linear with the time
+filter, `top_guard_8k_long`, `top_plateau_8k`, `top_backoff_write_8k`,
+`top_backoff_write_2k` (both simulators) and
+`top_turn_8k_dx24_dy2_cubic_hold_b0_long`; in `make test-long`
+`top_case_dr24_16k_p45`, `top_case_dr24_16k_m50` and
+`top_turn_32k_dx12_dy4_linear_hold_b0_long`. Their former CSI and cell
+misses came from the reference receiver's own timing and exact offsets and
+are gone.
 
-- `top_turn_8k_dx12_dy4_cubic_filter_b224_long`,
-  `top_turn_8k_dx24_dy2_cubic_hold_b0_long`: 8K long echo, cubic
-  interpolation, loops on. Every symbol is output with no wrong cell or CSI
-  value and the whole run is within 0.5 dB, but single symbols after the
-  settling point miss the per-symbol bound, by up to 0.68 dB (Dx 12, four
-  data symbols) and 1.24 dB (Dx 24, one P2 symbol, frame 13 l 0: 21.13
-  against 22.38 dB). Source not found.
-- `top_random_1k_twelve_s301`, `top_random_s113` (1K, twelve taps, loops
-  on): no wrong cell since DR-53, but 7 and 308 CSI values miss the bound of
-  Cell output. The reference receiver times every symbol from the first
-  path, and the core's symbol timing lies 5 to 14 samples later on these
-  draws, which the specification allows; with linear interpolation over 6
-  carriers of a 49-sample spread the two estimates differ by more than the
-  arithmetic errors that the CSI bound covers. The check is stricter than
-  the specification, which only the architecture lead can settle.
-- `top_random_swreset_1k_twelve_s2024` (1K, twelve taps, Dp2 6, software
-  reset): no wrong cell, but 25 CSI values of P2 symbols after the reset,
-  near carriers 722 to 729, are above the bound. On those symbols the
-  reference receiver is 2.5 dB weaker than the core; which estimate is off
-  is not known.
-- `top_random_swreset_stall_1k_twelve_s2021` (1K, twelve taps, Dp2 6,
-  software reset under stalls): no wrong cell, but 150 CSI values of data
-  symbols near carriers 85 to 92 are above the bound, from frame 8 on,
-  before the reset and after it. The reference receiver is 3 dB weaker than
-  the core on the same cells (14.04 against 17.04 dB); which estimate is off
-  is not known.
+Other failures in `make test`:
+
+- `top_release_rr1_1k_s2` (1K, GI 1/128, six symbols a frame, loops off,
+  seed 2): the RR-1 case itself passes, but FREQ_WORD enters TRACK 0.031
+  carrier off the channel, and with the loops off the run's MER is 11.84 dB
+  against 28.87 dB for the receiver on the true offsets, under LOCK.
+  `top_case_cr4_1k` at seed 2 does the same. The acquisition's fractional
+  estimate at 1K with a guard of 8 samples is the suspect; not yet found.
+- `top_release_rr2_s2` (1K then 2K, GI 1/128, two symbols a frame, seed 2):
+  the first acquisition adopts the guard 1/4 with symbol counts that match
+  no frame sent, so the 1K frames never lock and the RR-2 sequence is not
+  reached (one loss of lock counted against two).
+- `top_random_s3` (4K, G 32, W 8), `top_random_swreset_stall_s2004` (1K,
+  G 32, W 8) and `top_random_swreset_stall_2k_twelve_small_s2045` (2K, G 64,
+  W 16): no wrong cell and every update sample named as specified, but the
+  front end's error against the replayed words rises over the last few
+  samples of some windows (up to 0.07 rad at the last sample in s2004)
+  although the gap's update sample lies 17 samples past the window. Source
+  not found; a fault in the front end's word application is not ruled out.
+  s2045 also has 47 windows whose symbol timing is 18.8 samples after the
+  first path, over the bound of A = 16 stated in FFT window.
+- `top_random_size_change_s513` (8K to 4K): after the size change every
+  window of the second tracking is 36.4 to 39.8 dB against the replayed
+  words (bound 40 dB), and 5 symbols miss the per-symbol bound. The replay
+  does not carry the resampler's time through the acquisition between the
+  two trackings, so the bench may be the cause.
 
 In `make test-long`:
 
-- `top_round_32k` (32K, GI 1/128, long echo, +20 ppm, loops off): the lock
-  comes at frame 4, the clock estimate spans two frames with a drift under
-  its 12-sample floor and stays 0, and with the loops off the 20 ppm are
-  never taken out, so every cell is wrong from frame 6 (core MER -2.08 dB
-  against 18.66 dB). The specification's acquisition residuals give an
-  estimate of 0 there, and with the loops on (`top_round_loops_32k`) every
-  cell is right. Whether such a run is supported is for the architecture
-  lead.
-- `top_case_dr24_16k_p45` (16K, GI 1/128, twelve taps, +45 ppm, clock
-  estimate 0): the lock holds and the run is within 0.5 dB after the
-  settling point, but 2 CSI values at carrier 11496 of output frame 20 miss
-  the bound while the loops pull in. The specification gives no loop
-  accuracy before 60 pairs, so the check is stricter than it; for the
-  architecture lead. `top_case_dr24_16k_m50` now passes in the simulator
-  and stays listed until its Verilator run.
-- `top_turn_32k_dx12_dy4_linear_hold_b0_long`: no wrong cell or CSI and the
-  whole run within 0.5 dB (20.79 against 20.97 dB), but 3 of the symbols
-  after the settling point miss the per-symbol bound, by up to 1.13 dB.
-  Earlier probes put most of the extra error in the cells more than 25 dB
-  down in the notches, where the 12-bit front end and the transform's
-  buffers set the error floor.
+- `top_round_32k` (32K, GI 1/128, long echo, +20 ppm, loops off): the
+  measurement mode outside its stated range (Tracking loops, Loops off).
+  The clock estimate stays 0 and every cell is wrong from frame 6. With the
+  reset values of TRK and MER_CTRL the same run ends tracking on the MER
+  loss of lock and locks again (`top_round_mer_32k`), and with the loops on
+  every cell is right (`top_round_loops_32k`).
 
 Not built or not run:
 
