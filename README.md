@@ -180,11 +180,11 @@ the tree this README ships with; other figures say when they were taken.
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,065, branches 97.8 % of 1,577, 36 of 36 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs), on the previous release's tree | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open | `make mutants`, `make mutants-equiv` |
-| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on this tree | `make pnr-small-units` |
-| Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC; worst setup +1.268 ns (dln_trk, slow), worst hold +0.119 ns (dln_fdi, fast); the six units whose RTL changed since the last release run on this tree, the other five on an earlier tree with the same RTL | `make pnr-unit`, `make pnr-units` |
-| Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL), on the trees named in the row above; the small build on this tree: the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes, all proved | `make pnr-unit`, `make pnr-small-units` |
-| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on this tree, 25,573 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
-| Small build's synthesized netlist started from X | every control output known in and after reset | passed on this tree | `make gates` (reset check) |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on the previous tree, before the control, slot-table and update-sample changes (not rerun since) | `make pnr-small-units` |
+| Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC; worst setup +1.268 ns (dln_trk, slow), worst hold +0.119 ns (dln_fdi, fast); the six units whose RTL changed since the last release run on the previous tree, before the control, slot-table and update-sample changes (not rerun since), the other five on an earlier tree with the same RTL | `make pnr-unit`, `make pnr-units` |
+| Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL), on the trees named in the row above; the small build on the previous tree, before the control, slot-table and update-sample changes (not rerun since): the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes, all proved | `make pnr-unit`, `make pnr-small-units` |
+| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on the previous tree, before the control, slot-table and update-sample changes (not rerun since), 25,573 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
+| Small build's synthesized netlist started from X | every control output known in and after reset | passed on the previous tree, before the control, slot-table and update-sample changes (not rerun since) | `make gates` (reset check) |
 
 The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
