@@ -292,7 +292,17 @@ In `make test-long`:
   The clock estimate stays 0 and every cell is wrong from frame 6. With the
   reset values of TRK and MER_CTRL the same run ends tracking on the MER
   loss of lock and locks again (`top_round_mer_32k`), and with the loops on
-  every cell is right (`top_round_loops_32k`).
+  no cell is wrong (`top_round_loops_32k`).
+- `top_round_mer_32k` (the same run in the measurement mode with MER_CTRL
+  at reset): tracking ends on the MER loss of lock with its cause and
+  interrupt and acquisition locks again, but 7 windows drift more than the
+  stated 4 samples ahead of the first path before the loss, which the
+  decision check counts. At +20 ppm the MER loss is also marginal: the
+  second one came about two symbol periods after its due time.
+- `top_round_loops_32k`: per-symbol misses in the notches, as above.
+- `top_loop_dr6_32k` (32K extended, GI 1/128, +45 ppm, loops on, flat):
+  one P2 symbol 0.54 dB under the reference receiver on its window, with no
+  notch cell and the words settled; source not found.
 
 Not built or not run:
 
