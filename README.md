@@ -151,25 +151,25 @@ the tree this README ships with; other figures say when they were taken.
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
 | Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.13 ns to spare, 296,418 cells (estimate before layout; worst path in pre's CORDIC); the latest path from an APB input ends in csr (`paddr[4]` into the read data, 3.47 ns to spare); on this tree | `make synth` |
 | Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.15 ns to spare, 313,313 cells (estimate before layout; worst path in pre's CORDIC); the latest path from an APB input ends in csr (`paddr[15]` into the table write data, 3.70 ns to spare); on this tree | `make synth` |
-| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.94 / 28.94 dB against 29.02 / 29.11 / 29.15 dB | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
-| Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.95 against 29.13 dB; 28.61 against 28.80 dB | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 19.00 against 19.27 dB; 20.77 against 21.13 dB | `make test` (`top_mer_8k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.95 against 16.21 dB; 19.73 against 19.67 dB | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.73 / 21.65 / 18.68 dB against 28.91 / 21.87 / 18.88 dB; 28.76 / 19.71 / 23.13 dB against 28.95 / 19.92 / 23.28 dB | `make test` (`top_mer_loops_8k_*`) |
-| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
-| Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.43 against 20.56 dB (FREQ_WORD at lock about 0 carrier, 0.006 before DR-47), on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window; the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.92 / 28.94 dB against 29.02 / 29.11 / 29.15 dB; this tree, by `.ci/run` | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
+| Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.96 against 29.13 dB; 28.63 against 28.80 dB; this tree, by `.ci/run` | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.94 against 19.27 dB; 21.29 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.99 against 16.21 dB; 19.57 against 19.67 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.74 / 21.73 / 18.54 dB against 28.91 / 21.90 / 18.75 dB; 28.75 / 19.81 / 23.05 dB against 28.93 / 20.00 / 23.18 dB; this tree, by `.ci/run`; on the two profiles single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on this tree (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
+| Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.43 against 20.56 dB (FREQ_WORD at lock about 0 carrier, 0.006 before DR-47), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
 | Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.24 / 11.79 / 29.60 / 28.95 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
-| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.33 dB under; Dx 12 Dy 4 linear hold 0 long echo misses on single symbols (known issues); the two Dx 24 runs not rerun since the loop-gain rounding; on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_turn_32k_*`) |
+| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.33 dB under; Dx 12 Dy 4 linear hold 0 long echo misses on single symbols (known issues); the two Dx 24 runs not rerun since the loop-gain rounding; on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_turn_32k_*`) |
 | SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.19 / 21.55 dB against 22.40 / 21.44 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00013 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
-| Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB | `make test` (`top_e2e_8k_ext`) |
+| Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB; this tree, by `.ci/run` | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,228 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
 | 32K at GI 1/128, last input sample to `tlast`, drained and in-place modes | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges; not rerun since | `make test-long` (`top_rate_32k_*`) |
-| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_loop_dr6_32k`) |
-| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_case_dr13_32k`) |
-| 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.91 against 21.21 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK, on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window | `make test-long` (`top_round_loops_32k`) |
-| DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on the tree before the last merges (sync's window advance at 1K to 4K and LOCK timing, fdi's take-back and bank-use fixes), which leave 8K and up unchanged in the window; +45 ppm misses on 2 CSI values (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
+| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); this tree, simulator | `make test-long` (`top_loop_dr6_32k`) |
+| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_case_dr13_32k`) |
+| 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.78 against 21.13 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK; single symbols miss the per-symbol bound in the notches (known issues); this tree, simulator | `make test-long` (`top_round_loops_32k`) |
+| DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; +45 ppm misses on 2 CSI values (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
 | Guard fraction at the front end's level, 32K long echo, guard 2,432 | within the frequency loop's pull-in | 0.00003 carrier (0.00014 before the best-match window of DR-47) | `make test` (`unit_gi`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
 | Resampler and derotator MER | 40 dB (unit threshold) | 41.7 to 47.6 dB | `make test` (`unit_fe`) |
