@@ -203,26 +203,18 @@ because the profiles' notches set the MER that even the true channel allows
 at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 `doc/layout.rst`.
 
-Run on this tree: `make lint`, `make elab` and `make test` in both
-simulators from a random start (194 runs pass, the 7 listed below fail),
-by `.ci/run` on a clean clone; `make formal` (three proofs pass) and `make
-mutants` (every row ends as its table says: 22 killed, 6 proved equivalent,
-2 waived), run on their own; `make synth`; `make pnr-small-units` with all
-its proofs; `make pnr-unit` for dln_gi, dln_sync, dln_pmap, dln_chest,
-dln_trk and dln_fdi; and `make gates`. The `.ci/run` on the clean clone had
-passed lint, elab and test and was still in `make coverage` when this
-README was written, so the coverage row is from an earlier tree (the unit
-and register tests of this tree's coverage set gave 98.8 % of 5,135 lines,
-97.4 % of 1,603 branches and 36 of 36 cover points without the top-level
-runs). Run on an earlier tree whose RTL for those units is this tree's:
-`make pnr-unit` for dln_fe, dln_pre, dln_sig, dln_fft and dln_csr. From
-`make test-long`, in the simulator only and on the tree before the last
-merges (named in the table rows): the known failures, the 32K loops-on
-runs of seed 1, `top_mer_32k_long_s1`, two of the 32K readout-turn runs,
-`top_loop_dr6_32k`, `top_case_dr13_32k` and `top_round_loops_32k`. Not run
-on this tree: the rest of `make test-long` and its Verilator half, `make
-mutants-equiv` (its units' RTL has not changed since it passed), and the
-flat `make pnr`.
+Run on this tree: `.ci/run` on a clean clone with an empty HOME, which ran
+`make lint`, `make elab`, `make test` in both simulators from a random
+start (194 runs pass, the 29 listed below fail, none new), `make coverage`,
+`make formal` (six sby tasks pass) and `make mutants` (every row ends as its
+table says: 22 killed, 6 proved equivalent, 2 waived); `make synth`; and,
+from `make test-long` in the simulator only, `top_round_loops_32k`,
+`top_round_mer_32k`, `top_mer_loops_32k_flat_s1`, `top_loop_dr6_32k` and
+`top_case_dr17_busy_16k`. Not run on this tree: the rest of `make
+test-long` and its Verilator half, `make mutants-equiv` (the RTL of its
+units changed in sync, fft, pmap, chest, fdi, fe and csr, but none of its
+rows' lines), `make pnr`, `make pnr-units`, `make pnr-small-units` and
+`make gates`; their rows above are from the previous tree.
 
 ## Known issues
 
