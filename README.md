@@ -208,7 +208,8 @@ Run on this tree: `.ci/run` on a clean clone with an empty HOME, which ran
 start (194 runs pass, the 29 listed below fail, none new), `make coverage`,
 `make formal` (six sby tasks pass) and `make mutants` (every row ends as its
 table says: 22 killed, 6 proved equivalent, 2 waived); `make synth`; `make
-mutants-equiv` (six proofs and the four planted checks as expected); and,
+mutants-equiv` (six proofs pass, and its four control rows are found not
+equivalent, as expected); and,
 from `make test-long` in the simulator only, `top_round_loops_32k`,
 `top_round_mer_32k`, `top_mer_loops_32k_flat_s1`, `top_loop_dr6_32k` and
 `top_case_dr17_busy_16k`. Not run on this tree: the rest of `make
