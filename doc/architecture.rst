@@ -33,8 +33,11 @@ cycle in which ``in_valid`` took that sample.
 specification (Offsets and the words sent to the front end), which leaves room
 for every rotation of every input, so no sample is clipped. fe applies
 ``trk_freq_word``, ``trk_phase_word`` and ``trk_rate_word`` at once while
-``sync_tracking`` is low, and only at a ``sync_fe_update`` pulse while it is
-high. sync issues that pulse inside a guard interval.
+``sync_tracking`` is low. While it is high, a ``sync_fe_update`` pulse names
+the gap after the current window, 64 samples before the window ends, with
+the update sample in ``sync_fe_sample``; fe takes the words at the pulse and
+applies the rate word from that output sample and the frequency and phase
+words from the first input sample after its instant.
 
 Preamble and capture banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -138,9 +141,15 @@ A preamble off its expected start (Preambles off the expected start in the
 specification) raises ``sync_miss_hold`` from its report until its decode or
 its deadline, and ``sync_miss_discard`` stays high when tracking ends during
 that hold, until tracking starts again. The windows behind it that completed
-before the report are taken back: ``sync_take_valid`` and ``sync_take_id``
-name up to three of them by bank and symbol index, each until a window with
-the same bank and index begins.
+before the report are taken back: sync sets the cancel bits of their slots
+in ``sync_slot_cancel``.
+
+Every window takes a slot of sync's table of symbols in flight when its fill
+completes, and the slot travels in the descriptor (``DLN_DESC_SLOT_LSB``).
+fft, pmap, chest and fdi each return a slot on ``*_slot_free`` when the
+symbol leaves the path at that unit (fdi when it starts the pass that
+outputs the symbol's first cell), and the software reset frees them all. A
+cancel bit stays set until its slot is freed.
 
 Work buffer
 ~~~~~~~~~~~
@@ -161,13 +170,13 @@ is low, fft clears the bit and pulses ``fft_tag``, or, when the bank's
 instead, so pmap releases the buffer without a cell. A held symbol met by the
 next swap is dropped like any other, without ``fft_work_abort``.
 
-A symbol in the work buffer that ``sync_take_id`` names is taken back. While
+A symbol in the work buffer whose slot's cancel bit is set is taken back. While
 it is transformed or held, fft sets DLN_DESC_DISCARD, clears DLN_DESC_WARM,
 and pulses ``fft_untag`` if the symbol was tagged. Once it is offered for
 readout, fft aborts it with ``fft_work_abort`` and ``fft_take``, and pmap ends
 its count with ``pmap_drop_end`` unless its last carrier is already on the
-stream. fdi drops a named symbol that is stored whole in its cell buffer
-before its read pass.
+stream. fdi drops a cancelled symbol that is stored whole in its cell buffer
+before its read pass or exchange, and one on its input when its write ends.
 
 When ``trk_search_active`` is high, pmap reads nothing and passes
 ``trk_rd_en`` and ``trk_rd_addr`` to the readout port, and ``trk_cp_en`` with
