@@ -861,9 +861,14 @@ after TRACK starts, plus two symbols for the last update to take effect) must
 be within 0.5 dB of the reference receiver's on the same cells, with at least
 two frames of symbols there. The scoreboard checks every cell as in the other
 runs, and the whole-run MER, which holds the pull-in, is printed only. The
-loops-off runs stay as they are. ``make test-long`` runs the same at 32K
-(``top_mer_loops_32k_flat``, ``_long`` and ``_twelve``, seeds 1 and 2, GI
-1/128, Dx = 6), and ``top_round_loops_32k`` runs the rounding plan of
+runs also read FREQ_WORD and RATE_WORD over APB twice a symbol, and no step
+between two readings after the settling point may exceed the tracking
+accuracy (0.002 carrier, 2 ppm). A settled loop on a static channel moves its
+words by far less than that from one pair to the next, so a larger step is a
+jump of the loop on any channel. The loops-off runs stay as they are.
+``make test-long`` runs the same at 32K (``top_mer_loops_32k_flat``,
+``_long`` and ``_twelve``, seeds 1 and 2, GI 1/128, Dx = 6), and
+``top_round_loops_32k`` runs the rounding plan of
 ``top_round_32k`` (shortest guard, long echo, +20 ppm, so the frame is not a
 whole number of symbols) with the loops on, frames of 12 symbols and the
 same MER comparison after the settling point.
@@ -999,9 +1004,10 @@ no term for samples of the previous symbol. A run passes on the scoreboard's
 check of every cell and its CSI, the whole-run MER within 0.5 dB of the
 reference receiver on the same cells (as in ``top_chest_*``), the MER of
 every symbol after the settling point within 0.5 dB of the reference
-receiver's on its cells (as in the loop runs), and the end checks of every
-top-level run. The runs also print the worst time from a window's end to fdi
-taking its last carrier.
+receiver's on its cells (as in the loop runs), the steps of the loop words
+after the settling point within the tracking accuracy (as in the MER runs
+with the loops on), and the end checks of every top-level run. The runs
+also print the worst time from a window's end to fdi taking its last carrier.
 
 With ``W`` = 256 the slope is 4.71 rad between grid carriers 24 apart at 8K,
 so with linear interpolation a missing or wrong turn spoils every
@@ -1498,7 +1504,10 @@ preambles and the bursts sent.
        frames, MER_CTRL's loss of lock at 15 dB over 4 pairs. The lock must
        hold from the first TRACK, and the symbols after the settling point
        (60 pairs, one a frame) must be within 0.5 dB of the reference
-       receiver together. Seed 2 draws other tap phases at 32K. At 16K the span at lock is below 2^18 samples, so
+       receiver together, with the steps of the loop words after it
+       within the tracking accuracy (as in the MER runs with the loops on).
+       Seed 2 draws other tap phases at 32K. At 16K the span at lock is
+       below 2^18 samples, so
        the rule's estimate is 0 (checked). At 32K the span is three frames,
        and the rule's estimate is nonzero from about 26 ppm, so the 32K runs
        start from the estimate's residual instead (DR-24).

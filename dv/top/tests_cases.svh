@@ -381,6 +381,7 @@ task automatic t_case_dr24(int lg, int ppm_tenths);
            "DR-24: tracking ended, LOCK_CAUSE %0d (state history%s)", cause[2:0], env.mon.history));
   from = settle_point(LOOP_SETTLE_PAIRS);
   env.rate_from = from;
+  check_word_steps(from, track_until(), "DR-24");
   case_mer_after(from, c, "DR-24");
 endtask
 

@@ -189,10 +189,14 @@ task automatic t_full_mer_loops(int lg, int channel, int ppm_tenths = 0);
   env.tx.add_frame(c, -1, 1);
   run_plan();
   full_check_model();
+  fork
+    poll_words(7 * c.n / 2);
+  join_none
   env.wait_done();
   full_check_acquired(c);
 
   from = settle_point(LOOP_SETTLE_PAIRS);
+  check_word_steps(from, track_until(), "mer loops");
   foreach (env.sb.done_v2[seq]) begin
     dln_sym s = env.tx.syms[seq];
     real md, mm;

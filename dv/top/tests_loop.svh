@@ -98,6 +98,31 @@ function automatic void check_trace(int from, int to_sent, real freq_rms, real r
   tb_check(n >= 8, $sformatf("%s: only %0d word readings after the settling point", what, n));
 endfunction
 
+// Steps of FREQ_WORD and RATE_WORD between consecutive readings after the settling point. A settled loop on a
+// static channel moves its words by far less than the tracking accuracy from one pair to the next, so a step
+// beyond that figure is a jump of the loop, whatever the channel.
+function automatic void check_word_steps(int from, int to_sent, string what);
+  int steps = 0;
+  real worst_f = 0.0, worst_r = 0.0;
+  real cw = carrier_word(env.base);
+  for (int i = 1; i < trace_sent.size(); i++) begin
+    real df, dr;
+    if (trace_sent[i-1] < from || trace_sent[i] >= to_sent) continue;
+    df = $signed(trace_freq[i] - trace_freq[i-1]) / cw;
+    dr = ($signed(trace_rate[i]) - $signed(trace_rate[i-1])) / 4294.967296;
+    if (rabs(df) > rabs(worst_f)) worst_f = df;
+    if (rabs(dr) > rabs(worst_r)) worst_r = dr;
+    steps++;
+  end
+  $display("%s: %0d word steps from input sample %0d, largest FREQ_WORD step %0.5f carrier, RATE_WORD step %0.3f ppm",
+           what, steps, from, worst_f, worst_r);
+  tb_check(steps >= 8, $sformatf("%s: only %0d word steps after the settling point", what, steps));
+  tb_check(rabs(worst_f) <= LOOP_FREQ_RMS, $sformatf("%s: FREQ_WORD steps by %0.5f carrier after settling, more than %0.3f",
+                                                     what, worst_f, LOOP_FREQ_RMS));
+  tb_check(rabs(worst_r) <= LOOP_RATE_RMS, $sformatf("%s: RATE_WORD steps by %0.3f ppm after settling, more than %0.1f",
+                                                     what, worst_r, LOOP_RATE_RMS));
+endfunction
+
 // end of tracking as the monitor saw it, or the end of the input
 function automatic int track_until(int track = 0);
   return (env.mon.track_end_sent.size() > track) ? env.mon.track_end_sent[track] : env.drv.sent;

@@ -46,7 +46,11 @@ task automatic t_turn();
   if (spread <= c.g - offset) full_check_model();
   else $display("turn: reference receiver not checked against the true channel, delay spread %0d beyond G - W = %0d",
                 spread, c.g - offset);
+  fork
+    poll_words(7 * c.n / 2);
+  join_none
   env.wait_done();
+  check_word_steps(settle_point(LOOP_SETTLE_PAIRS), track_until(), "turn");
   check_symbol_mer(settle_point(LOOP_SETTLE_PAIRS), 0.5, 2 * c.nsym, "turn");
   $display("turn: window end to the last carrier at fdi, worst %0d cycles over %0d symbols, symbol period %0d",
            window_worst, window_symbols, 7 * (c.n + c.g));
