@@ -370,7 +370,9 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - On the long-echo and twelve-tap profiles single symbols fall up to 3 dB
   under the reference receiver that follows the core's windows and words.
   The loops' words stay within 0.00023 carrier and 0.15 ppm of the channel
-  after settling and no miss falls on a window move; the extra error sits in
+  after settling (the loops-on runs now fail on any step of a word beyond
+  the tracking accuracy between two readings) and no miss falls on a window
+  move; the extra error sits in
   the few cells more than 25 dB down in the channel's notches, whose
   estimates are as small as the FFT words' arithmetic error (a few LSB), and
   without those cells every symbol is within 0.4 dB. These cells carry CSI
