@@ -203,8 +203,8 @@ because the profiles' notches set the MER that even the true channel allows
 at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 `doc/layout.rst`.
 
-Run on this tree: `.ci/run` on a clean clone with an empty HOME (20 min
-41 s on 8 cores), which ran
+Run on this tree: `.ci/run` on a clean clone with an empty HOME (19 min
+32 s on 8 cores), which ran
 `make lint`, `make elab`, `make test` in both simulators from a random
 start (194 runs pass, the 29 listed below fail, none new), `make coverage`,
 `make formal` (six sby tasks pass) and `make mutants` (every row ends as its
