@@ -7,7 +7,6 @@ rtl/common/dln_ram_flops.v
 rtl/common/dln_ram_sp.v
 rtl/common/dln_rst_sync.v
 rtl/common/dln_serial_product.v
-rtl/common/dln_skid.v
 rtl/fe/dln_fe.v
 rtl/fe/dln_fe_farrow.v
 rtl/pre/dln_pre.v
