@@ -334,10 +334,11 @@ STATE.STATE shows where acquisition is:
 
 The frame parameters are adopted only in this order: the FFT size from a strong
 decode, then the guard interval, then the symbol count at the preamble after
-the guard. The guard is adopted at the first preamble after the size at which
-the histogram of guard estimates since the last adoption has a most frequent
-entry backed by at least two symbol periods. Estimates are kept across a
-preamble that does not adopt. A new
+the guard. Each symbol peak of a run of regular peaks votes for the nearest listed
+guard with the weight of the span its estimate covers (1, 2 or 4 symbol
+periods). The votes are counted from a preamble on, and the entry with the
+most weight is adopted at a later preamble once it weighs at least 2. A
+preamble that does not adopt keeps the votes. A new
 FFT size resets the guard to its initial entry and the symbol count to its
 initial value (4,095), and the state returns to GUARD. The initial FFT size and
 guard entry are in register INIT. The adopted values, or the initial ones
@@ -595,7 +596,9 @@ the last one is within SYNC.TOLERANCE itself, STATE.LOCK is set, IRQ bit LOCK
 is set, and the state goes to OFFSET when TRK.SEARCH_ENABLE is 1 or to TRACK
 otherwise. The halving averages the jitter of the peaks on a dispersive
 channel (up to about 15 samples at 32K on the long-echo profile), so the
-timing settles within the tolerance even when single peaks do not.
+timing settles within the tolerance even when single peaks do not. SYNC has
+no time-out. It ends only at a lock, a strong decode of another size, a
+software reset or ENABLE cleared.
 
 The integer search outputs no cells and adds its result to the frequency
 word. Output starts with the first P2 symbol of the next frame, or of a later
@@ -1588,7 +1591,11 @@ Cell output
 
 Each P2 and data symbol in TRACK gives exactly ``Cd`` beats, one per data
 cell, in the order of Frequency interleaving above. Symbols come out in the
-order they were received.
+order they were received. With FDI.INDEPENDENT 0 a symbol is output by the
+exchange that writes the next symbol, so its ``tlast`` comes after the next
+window has been received (up to about 355,000 cycles after its own window's
+last sample at 32K, GI 1/128), and with FDI.INDEPENDENT 1 it comes within one
+symbol period (about 173,000 cycles there).
 
 .. list-table::
    :header-rows: 1
@@ -1846,14 +1853,14 @@ Register map
      - CFG_ERR
      - RO
      - 0
-     - [0] cells, [1] grid, [2] table length, [3] pilot spacing, [4] size,
-       [5] interleaver, [6] continual-pilot pairs (CP_PAIR); sticky,
+     - [0] cells, [1] grid, [2] table length, [3] pilot spacing, [4]
+       reserved, [5] interleaver, [6] continual-pilot pairs (CP_PAIR); sticky,
        cleared with IRQ_STATUS bit CFG_ERR
    * - 0x040
      - INIT
      - RW
      - 0x10B
-     - [3:0] initial FFT log2; [6:4] initial guard entry; [11:8] guard list
+     - [3:0] initial FFT log2, 10 to FFT_MAX_LOG2; [6:4] initial guard entry; [11:8] guard list
        length, 1 to 8
    * - 0x044 .. 0x050
      - GI01 .. GI67
@@ -1902,7 +1909,8 @@ Register map
      - NP2
      - RW
      - 0x111111
-     - P2 symbols per frame, 4 bits per size, 1K in [3:0] to 32K in [23:20]
+     - P2 symbols per frame, 4 bits per size, 1K in [3:0] to 32K in [23:20].
+       The entry of each size in use must be 1 to 15
    * - 0x070
      - SYNC
      - RW
@@ -2010,12 +2018,14 @@ Register map
      - PERM_E0, PERM_E1
      - RW, banked
      - 0
-     - Even permutation, entry ``j`` in bits [4j+3:4j] of the pair
+     - Even permutation, entry ``j`` in bits [4j+3:4j] of the pair for ``j``
+       = 0 to ``Nr - 2``; bits [31:24] of PERM_E1 are reserved
    * - 0x13C, 0x140
      - PERM_O0, PERM_O1
      - RW, banked
      - 0
-     - Odd permutation
+     - Odd permutation, the same layout; bits [31:24] of PERM_O1 are
+       reserved
    * - 0x200
      - STATE
      - RO
@@ -2087,7 +2097,7 @@ Register map
        3 unmapped size, 4 low MER, 5 continual-pilot list
    * - 0x240 .. 0x268
      - CNT_*
-     - RC
+     - RO
      - 0
      - Counters, 32 bits, saturating; a write clears
    * - 0x2000
@@ -2258,11 +2268,18 @@ Errors
      - That symbol is dropped whole; OUT_DROP, CNT_DROP_SYM, CNT_DROP_CELL
        (by the symbol's programmed cell count)
 
-A configuration is beyond a build limit when CELLS.DATA or CELLS.P2 exceeds
-the build's ``C_max`` (28,672 large, 6,912 small), when ``C / Dx + 1`` exceeds
-the grid store (4,864 large, 2,560 small), when a table length exceeds its
-list, when ``Dx`` or ``Dy`` is 0 or ``Dx * Dy`` exceeds 64, or when ``Nr`` is
-not 10 to 15 or a permutation entry is ``Nr - 1`` or more.
+A configuration is beyond a build limit in these cases, each with the
+CFG_ERR bit it sets:
+
+- bit 0 (cells) when CELLS.DATA or CELLS.P2 exceeds the build's ``C_max``
+  (28,672 large, 6,912 small), and for a cell count of 0 or a ``C`` of 0
+  (below)
+- bit 1 (grid) when ``C / Dx + 1`` exceeds the grid store (4,864 large, 2,560
+  small)
+- bit 2 (table length) when a table length exceeds its list
+- bit 3 (pilot spacing) when ``Dx`` or ``Dy`` is 0 or ``Dx * Dy`` exceeds 64
+- bit 5 (interleaver) when ``Nr`` is not 10 to 15 or a permutation entry is
+  ``Nr - 1`` or more
 
 A symbol with no carrier or no programmed cell could hold no data cell, so
 it is refused like a configuration beyond a build limit, and its bank's use
@@ -2330,6 +2347,9 @@ from the wait cycle of that write, and holds it there until ENABLE is set
 again. Setting ENABLE releases the data path in the wait cycle of that
 write. ENABLE is 0 after a reset, so the data path is held in this state from
 the first cycle after ``rst_n`` rises.
+
+A software reset or clearing ENABLE in TRACK is not a loss of lock. It sets
+no LOCK_LOST and leaves LOCK_CAUSE and CNT_LOCK_LOST as they were.
 
 Build limits
 ------------

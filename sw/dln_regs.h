@@ -32,7 +32,7 @@
 #define DLN_CFGERR_GRID 1
 #define DLN_CFGERR_TABLE 2
 #define DLN_CFGERR_PILOT 3
-#define DLN_CFGERR_SIZE 4
+/* bit 4 reserved */
 #define DLN_CFGERR_FDI 5
 #define DLN_CFGERR_CP_PAIR 6
 

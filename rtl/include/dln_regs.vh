@@ -28,11 +28,11 @@ localparam integer DLN_IRQ_PRE_BUSY = 8;
 localparam integer DLN_IRQ_WEAK = 9;
 
 // configuration error causes (DLN_REG_CFG_ERR, sticky, cleared with IRQ bit 5)
-localparam integer DLN_CFGERR_CELLS = 0;  // data cells above the build's C_max
+localparam integer DLN_CFGERR_CELLS = 0;  // cell count above C_max, a count of 0 or C of 0
 localparam integer DLN_CFGERR_GRID = 1;  // Dx grid above its store
 localparam integer DLN_CFGERR_TABLE = 2;  // CP or TR count above the build's list
 localparam integer DLN_CFGERR_PILOT = 3;  // Dx or Dy out of range
-localparam integer DLN_CFGERR_SIZE = 4;  // FFT size above the build's maximum
+// bit 4 reserved
 localparam integer DLN_CFGERR_FDI = 5;  // Nr or permutation out of range
 localparam integer DLN_CFGERR_CP_PAIR = 6;  // no two continual pilots within N/32 carriers
 
