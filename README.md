@@ -94,7 +94,7 @@ Both builds come from one source: `rtl/dln_large.f` (1K to 32K) and
 
 | Path | Contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, one folder per unit; `rtl/include/` shared definitions; `rtl/common/` RAM wrapper, FIFO, skid buffer, reset synchronizer, CORDIC |
+| `rtl/` | Verilog-2005 RTL, one folder per unit; `rtl/include/` shared definitions; `rtl/common/` RAM wrapper, FIFO, reset synchronizer, CORDIC, serial product |
 | `dv/unit/` | unit testbenches |
 | `dv/top/` | class-based top-level environment: real-arithmetic transmitter, channel and receiver, driver, APB firmware, AXI sink, scoreboard; the tests in `tb.sv` and `tests_*.svh` |
 | `dv/regs/` | register, table, interrupt and reset tests of the top |
@@ -165,7 +165,7 @@ the tree this README ships with; other figures say when they were taken.
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,228 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| 32K at GI 1/128, last input sample to `tlast`, drained and in-place modes | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges; not rerun since | `make test-long` (`top_rate_32k_*`) |
+| 32K at GI 1/128, last input sample to `tlast` in the drained mode, and in the in-place mode less the one symbol period by which the exchange that writes the next symbol outputs it | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges; not rerun since | `make test-long` (`top_rate_32k_*`) |
 | DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); this tree, simulator | `make test-long` (`top_loop_dr6_32k`) |
 | DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_case_dr13_32k`) |
 | 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.78 against 21.13 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK; single symbols miss the per-symbol bound in the notches (known issues); this tree, simulator | `make test-long` (`top_round_loops_32k`) |
