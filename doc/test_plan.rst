@@ -1767,6 +1767,78 @@ reset and are checked in its cycle too, among them the output beat that
 stays offered (``a_beat_stable``) and the reset's own effects
 (``sync_state_idle``, ``a_index_restart``, ``a_sw_rst_words``).
 
+Known failures
+--------------
+
+Every check of the top-level testbench has a name, which its error line
+carries (``ERROR [cell]: ...``), and the bench's last report names the checks
+that failed (``failed checks: symbol_mer``, or ``none``). A check that names
+nothing is ``general``. A line of ``dv/known_failing.list`` gives the test, its
+simulators (``verilator``, ``sim`` or both, comma-separated), the checks it
+excuses, comma-separated, and the reason. A test may have several lines, so a
+missed requirement is listed apart from a stricter bound of the same run.
+
+A failed run counts as a known failure only if it ended at its own report and
+every check that failed is named for that test and simulator. A time-out, a
+crash, a run that stopped before its report or any other failed check fails
+``make test``. The simulator runs on after a bound checker's assertion, so the
+runner looks for the simulator's own error lines in the log and counts them as
+the check ``assertion``. Verilator stops at the assertion, before the report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What fails it
+   * - ``symbol_mer``
+     - An output symbol's MER under the reference receiver on its own window
+       and words by more than the per-symbol bound
+   * - ``run_mer``
+     - The MER of the whole run, or of the stretch after settling, against the
+       real-arithmetic receiver (requirement 3(b))
+   * - ``cell``, ``csi``
+     - An equalized cell or its CSI outside the tolerance of the reference
+   * - ``field``
+     - TUSER or TLAST fields, a symbol cut short or output that should not be
+   * - ``stream``
+     - An AXI4-Stream beat changed before it was taken, or unknown bits
+   * - ``cell_count``
+     - Fewer cells compared than the test needs
+   * - ``drop``
+     - Symbols missing without a reason, or no drop where one must occur
+   * - ``output_start``
+     - The first output symbol
+   * - ``timing``
+     - A window's symbol timing outside its bound from the first path
+   * - ``update_sample``
+     - A gap whose update sample is not the specification's
+   * - ``front_end``
+     - A front-end window below its bound against the replayed words
+   * - ``window_edge``
+     - A window edge that carries a word change
+   * - ``window``
+     - An output symbol that no window of the core matched
+   * - ``words``
+     - FREQ_WORD or RATE_WORD against the channel, or their steps after
+       settling
+   * - ``state``
+     - STATE, LOCK, the adopted parameters or PRE_INDEX as the monitor polls
+       them
+   * - ``register``
+     - A register read against its expected value
+   * - ``interrupt``
+     - The interrupt pin or an IRQ_STATUS bit
+   * - ``counter``
+     - A statistics counter
+   * - ``apb``
+     - APB wait states or PSLVERR
+   * - ``reset``
+     - Outputs during reset, or the first cycle after it
+   * - ``watchdog``
+     - A hang: the test not finished in time, or the last symbol not output
+   * - ``assertion``
+     - An error line of the simulator's own, such as a failed assertion
+
 Runs outside CI
 ---------------
 

@@ -79,7 +79,7 @@ module dln_tb_decisions (
         for (int i = RECENT - 1; i >= 0; i--)
           if (i < recent_count && recent_data[i] == sync_fill_data) found = i;
         if (fe_valid && {fe_q, fe_i} == sync_fill_data) found = -1;
-        if (found == -2) $error("decisions: fill address 0 carries no recent front-end sample");
+        if (found == -2) tb_error("decisions: fill address 0 carries no recent front-end sample", "window");
         else begin
           window_start <= (found < 0) ? int'(fe_index) : int'(recent_index[found]);
           window_open  <= 1;

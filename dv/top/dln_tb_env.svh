@@ -146,7 +146,7 @@ class dln_apb;
       waits++;
       if (waits > 64) begin
         tb_error($sformatf("APB %s 0x%04x: no pready after 64 wait states", wr ? "write" : "read",
-                           addr));
+                           addr), "apb");
         break;
       end
       @(negedge vif.clk);
@@ -156,8 +156,8 @@ class dln_apb;
     last_waits = waits;
     if (addr < 'h2000)
       tb_check(waits == reg_waits, $sformatf("APB register 0x%04x took %0d wait states, expected %0d", addr,
-                                             waits, reg_waits));
-    else tb_check(waits <= 16, $sformatf("APB table 0x%04x took %0d wait states", addr, waits));
+                                             waits, reg_waits), "apb");
+    else tb_check(waits <= 16, $sformatf("APB table 0x%04x took %0d wait states", addr, waits), "apb");
     @(negedge vif.clk);
     idle_bus();
   endtask
@@ -169,7 +169,7 @@ class dln_apb;
     transfer(1, addr, data, strb, rd, err);
     busy = 0;
     tb_check(err === exp_err, $sformatf("APB write 0x%04x: pslverr %0d, expected %0d", addr, err,
-                                        exp_err));
+                                        exp_err), "apb");
   endtask
 
   task read(int addr, output int unsigned data, input bit exp_err = 0);
@@ -178,15 +178,15 @@ class dln_apb;
     transfer(0, addr, 0, 4'h0, data, err);
     busy = 0;
     tb_check(err === exp_err, $sformatf("APB read 0x%04x: pslverr %0d, expected %0d", addr, err,
-                                        exp_err));
-    if (exp_err) tb_check(data == 0, $sformatf("APB failed read 0x%04x returned 0x%08x", addr, data));
+                                        exp_err), "apb");
+    if (exp_err) tb_check(data == 0, $sformatf("APB failed read 0x%04x returned 0x%08x", addr, data), "apb");
   endtask
 
   task check(int addr, int unsigned exp, int unsigned mask = 32'hFFFF_FFFF, string what = "");
     int unsigned v;
     read(addr, v);
     tb_check((v & mask) == (exp & mask), $sformatf("register 0x%04x %s reads 0x%08x, expected 0x%08x", addr,
-                                                   what, v & mask, exp & mask));
+                                                   what, v & mask, exp & mask), "register");
   endtask
 endclass
 
@@ -568,7 +568,7 @@ class dln_sb;
         // the beat offered at the reset may still complete
         soft_allow--;
       end else begin
-        tb_error($sformatf("beat after software reset is not a first cell (tuser 0x%04x)", user));
+        tb_error($sformatf("beat after software reset is not a first cell (tuser 0x%04x)", user), "field");
         note_failure($sformatf("beat tuser 0x%04x followed a software reset", user));
         field_errors++;
         return;
@@ -585,7 +585,7 @@ class dln_sb;
     if (first) begin
       if (in_sym) begin
         tb_error($sformatf("symbol seq %0d frame %0d l %0d cut short at cell %0d of %0d", cur.seq, cur.frame,
-                           cur.l, q, cur.cd));
+                           cur.l, q, cur.cd), "field");
         note_failure($sformatf("symbol frame %0d l %0d ended after %0d of %0d cells", cur.frame, cur.l, q, cur.cd));
         field_errors++;
       end
@@ -594,7 +594,7 @@ class dln_sb;
       cur = find(idx);
       if (cur == null) begin
         tb_error($sformatf("first cell of symbol index %0d (P2 %0d) at input sample %0d matches no received symbol",
-                           idx, p2f, drv.sent));
+                           idx, p2f, drv.sent), "field");
         note_failure($sformatf("first cell with symbol index %0d at input sample %0d matches no symbol", idx, drv.sent));
         field_errors++;
         in_sym = 0;
@@ -625,7 +625,7 @@ class dln_sb;
         end
       end
       if (resync && cur.l != 0) begin
-        tb_error($sformatf("output starts with symbol index %0d, not with the first P2 symbol", cur.l));
+        tb_error($sformatf("output starts with symbol index %0d, not with the first P2 symbol", cur.l), "field");
         note_failure($sformatf("output started with frame %0d l %0d instead of l 0", cur.frame, cur.l));
         field_errors++;
       end
@@ -645,18 +645,18 @@ class dln_sb;
       if (dln_decisions::present && !cur.dec_valid && !cur.suspect) begin
         no_window++;
         tb_error_limited($sformatf("symbol frame %0d l %0d is output, but no window of the core matched it",
-                                   cur.frame, cur.l), no_window <= 5);
+                                   cur.frame, cur.l), no_window <= 5, "window");
         note_failure($sformatf("symbol frame %0d l %0d has no window of the core", cur.frame, cur.l));
       end
       if (cur.forbid) begin
         tb_error($sformatf("symbol frame %0d l %0d follows the preamble that ended tracking and is output",
-                           cur.frame, cur.l));
+                           cur.frame, cur.l), "field");
         note_failure($sformatf("symbol frame %0d l %0d after the tracking-ending preamble was output", cur.frame, cur.l));
         field_errors++;
       end
       if (cur.expect_drop) begin
         tb_error($sformatf("symbol frame %0d l %0d has %0d data cells against %0d programmed and is output",
-                           cur.frame, cur.l, cur.cd, cur.cd_prog));
+                           cur.frame, cur.l, cur.cd, cur.cd_prog), "field");
         note_failure($sformatf("count-mismatch symbol frame %0d l %0d was output", cur.frame, cur.l));
         field_errors++;
       end
@@ -665,14 +665,14 @@ class dln_sb;
       if (orphan_beats > 0) begin
         orphan_beats++;
         field_errors++;
-        n_errors++;
+        tb_count_error("field");
         if (last) begin
-          $display("ERROR: the unmatched symbol had %0d beats", orphan_beats);
+          $display("ERROR [field]: the unmatched symbol had %0d beats", orphan_beats);
           orphan_beats = 0;
         end
         return;
       end
-      tb_error($sformatf("beat outside a symbol (tuser 0x%04x)", user));
+      tb_error($sformatf("beat outside a symbol (tuser 0x%04x)", user), "field");
       field_errors++;
       return;
     end
@@ -680,7 +680,7 @@ class dln_sb;
     where = $sformatf("frame %0d l %0d q %0d", cur.frame, cur.l, q);
     if (q < cur.cd) where = {where, $sformatf(" (carrier %0d)", cur.dpos[cur.h[q]])};
     if (q >= cur.cd) begin
-      tb_error($sformatf("%s: more cells than the symbol's %0d", where, cur.cd));
+      tb_error($sformatf("%s: more cells than the symbol's %0d", where, cur.cd), "field");
       field_errors++;
       in_sym = 0;
       return;
@@ -688,7 +688,7 @@ class dln_sb;
     if (idx != cur.l || p2f != cur.p2 || first != (q == 0) || last != (q == cur.cd - 1)) begin
       field_errors++;
       tb_error($sformatf("%s: tuser index %0d P2 %0d first %0d tlast %0d, expected %0d %0d %0d %0d", where,
-                         idx, p2f, first, last, cur.l, cur.p2, q == 0, q == cur.cd - 1));
+                         idx, p2f, first, last, cur.l, cur.p2, q == 0, q == cur.cd - 1), "field");
       note_failure($sformatf("%s: tuser index %0d P2 %0d first %0d tlast %0d, expected %0d %0d %0d %0d", where,
                              idx, p2f, first, last, cur.l, cur.p2, q == 0, q == cur.cd - 1));
     end
@@ -745,7 +745,7 @@ class dln_sb;
       cell_errors++;
       sym_errors++;
       tb_error_limited($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), reference receiver (%0.4f, %0.4f), tolerance %0.3f",
-                         where, yi, yq, cur.v_re[q], cur.v_im[q], dr, di, tol), cell_errors <= 10);
+                         where, yi, yq, cur.v_re[q], cur.v_im[q], dr, di, tol), cell_errors <= 10, "cell");
       note_failure($sformatf("%s: cell (%0.4f, %0.4f), expected (%0.4f, %0.4f), tolerance %0.3f", where, yi,
                              yq, cur.v_re[q], cur.v_im[q], tol));
     end
@@ -766,7 +766,7 @@ class dln_sb;
     if (csi < csi_lo || csi > csi_hi) begin
       csi_errors++;
       tb_error_limited($sformatf("%s: CSI %0d, %0.2f from the reference estimate, allowed %0d to %0d", where, csi,
-                                 csi_real, csi_lo, csi_hi), csi_errors <= 5);
+                                 csi_real, csi_lo, csi_hi), csi_errors <= 5, "csi");
       note_failure($sformatf("%s: CSI %0d, expected %0d to %0d", where, csi, csi_lo, csi_hi));
     end
 
@@ -901,12 +901,12 @@ class dln_sink;
       // a beat once offered stays unchanged until taken
       if (prev_pending) begin
         if (vif.tvalid !== 1'b1 || vif.tdata !== prev_data || vif.tuser !== prev_user || vif.tlast !== prev_last) begin
-          tb_error($sformatf("AXI4-Stream beat changed or withdrawn before it was taken (cycle %0d)", vif.cycle));
+          tb_error($sformatf("AXI4-Stream beat changed or withdrawn before it was taken (cycle %0d)", vif.cycle), "stream");
           sb.note_failure($sformatf("AXI4-Stream beat 0x%08x changed before it was taken at cycle %0d", prev_data, vif.cycle));
         end
       end
       if (vif.tvalid === 1'b1) begin
-        if ($isunknown({vif.tdata, vif.tuser, vif.tlast})) tb_error("AXI4-Stream beat has unknown bits");
+        if ($isunknown({vif.tdata, vif.tuser, vif.tlast})) tb_error("AXI4-Stream beat has unknown bits", "stream");
         taken = (vif.tready === 1'b1);
         prev_pending = !taken;
         prev_data = vif.tdata;
@@ -1008,11 +1008,11 @@ class dln_monitor;
   endfunction
 
   // each distinct finding once
-  function void check_once(bit ok, string msg);
+  function void check_once(bit ok, string msg, string id = "state");
     n_checks++;
     if (ok || reported.exists(msg)) return;
     reported[msg] = 1;
-    tb_error($sformatf("cycle %0d: %s", vif.cycle, msg));
+    tb_error($sformatf("cycle %0d: %s", vif.cycle, msg), id);
   endfunction
 
   function void note(int unsigned v);
@@ -1261,7 +1261,7 @@ class dln_monitor;
     tracks_seen++;
     if (rate_on_track && words_on_track)
       check_once(ok, $sformatf("RATE_WORD %0d at STATE %0d, %0d from the word in acquisition, where the rule allows%s",
-                               $signed(rate), st, step, allowed));
+                               $signed(rate), st, step, allowed), "words");
   endtask
 
   // offset words once tracking starts, against the channel
@@ -1276,7 +1276,7 @@ class dln_monitor;
              st, $signed(freq), ($signed(freq) - exp_freq) / carrier_word, $signed(rate), ($signed(rate) - exp_rate) / 4294.967296);
     if (words_on_track)
       check_once(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
-                 "FREQ_WORD %0d at STATE %0d, channel offset %0.0f", $signed(freq), st, exp_freq));
+                 "FREQ_WORD %0d at STATE %0d, channel offset %0.0f", $signed(freq), st, exp_freq), "words");
     check_rate(rate, st);
   endtask
 
@@ -1592,7 +1592,7 @@ class dln_env;
           while (vif.cycle != target) @(negedge vif.clk);
           #1;
           tb_check(drv.sends.size() > 0 && drv.sends[$] == target,
-                   $sformatf("no input sample in cycle %0d, the first after rst_n rose", target));
+                   $sformatf("no input sample in cycle %0d, the first after rst_n rose", target), "reset");
         end
       join_none
     end
@@ -1604,7 +1604,7 @@ class dln_env;
       #4;
       tb_check(vif.tvalid === 1'b0 && vif.pready === 1'b0 && vif.pslverr === 1'b0 && vif.irq === 1'b0,
                $sformatf("outputs not low in reset: tvalid %b pready %b pslverr %b irq %b", vif.tvalid,
-                         vif.pready, vif.pslverr, vif.irq));
+                         vif.pready, vif.pslverr, vif.irq), "reset");
       @(negedge vif.clk);
     end
     vif.rst_n = 1;
@@ -1639,12 +1639,12 @@ class dln_env;
       end
     join_none
     apb.transfer(1, addr, data, 4'hF, v, err);
-    tb_check(!err, $sformatf("write 0x%04x: pslverr", addr));
+    tb_check(!err, $sformatf("write 0x%04x: pslverr", addr), "apb");
     apb.transfer(0, A_STATE, 0, 0, state, err, 1);
     apb.busy = 0;
-    tb_check(!err, "STATE read in the first cycle after the write: pslverr");
+    tb_check(!err, "STATE read in the first cycle after the write: pslverr", "apb");
     first = first_after;
-    tb_check(first >= 0, $sformatf("no input sample in cycle %0d, the first after the write", target));
+    tb_check(first >= 0, $sformatf("no input sample in cycle %0d, the first after the write", target), "reset");
   endtask
 
   task start();
@@ -1673,7 +1673,8 @@ class dln_env;
     apb.write(A_IRQ_ENABLE, irq_enable);
     if (first_sample) begin
       write_first(A_CTRL, 32'h1, state, first);
-      tb_check(state[2:0] == ST_SEARCH, $sformatf("STATE 0x%08x in the first cycle after ENABLE was set", state));
+      tb_check(state[2:0] == ST_SEARCH, $sformatf("STATE 0x%08x in the first cycle after ENABLE was set", state),
+               "register");
     end else begin
       fw.enable(1);
       first = drv.sent;
@@ -1697,14 +1698,14 @@ class dln_env;
       #4;
       tb_check(vif.tvalid === 1'b0 && vif.pready === 1'b0 && vif.pslverr === 1'b0 && vif.irq === 1'b0,
                $sformatf("outputs not low in reset: tvalid %b pready %b pslverr %b irq %b", vif.tvalid,
-                         vif.pready, vif.pslverr, vif.irq));
+                         vif.pready, vif.pslverr, vif.irq), "reset");
     end
     @(negedge vif.clk);
     vif.rst_n = 1;
     apb.acquire();
     apb.transfer(0, A_ID, 0, 0, v, err);
     apb.busy = 0;
-    tb_check(!err && v == (32'h444C4E00 | build_log2), $sformatf("ID reads 0x%08x", v));
+    tb_check(!err && v == (32'h444C4E00 | build_log2), $sformatf("ID reads 0x%08x", v), "register");
     apb.check(A_INIT, 32'h10B, 32'hFFFF_FFFF, "reset value");
     apb.check(A_PRE_LEN, 32'h01E2021E, 32'hFFFF_FFFF, "reset value");
     apb.write(A_ID, 32'h12345678, 1);
@@ -1737,7 +1738,7 @@ class dln_env;
     while (vif.cycle < max_cycles && !done) @(negedge vif.clk);
     if (!done) begin
       tb_error($sformatf("watchdog: test not finished after %0d cycles (input %0d of %0d, %0d symbols out, state history%s)",
-                         max_cycles, drv.sent, drv.si.size(), sb.symbols, mon.history));
+                         max_cycles, drv.sent, drv.si.size(), sb.symbols, mon.history), "watchdog");
       sb.note_failure("hang: watchdog expired");
     end
   endtask
@@ -1757,7 +1758,7 @@ class dln_env;
     n_checks++;
     if (sb.done_sent.exists(last)) return;
     tb_error($sformatf("watchdog: the last symbol before the end, frame %0d l %0d, was not output (%0d symbols out, last frame %0d l %0d)",
-                       tx.syms[last].frame, tx.syms[last].l, sb.symbols, tx.syms[sb.last_seq].frame, tx.syms[sb.last_seq].l));
+                       tx.syms[last].frame, tx.syms[last].l, sb.symbols, tx.syms[sb.last_seq].frame, tx.syms[sb.last_seq].l), "watchdog");
     sb.note_failure($sformatf("hang: frame %0d l %0d, the last symbol before the end, not output", tx.syms[last].frame,
                               tx.syms[last].l));
   endfunction
@@ -1824,7 +1825,7 @@ class dln_env;
     int warm = fw.warm_frames(base);
     int slack, lo, hi, got;
     if (mon.track_in_lo.size() == 0 || sb.first_seq < 0) begin
-      if (check_out_start && !allow_drops) tb_error("output start: no output after an entry into TRACK");
+      if (check_out_start && !allow_drops) tb_error("output start: no output after an entry into TRACK", "output_start");
       return;
     end
     slack = 64 + int'(60.0e-6 * mon.track_in_hi[0]);
@@ -1836,7 +1837,7 @@ class dln_env;
     if (check_out_start && !allow_drops)
       tb_check(lo >= 0 && got >= lo + warm && got <= hi + warm && tx.syms[sb.first_seq].l == 0, $sformatf(
                "output starts with frame %0d l %0d, expected the first P2 symbol of frame %0d to %0d after %0d warm frames",
-               got, tx.syms[sb.first_seq].l, lo + warm, hi + warm, warm));
+               got, tx.syms[sb.first_seq].l, lo + warm, hi + warm, warm), "output_start");
   endfunction
 
   task final_checks();
@@ -1870,7 +1871,7 @@ class dln_env;
     apb.read(A_SIG_OFFSET, sig_off);
     apb.read(A_GUARD_LEN, glen);
     #4;
-    tb_check(vif.irq === ((irq_st & irq_enable) != 0), $sformatf("irq pin %b with status 0x%03x", vif.irq, irq_st));
+    tb_check(vif.irq === ((irq_st & irq_enable) != 0), $sformatf("irq pin %b with status 0x%03x", vif.irq, irq_st), "interrupt");
 
     $display("counters: in_ovf %0d pre_busy %0d weak %0d decode_err %0d mismatch %0d drop_sym %0d drop_cell %0d lock_lost %0d",
              c_ovf, c_busy, c_weak, c_dec, c_mis, c_dsym, c_dcell, c_ll);
@@ -1878,45 +1879,49 @@ class dln_env;
     $display("counters: sym_out %0d frames %0d pre_miss %0d; testbench: %0d tlast beats, %0d to %0d frame starts in TRACK, %0d to %0d of them without a preamble",
              c_out, c_frames, c_miss, sink.tlast_taken, frames_lo, frames_hi, miss_lo, miss_hi);
     tb_check(c_out >= sink.tlast_taken && c_out <= sink.tlast_taken + sym_out_slack, $sformatf(
-             "CNT_SYM_OUT %0d, %0d symbols ended with tlast (%0d more allowed)", c_out, sink.tlast_taken, sym_out_slack));
+             "CNT_SYM_OUT %0d, %0d symbols ended with tlast (%0d more allowed)", c_out, sink.tlast_taken, sym_out_slack),
+             "counter");
     tb_check(c_frames >= frames_lo && c_frames <= frames_hi, $sformatf("CNT_FRAMES %0d, expected %0d to %0d", c_frames,
-                                                                       frames_lo, frames_hi));
+                                                                       frames_lo, frames_hi), "counter");
     tb_check(c_miss >= miss_lo && c_miss <= miss_hi, $sformatf("CNT_PRE_MISS %0d, expected %0d to %0d", c_miss, miss_lo,
-                                                               miss_hi));
+                                                               miss_hi), "counter");
     tb_check(c_weak >= weak_min && c_weak <= weak_max, $sformatf("CNT_WEAK %0d, expected %0d to %0d", c_weak, weak_min,
-                                                                 weak_max));
+                                                                 weak_max), "counter");
     tb_check(c_busy >= busy_min && c_busy <= busy_max, $sformatf("CNT_PRE_BUSY %0d, expected %0d to %0d", c_busy,
-                                                                 busy_min, busy_max));
-    if (st[16]) tb_check(seen_guard(glen), $sformatf("GUARD_LEN %0d matches no frame sent", glen));
+                                                                 busy_min, busy_max), "counter");
+    if (st[16]) tb_check(seen_guard(glen), $sformatf("GUARD_LEN %0d matches no frame sent", glen), "register");
     $display("status: GUARD_LEN %0d STATE 0x%08x IRQ_STATUS 0x%03x CFG_ERR 0x%02x SIG_RESULT 0x%08x SIG_OFFSET 0x%08x FREQ_WORD 0x%08x RATE_WORD 0x%08x TRK_OFFSET 0x%02x",
              glen, st, irq_st, cfg_err, sig_res, sig_off, freq, rate, trk_off);
     $display("scoreboard: %0d symbols, %0d cells, missing %0d symbols %0d cells, optional %0d symbols %0d cells, state history%s",
              sb.symbols, sb.cells, sb.missing_syms, sb.missing_cells, sb.opt_syms, sb.opt_cells, mon.history);
 
-    tb_check(c_ovf == 0 && !irq_st[IRQ_IN_OVF], $sformatf("input overflow %0d within the rate rule", c_ovf));
-    if (cfg_err_allow == 0) tb_check(cfg_err == 0 && !irq_st[IRQ_CFG_ERR], $sformatf("CFG_ERR 0x%02x", cfg_err));
-    else tb_check((cfg_err & ~cfg_err_allow) == 0, $sformatf("CFG_ERR 0x%02x, only 0x%02x expected", cfg_err, cfg_err_allow));
-    tb_check(irq_st[IRQ_DECODED], "IRQ DECODED never set");
-    tb_check(irq_st[IRQ_LOCK], "IRQ LOCK never set");
+    tb_check(c_ovf == 0 && !irq_st[IRQ_IN_OVF], $sformatf("input overflow %0d within the rate rule", c_ovf), "counter");
+    if (cfg_err_allow == 0) tb_check(cfg_err == 0 && !irq_st[IRQ_CFG_ERR], $sformatf("CFG_ERR 0x%02x", cfg_err), "register");
+    else tb_check((cfg_err & ~cfg_err_allow) == 0, $sformatf("CFG_ERR 0x%02x, only 0x%02x expected", cfg_err, cfg_err_allow),
+                  "register");
+    tb_check(irq_st[IRQ_DECODED], "IRQ DECODED never set", "interrupt");
+    tb_check(irq_st[IRQ_LOCK], "IRQ LOCK never set", "interrupt");
     tb_check(c_ll >= lock_lost_min && c_ll <= lock_lost_max, $sformatf("CNT_LOCK_LOST %0d, expected %0d to %0d", c_ll,
-                                                                     lock_lost_min, lock_lost_max));
-    if (lock_lost_min > 0) tb_check(irq_st[IRQ_LOCK_LOST], "IRQ LOCK_LOST not set");
+                                                                     lock_lost_min, lock_lost_max), "counter");
+    if (lock_lost_min > 0) tb_check(irq_st[IRQ_LOCK_LOST], "IRQ LOCK_LOST not set", "interrupt");
     tb_check(c_dec >= decode_err_min && c_dec <= decode_err_max, $sformatf(
-             "CNT_DECODE_ERR %0d, expected %0d to %0d", c_dec, decode_err_min, decode_err_max));
-    if (decode_err_min > 0) tb_check(irq_st[IRQ_DECODE_ERR], "IRQ DECODE_ERR not set");
+             "CNT_DECODE_ERR %0d, expected %0d to %0d", c_dec, decode_err_min, decode_err_max), "counter");
+    if (decode_err_min > 0) tb_check(irq_st[IRQ_DECODE_ERR], "IRQ DECODE_ERR not set", "interrupt");
     tb_check(c_mis >= mismatch_min && c_mis <= mismatch_max, $sformatf("CNT_MISMATCH %0d, expected %0d to %0d",
-                                                                    c_mis, mismatch_min, mismatch_max));
-    if (mismatch_min > 0) tb_check(irq_st[IRQ_MISMATCH], "IRQ MISMATCH not set");
+                                                                    c_mis, mismatch_min, mismatch_max), "counter");
+    if (mismatch_min > 0) tb_check(irq_st[IRQ_MISMATCH], "IRQ MISMATCH not set", "interrupt");
 
     // every dropped symbol accounted for
     if (sb.accounting) begin
       tb_check(c_dsym >= sb.missing_syms && c_dsym <= sb.missing_syms + sb.opt_syms, $sformatf(
-               "CNT_DROP_SYM %0d, scoreboard misses %0d symbols (%0d optional)", c_dsym, sb.missing_syms, sb.opt_syms));
+               "CNT_DROP_SYM %0d, scoreboard misses %0d symbols (%0d optional)", c_dsym, sb.missing_syms, sb.opt_syms),
+               "counter");
       tb_check(c_dcell >= sb.missing_cells && c_dcell <= sb.missing_cells + sb.opt_cells, $sformatf(
-               "CNT_DROP_CELL %0d, scoreboard misses %0d cells (%0d optional)", c_dcell, sb.missing_cells, sb.opt_cells));
-      if (!allow_drops) tb_check(sb.missing_syms == 0, $sformatf("%0d symbols missing without a reason", sb.missing_syms));
-      if (expect_drops) tb_check(sb.missing_syms > 0, "backpressure dropped no symbol");
-      if (sb.missing_syms > 0) tb_check(irq_st[IRQ_OUT_DROP], "symbols dropped but IRQ OUT_DROP not set");
+               "CNT_DROP_CELL %0d, scoreboard misses %0d cells (%0d optional)", c_dcell, sb.missing_cells, sb.opt_cells),
+               "counter");
+      if (!allow_drops) tb_check(sb.missing_syms == 0, $sformatf("%0d symbols missing without a reason", sb.missing_syms), "drop");
+      if (expect_drops) tb_check(sb.missing_syms > 0, "backpressure dropped no symbol", "drop");
+      if (sb.missing_syms > 0) tb_check(irq_st[IRQ_OUT_DROP], "symbols dropped but IRQ OUT_DROP not set", "interrupt");
     end
 
     // offset words against the channel
@@ -1926,11 +1931,11 @@ class dln_env;
       exp_rate = base.ppm_tenths / 10.0 * 1e-6 * 4294967296.0;
       tb_check(rabs($signed(freq) - exp_freq) < 0.1 * carrier_word, $sformatf(
                "FREQ_WORD %0d, channel offset %0.0f (%0.3f carriers)", $signed(freq), exp_freq,
-               ($signed(freq) - exp_freq) / carrier_word));
+               ($signed(freq) - exp_freq) / carrier_word), "words");
       if (drv.sent >= rate_from)
         tb_check(rabs($signed(rate) - exp_rate) < 5.0 * 4294.967296, $sformatf(
                  "RATE_WORD %0d, channel %0.0f (%0.2f ppm apart)", $signed(rate), exp_rate,
-                 ($signed(rate) - exp_rate) / 4294.967296));
+                 ($signed(rate) - exp_rate) / 4294.967296), "words");
       else
         $display("RATE_WORD %0d (%0.2f ppm apart) not checked: %s", $signed(rate), ($signed(rate) - exp_rate) / 4294.967296,
                  (rate_from >= (1 << 30)) ? "the input ended before the settling pairs" :
@@ -1945,8 +1950,9 @@ class dln_env;
              mer_dut, mer_model, mer_dm, model_mer());
     if (sb.cells > 0 && mer_margin >= 0.0)
       tb_check(mer_dut >= mer_model - mer_margin, $sformatf("core MER %0.2f dB more than %0.1f dB below the reference %0.2f dB",
-                                                            mer_dut, mer_margin, mer_model));
-    tb_check(sb.cells >= min_cells, $sformatf("only %0d cells compared, at least %0d needed", sb.cells, min_cells));
+                                                            mer_dut, mer_margin, mer_model), "run_mer");
+    tb_check(sb.cells >= min_cells, $sformatf("only %0d cells compared, at least %0d needed", sb.cells, min_cells),
+             "cell_count");
     $display("cells with errors %0d, CSI errors %0d, field errors %0d, input bursts %0d", sb.cell_errors,
              sb.csi_errors, sb.field_errors, drv.bursts);
     decision_checks();
@@ -1984,29 +1990,30 @@ class dln_env;
     end
     // a plan built by the test itself outputs no cell and has no reference receiver
     if (rp == null) begin
-      tb_check(sb.symbols == 0, "decisions: symbols output, but the plan has no reference receiver");
+      tb_check(sb.symbols == 0, "decisions: symbols output, but the plan has no reference receiver", "window");
       return;
     end
     $display("decisions: %0d windows, %0d matched no symbol sent; symbol timing %0.2f to %0.2f samples from the first path over the windows read out, %0d warm or discarded ones left out",
              rp.windows, rp.unmatched, rp.timing_lo, rp.timing_hi, rp.timing_skipped);
-    tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window");
+    tb_check(rp.windows > 0 || sb.symbols == 0, "decisions: symbols output, but the monitor saw no window", "window");
     tb_check(rp.timing_bad == 0, $sformatf("decisions: %0d windows with the symbol timing outside the bound, first %s",
-                                           rp.timing_bad, rp.timing_first));
+                                           rp.timing_bad, rp.timing_first), "timing");
     rp.finish();
     $display("decisions: %0d update samples against the gaps their windows give, %0d off%s; %0d gaps after a window not filled left out",
              rp.named_checked, rp.named_bad, (rp.named_first == "") ? "" : {", first ", rp.named_first}, rp.named_skipped);
     tb_check(rp.named_bad == 0, $sformatf("decisions: %0d gaps whose update sample is not the specification's, first %s",
-                                          rp.named_bad, rp.named_first));
-    tb_check(rp.named_checked > 0 || sb.symbols == 0, "decisions: symbols output, but no gap between two filled windows");
+                                          rp.named_bad, rp.named_first), "update_sample");
+    tb_check(rp.named_checked > 0 || sb.symbols == 0, "decisions: symbols output, but no gap between two filled windows",
+             "update_sample");
     $display("decisions: front end against the replayed words over %0d windows, worst %0.2f dB", rp.fe_windows,
              rp.fe_worst);
     tb_check(rp.fe_bad == 0, $sformatf("decisions: %0d windows below %0.0f dB, first %s", rp.fe_bad, FE_MER_MIN_DB,
-                                       rp.fe_first));
+                                       rp.fe_first), "front_end");
     $display("decisions: window edges against the rest over %0d edges, worst %0.2f times", rp.edge_count,
              rp.edge_worst);
     tb_check(rp.edge_bad == 0, $sformatf("decisions: %0d window edges with a word change, first %s", rp.edge_bad,
-                                         rp.edge_first));
-    tb_check(sb.no_window == 0, $sformatf("decisions: %0d output symbols matched no window of the core", sb.no_window));
+                                         rp.edge_first), "window_edge");
+    tb_check(sb.no_window == 0, $sformatf("decisions: %0d output symbols matched no window of the core", sb.no_window), "window");
 
     // every output symbol against the reference receiver on its window
     begin
@@ -2028,7 +2035,7 @@ class dln_env;
           bad++;
           tb_error_limited($sformatf("symbol frame %0d l %0d MER %0.2f dB, reference receiver on its window %0.2f dB; its %0d cells 25 dB down carry %0.0f %% of the extra error, and without them %0.2f against %0.2f dB",
                                      s.frame, s.l, md, mr, sb.done_notch_cells[seq], 100.0 * notch_extra / extra, md_out, mr_out),
-                           bad <= 5);
+                           bad <= 5, "symbol_mer");
           if (bad <= 40 && bad > 5)
             $display("symbol frame %0d l %0d MER %0.2f dB against %0.2f dB; %0d cells 25 dB down carry %0.0f %% of the extra error, without them %0.2f against %0.2f dB",
                      s.frame, s.l, md, mr, sb.done_notch_cells[seq], 100.0 * notch_extra / extra, md_out, mr_out);
@@ -2069,10 +2076,10 @@ class dln_env;
         if (base.channel == CH_FLAT && base.snr_db >= 30) begin
           tb_check($sqrt(sf / count) <= LOOP_ACC_FREQ, $sformatf(
                    "decisions: FREQ_WORD RMS %0.5f carrier over the updates after settling, at most %0.3f", $sqrt(sf / count),
-                   LOOP_ACC_FREQ));
+                   LOOP_ACC_FREQ), "words");
           tb_check($sqrt(sr / count) <= LOOP_ACC_RATE, $sformatf(
                    "decisions: RATE_WORD RMS %0.2f ppm over the updates after settling, at most %0.1f", $sqrt(sr / count),
-                   LOOP_ACC_RATE));
+                   LOOP_ACC_RATE), "words");
         end
       end
     end
@@ -2082,5 +2089,6 @@ class dln_env;
     if (sb.csi_worst_at != "") $display("largest CSI deviation, %0.2f of the tolerance: %s", sb.csi_worst, sb.csi_worst_at);
     if (sb.first_failure != "") $display("first failure: %s", sb.first_failure);
     $display("%s seed %0d: %0d checks, %0d errors, %0d cycles", test, seed, n_checks, n_errors, vif.cycle);
+    tb_report_checks();
   endfunction
 endclass

@@ -40,23 +40,37 @@ int unsigned n_errors = 0;
 int unsigned n_checks = 0;
 
 int unsigned n_printed = 0;
+int unsigned failed_checks[string];  // errors by check identifier
 
-function automatic void tb_error(string msg);
+function automatic void tb_count_error(string id);
   n_errors++;
+  if (failed_checks.exists(id)) failed_checks[id]++;
+  else failed_checks[id] = 1;
+endfunction
+
+function automatic void tb_error(string msg, string id = "general");
+  tb_count_error(id);
   n_printed++;
-  if (n_printed <= 40) $display("ERROR: %s", msg);
+  if (n_printed <= 40) $display("ERROR [%s]: %s", id, msg);
   else if (n_printed == 41) $display("ERROR: further errors not printed");
 endfunction
 
 // counted, printed only while show is set
-function automatic void tb_error_limited(string msg, bit show);
-  if (show) tb_error(msg);
-  else n_errors++;
+function automatic void tb_error_limited(string msg, bit show, string id = "general");
+  if (show) tb_error(msg, id);
+  else tb_count_error(id);
 endfunction
 
-function automatic void tb_check(bit ok, string msg);
+function automatic void tb_check(bit ok, string msg, string id = "general");
   n_checks++;
-  if (!ok) tb_error(msg);
+  if (!ok) tb_error(msg, id);
+endfunction
+
+// The test runner reads this line to tell which checks failed.
+function automatic void tb_report_checks();
+  string list = "";
+  foreach (failed_checks[id]) list = (list == "") ? id : {list, " ", id};
+  $display("failed checks: %s", (list == "") ? "none" : list);
 endfunction
 
 // RANDOM NUMBERS

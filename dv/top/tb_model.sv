@@ -289,6 +289,7 @@ module tb_model;
     check_scoreboard();
     if (export_dir != "") export_vectors();
     $display("tb_model: %0d checks, %0d errors", n_checks, n_errors);
+    tb_report_checks();
     if (n_errors != 0) $fatal(1, "TEST FAILED");
     $display("TEST PASSED");
     $finish;
@@ -336,6 +337,7 @@ module tb_model;
     real st_re[], st_im[];
     real sigma = 350.0 / $sqrt(2.0 * 1000.0);
     int errors_before;
+    int unsigned failed_before[string];
     c.c = dln_cfg::carriers_for(c.fft_log2, c.dx * c.dy);
     dxs.push_back(c.dx);
     tab.make(rng, c.c, c.ksp, dxs, c.dx * c.dy, c.dy, 1, c.c / 24, c.c / 64, 0);
@@ -370,6 +372,7 @@ module tb_model;
     // planted faults: a dropped symbol, two exchanged cells, a symbol cut short
     sb = new(tx, drv);
     errors_before = n_errors;
+    failed_before = failed_checks;
     feed(sb, drv, tx.syms[c.nsym], 0, 0);
     feed(sb, drv, tx.syms[c.nsym+1], 0, 0);
     feed(sb, drv, tx.syms[c.nsym+3], 1, 0);
@@ -384,6 +387,7 @@ module tb_model;
     $display("scoreboard planted faults: %0d cell errors, %0d field errors, %0d missing (messages above are expected)",
              sb.cell_errors, sb.field_errors, sb.missing_syms);
     n_errors = errors_before;
+    failed_checks = failed_before;
 
     // A software reset cuts a symbol whose beats are held for matching by content: they are checked
     // against that symbol, the beat offered at the reset completes it, and the output resumes at a P2

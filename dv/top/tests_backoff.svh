@@ -70,7 +70,7 @@ function automatic void backoff_mer_between(int from, int to_sent, int min_symbo
   if (min_symbols == 0) return;
   tb_check(symbols >= min_symbols, $sformatf("%s: %0d symbols, at least %0d needed", what, symbols, min_symbols));
   tb_check(mer_dut >= mer_model - 0.5, $sformatf("%s: core MER %0.2f dB, more than 0.5 dB below the reference %0.2f dB",
-                                                 what, mer_dut, mer_model));
+                                                 what, mer_dut, mer_model), "run_mer");
 endfunction
 
 // Tracking on the twelve-tap channel with the loops on and twelve symbols a frame. FDI.INDEPENDENT is set, so

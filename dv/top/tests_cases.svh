@@ -72,7 +72,8 @@ function automatic void case_mer_after(int from, dln_cfg c, string what);
   tb_check(symbols >= 2 * c.nsym, $sformatf("%s: %0d symbols after the settling point, at least %0d needed", what,
                                             symbols, 2 * c.nsym));
   tb_check(mer_dut >= mer_model - 0.5, $sformatf(
-           "%s: core MER %0.2f dB after settling, more than 0.5 dB below the reference %0.2f dB", what, mer_dut, mer_model));
+           "%s: core MER %0.2f dB after settling, more than 0.5 dB below the reference %0.2f dB", what, mer_dut, mer_model),
+           "run_mer");
 endfunction
 
 // DR-22

@@ -216,7 +216,7 @@ task automatic t_full_mer_loops(int lg, int channel, int ppm_tenths = 0);
   tb_check(symbols >= 2 * c.nsym, $sformatf("%0d symbols after the settling point, at least %0d needed", symbols,
                                             2 * c.nsym));
   tb_check(mer_dut >= mer_model - 0.5, $sformatf(
-           "core MER %0.2f dB after settling, more than 0.5 dB below the reference %0.2f dB", mer_dut, mer_model));
+           "core MER %0.2f dB after settling, more than 0.5 dB below the reference %0.2f dB", mer_dut, mer_model), "run_mer");
 endtask
 
 // guard detection and lock on a multipath profile with the guard given

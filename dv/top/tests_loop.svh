@@ -118,9 +118,9 @@ function automatic void check_word_steps(int from, int to_sent, string what);
            what, steps, from, worst_f, worst_r);
   tb_check(steps >= 8, $sformatf("%s: only %0d word steps after the settling point", what, steps));
   tb_check(rabs(worst_f) <= LOOP_FREQ_RMS, $sformatf("%s: FREQ_WORD steps by %0.5f carrier after settling, more than %0.3f",
-                                                     what, worst_f, LOOP_FREQ_RMS));
+                                                     what, worst_f, LOOP_FREQ_RMS), "words");
   tb_check(rabs(worst_r) <= LOOP_RATE_RMS, $sformatf("%s: RATE_WORD steps by %0.3f ppm after settling, more than %0.1f",
-                                                     what, worst_r, LOOP_RATE_RMS));
+                                                     what, worst_r, LOOP_RATE_RMS), "words");
 endfunction
 
 // end of tracking as the monitor saw it, or the end of the input
@@ -148,7 +148,7 @@ function automatic void check_symbol_mer(int from, real margin, int min_symbols,
     if (md < mm - margin) begin
       bad++;
       tb_error($sformatf("%s: symbol frame %0d l %0d MER %0.2f dB, reference receiver %0.2f dB", what, s.frame, s.l,
-                         md, mm));
+                         md, mm), "symbol_mer");
       env.sb.note_failure($sformatf("symbol frame %0d l %0d MER %0.2f dB against %0.2f dB", s.frame, s.l, md, mm));
     end
   end
@@ -604,7 +604,8 @@ task automatic t_stall_dr14();
     $display("DR-14: first symbol after the stall frame %0d l %0d, MER %0.2f dB, reference receiver %0.2f dB",
              env.tx.syms[first_after].frame, env.tx.syms[first_after].l, md, mm);
     tb_check(md >= mm - 0.5, $sformatf("DR-14: first symbol after the stall, frame %0d l %0d, MER %0.2f dB, reference %0.2f dB",
-                                       env.tx.syms[first_after].frame, env.tx.syms[first_after].l, md, mm));
+                                       env.tx.syms[first_after].frame, env.tx.syms[first_after].l, md, mm),
+             "symbol_mer");
   end
 endtask
 
