@@ -52,14 +52,14 @@ endfunction
 function automatic void rel_check_output_from(int from, string what);
   int first = -1, missing = 0;
   foreach (env.sb.done_sent[seq]) if (first < 0 && env.tx.syms[seq].frame >= from) first = seq;
-  tb_check(first >= 0, $sformatf("%s: no symbol output from frame %0d on", what, from));
+  tb_check(first >= 0, $sformatf("%s: no symbol output from frame %0d on", what, from), "drop");
   if (first < 0) return;
   for (int i = first; i < env.tx.syms.size(); i++) begin
     dln_sym s = env.tx.syms[i];
     if (s.tail || s.forbid || s.end_rx > env.drv.sent || env.sb.done_sent.exists(i)) continue;
     missing++;
     if (missing <= 5) tb_error($sformatf("%s: symbol frame %0d l %0d, after the re-lock at frame %0d l %0d, not output", what,
-                                         s.frame, s.l, env.tx.syms[first].frame, env.tx.syms[first].l));
+                                         s.frame, s.l, env.tx.syms[first].frame, env.tx.syms[first].l), "drop");
   end
   $display("%s: output again from frame %0d l %0d, %0d later symbols missing", what, env.tx.syms[first].frame,
            env.tx.syms[first].l, missing);
@@ -132,19 +132,21 @@ task automatic t_release_rr1();
     dln_sym s = env.tx.syms[i];
     if (s.forbid && env.sb.done_sent.exists(i)) behind_out++;
     if (env.sb.first_seq >= 0 && i >= env.sb.first_seq && s.frame < early_frame && !s.forbid && !s.suspect)
-      tb_check(env.sb.done_sent.exists(i), $sformatf("RR-1: symbol frame %0d l %0d before P not output", s.frame, s.l));
+      tb_check(env.sb.done_sent.exists(i), $sformatf("RR-1: symbol frame %0d l %0d before P not output", s.frame, s.l),
+               "drop");
   end
-  tb_check(behind_out == 0, $sformatf("RR-1: %0d old-timing windows that must not escape were output", behind_out));
+  tb_check(behind_out == 0, $sformatf("RR-1: %0d old-timing windows that must not escape were output", behind_out),
+           "field");
 
   env.apb.read(A_LOCK_CAUSE, cause);
   env.apb.read(A_CNT_DROP_SYM, drops);
   env.apb.read(A_CNT_DROP_CELL, drop_cells);
   env.apb.read(A_IRQ_STATUS, irq_st);
-  tb_check(cause[2:0] == 1, $sformatf("RR-1: LOCK_CAUSE %0d, expected 1 (timing miss)", cause[2:0]));
+  tb_check(cause[2:0] == 1, $sformatf("RR-1: LOCK_CAUSE %0d, expected 1 (timing miss)", cause[2:0]), "register");
   tb_check(drops == 0 && drop_cells == 0 && !irq_st[IRQ_OUT_DROP], $sformatf(
            "RR-1: CNT_DROP_SYM %0d CNT_DROP_CELL %0d OUT_DROP %0d, expected no drop", drops, drop_cells,
-           irq_st[IRQ_OUT_DROP]));
-  tb_check(env.mon.track_start_sent.size() >= 2, "RR-1: tracking did not start again");
+           irq_st[IRQ_OUT_DROP]), "counter");
+  tb_check(env.mon.track_start_sent.size() >= 2, "RR-1: tracking did not start again", "state");
   rel_check_output_from(early_frame + 1, "RR-1");
 endtask
 
@@ -256,7 +258,7 @@ task automatic t_release_rr2();
 
   // where tracking ended: inside the second window of the old grid behind each preamble
   tb_check(env.mon.track_out_lo.size() >= 2, $sformatf("RR-2: tracking ended %0d times, expected 2",
-                                                       env.mon.track_out_lo.size()));
+                                                       env.mon.track_out_lo.size()), "state");
   if (env.mon.track_out_lo.size() >= 2) begin
     $display("RR-2: tracking ended between input samples %0d and %0d (size change), %0d and %0d (late preamble)",
              env.mon.track_out_lo[0], env.mon.track_out_hi[0], env.mon.track_out_lo[1], env.mon.track_out_hi[1]);
@@ -268,14 +270,15 @@ task automatic t_release_rr2();
 
   env.apb.read(A_LOCK_CAUSE, cause);
   env.apb.read(A_CNT_DROP_SYM, drops);
-  tb_check(cause[2:0] == 1, $sformatf("RR-2: LOCK_CAUSE %0d, expected 1 (timing miss)", cause[2:0]));
+  tb_check(cause[2:0] == 1, $sformatf("RR-2: LOCK_CAUSE %0d, expected 1 (timing miss)", cause[2:0]), "register");
   tb_check(drops == expect_dropped, $sformatf("RR-2: CNT_DROP_SYM %0d, expected the %0d held symbols", drops,
-                                              expect_dropped));
+                                              expect_dropped), "counter");
   foreach (dropped[seq])
     tb_check(env.sb.done_sent.exists(seq) != dropped[seq], $sformatf("RR-2: symbol l %0d of frame %0d %s",
-             env.tx.syms[seq].l, missing_frame, dropped[seq] ? "output, expected dropped" : "not output"));
-  tb_check(env.sb.sizes_seen.exists(1024) && env.sb.sizes_seen.exists(2048), "RR-2: no 1K or no 2K symbol output");
-  tb_check(env.mon.track_start_sent.size() >= 3, "RR-2: tracking did not start a third time");
+             env.tx.syms[seq].l, missing_frame, dropped[seq] ? "output, expected dropped" : "not output"), "drop");
+  tb_check(env.sb.sizes_seen.exists(1024) && env.sb.sizes_seen.exists(2048), "RR-2: no 1K or no 2K symbol output",
+           "drop");
+  tb_check(env.mon.track_start_sent.size() >= 3, "RR-2: tracking did not start a third time", "state");
   rel_check_output_from(late_frame + 1, "RR-2");
 endtask
 
