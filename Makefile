@@ -4,7 +4,7 @@ include tools/tools.mk
 
 BUILD ?= build
 FLISTS = rtl/dln_large.f rtl/dln_small.f
-export SIM_CMD SIM_RANDOM_START SIM_ELAB_CMD
+export SIM_CMD SIM_RANDOM_START SIM_ELAB_CMD SIM_ERROR_LINE
 
 .PHONY: all lint test test-long crosscheck elab synth pnr pnr-units pnr-unit pnr-small-units gates formal mutants mutants-equiv coverage clean
 

@@ -12,6 +12,10 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_LINE = "TEST PASSED"
+FAIL_LINE = "TEST FAILED"
+SIMULATORS = ("verilator", "sim")
+# the top-level bench's last report names the checks that failed, or none
+CHECKS_LINE = re.compile(r"^failed checks: (.*)$", re.M)
 
 
 def read_list(path):
@@ -38,13 +42,26 @@ def read_names(path):
 
 
 def read_known(path):
+    """The checks that each listed test may fail in each simulator."""
     known = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 3)
+        if len(fields) < 4:
+            sys.exit(f"{path}:{number}: expected: name simulators checks reason")
+        name, sims, checks, _ = fields
+        checks = checks.split(",")
+        for sim in sims.split(","):
+            if sim not in SIMULATORS:
+                sys.exit(f"{path}:{number}: unknown simulator {sim}")
+            for check in checks:
+                if not re.fullmatch(r"[a-z_]+", check):
+                    sys.exit(f"{path}:{number}: bad check name {check}")
+            known.setdefault((name, sim), set()).update(checks)
     return known
 
 
@@ -82,6 +99,32 @@ def passed(code, log):
     lines = [l.strip() for l in pathlib.Path(log).read_text(errors="replace").splitlines() if l.strip()]
     tail = [l for l in lines if not l.startswith("- ")]
     return code == 0 and bool(tail) and tail[-1] == PASS_LINE
+
+
+def failed_checks(code, log, sim):
+    """The checks a failed run names in its report, or why the run cannot be excused."""
+    if code is None:
+        return None, "not run"
+    if code < 0:
+        return None, "time-out or crash"
+    text = pathlib.Path(log).read_text(errors="replace")
+    reports = list(CHECKS_LINE.finditer(text))
+    if len(reports) != 1 or code == 0 or FAIL_LINE not in text[reports[0].end():]:
+        return None, "did not end at its report"
+    checks = set(reports[0].group(1).split()) - {"none"}
+    # A bound checker's assertion stops a Verilator run before the report. The simulator runs on, and
+    # its message is the only trace of the failure.
+    if sim == "sim":
+        pattern = os.environ.get("SIM_ERROR_LINE")
+        if not pattern:
+            return None, "SIM_ERROR_LINE is not set"
+        for line in text.splitlines():
+            match = re.match(pattern, line)
+            if match and line[match.end():].strip() != FAIL_LINE:
+                checks.add("assertion")
+    if not checks:
+        return None, "failed with no failed check"
+    return checks, ""
 
 
 def list_files(flist):
@@ -127,7 +170,7 @@ def verilator_build(flist, top, build, timeout, jobs, coverage=False):
 def verilator_run(test, build, seed, timeout, built, coverage=None):
     ok, secs, obj, log = built.result()
     if not ok:
-        return False, secs, log
+        return False, secs, log, None
     run_log = build / f"{test['name']}.verilator.log"
     # every variable without an initial value starts from a value drawn from the seed
     plus = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + test["plusargs"]
@@ -142,7 +185,7 @@ def verilator_run(test, build, seed, timeout, built, coverage=None):
         with open(run_log, "a") as out:
             out.write(f"\nno coverage file {counts.name}\n")
         ok = False
-    return ok, more, run_log
+    return ok, more, run_log, code
 
 
 def simulator_run(test, build, seed, timeout, built=None, coverage=None):
@@ -150,7 +193,7 @@ def simulator_run(test, build, seed, timeout, built=None, coverage=None):
     template = os.environ.get("SIM_CMD")
     if not template:
         pathlib.Path(log).write_text("SIM_CMD is not set\n")
-        return False, 0.0, log
+        return False, 0.0, log, None
     cmd = template.format(flist=test["flist"], top=test["top"], seed=seed,
                           plusargs=" ".join(shlex.quote(p) for p in test["plusargs"]))
     # the design alone starts from random register values; the bench keeps its own start
@@ -159,10 +202,10 @@ def simulator_run(test, build, seed, timeout, built=None, coverage=None):
         start = os.environ.get("SIM_RANDOM_START")
         if not start:
             pathlib.Path(log).write_text("SIM_RANDOM_START is not set\n")
-            return False, 0.0, log
+            return False, 0.0, log, None
         cmd += "".join(" " + start.format(dut=module, seed=seed) for module in design)
     code, secs = run(cmd, log, timeout)
-    return passed(code, log), secs, log
+    return passed(code, log), secs, log, code
 
 
 def main():
@@ -240,18 +283,29 @@ def main():
               f"  {log.relative_to(ROOT)}")
     good = bad = known_bad = 0
     for test, sim, future in jobs:
-        ok, secs, log = future.result()
+        ok, secs, log, code = future.result()
         name = f"{test['name']}[{sim}]"
+        excused = known.get((test["name"], sim))
+        note = ""
         if ok:
             good += 1
             state = "PASS"
-        elif test["name"] in known:
-            known_bad += 1
-            state = "KNOWN-FAIL"
-        else:
+        elif excused is None:
             bad += 1
             state = "FAIL"
-        print(f"{state:10s} {name:40s} {secs:7.1f} s {CPU.get(pathlib.Path(log), 0):7.1f} s cpu  {log.relative_to(ROOT)}")
+        else:
+            # a listed run is excused only for the checks its entry names
+            checks, why = failed_checks(code, log, sim)
+            if checks is not None and checks <= excused:
+                known_bad += 1
+                state = "KNOWN-FAIL"
+                note = f"  ({' '.join(sorted(checks))})"
+            else:
+                bad += 1
+                state = "FAIL"
+                note = f"  (listed; {why or 'not excused: ' + ' '.join(sorted(checks - excused))})"
+        print(f"{state:10s} {name:40s} {secs:7.1f} s {CPU.get(pathlib.Path(log), 0):7.1f} s cpu  {log.relative_to(ROOT)}"
+              f"{note}")
     print(f"failures listed as known issues in the README: {known_bad}; new failures: {bad}")
     print(f"{good} passed, {bad + known_bad} failed")
     return 1 if bad or not jobs else 0
