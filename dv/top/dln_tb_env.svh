@@ -196,9 +196,11 @@ class dln_fw;
   int warm_pairs;  // pairs that the warm frames give the loops before the output
   bit trk_at_reset;  // TRK and MER_CTRL are left at their reset values, which must equal the configuration's
   bit mer_ctrl_at_reset;
+  int pre_lc;  // PRE_LEN's Lc, Lb the rest of 1024
 
   function new(dln_apb a);
     apb = a;
+    pre_lc = 542;
     verify = 1;
     warm_pairs = 10;
     trk_at_reset = 0;
@@ -248,7 +250,7 @@ class dln_fw;
     for (int j = 0; j < 8; j++) map1 |= (cfg.tab.size_map[8+j] & 32'hF) << (4 * j);
     wr(A_INIT, 11 | (0 << 4) | (gi_count << 8));
     for (int i = 0; i < 4; i++) wr(A_GI01 + 4 * i, GI_LIST[2*i] | (GI_LIST[2*i+1] << 16));
-    wr(A_PRE_LEN, 542 | (482 << 16));
+    wr(A_PRE_LEN, pre_lc | ((1024 - pre_lc) << 16));
     wr(A_PRE_THR, 32'h0040300A);
     wr(A_SIG, 32 | (40 << 8) | (80 << 16));
     wr(A_SIG_SCR, cfg.tab.scr_taps | (cfg.tab.scr_init << 16));
@@ -300,6 +302,7 @@ class dln_driver;
   longint sends[$];
   int bursts;
   int burst_end;
+  longint plan[];  // cycle of each sample after t0, in place of the nominal timing
 
   function new(virtual dln_tb_if v, dln_rng r);
     vif = v;
@@ -314,17 +317,24 @@ class dln_driver;
     return t0 + 7 * longint'(k);
   endfunction
 
+  // Sample input rule: at most 9 samples in any 64 cycles, at most 4 in consecutive cycles
+  static function bit rule_allows(longint history[$], longint c);
+    int recent = 0;
+    int run = 0;
+    foreach (history[i]) if (history[i] >= c - 63 && history[i] < c) recent++;
+    for (int i = history.size() - 1; i >= 0 && history[i] == c - 1 - run; i--) run++;
+    return recent < 9 && run < 4;
+  endfunction
+
   // Cycle in which the next sample is sent, from cycle from on, unless a burst starts at it. The rule
-  // is that of run: due and not in a burst, and fewer than nine sends in the 63 cycles before.
+  // is that of run: due, not in a burst and allowed by the input rule.
   function longint next_send(longint from);
-    longint c = (sent < burst_end) ? due(burst_end - 1) : due(sent);
+    longint c;
+    if (plan.size() > 0) return (sent < plan.size()) ? t0 + plan[sent] : -1;
+    c = (sent < burst_end) ? due(burst_end - 1) : due(sent);
     if (c < from) c = from;
-    forever begin
-      int recent = 0;
-      foreach (sends[i]) if (sends[i] >= c - 63) recent++;
-      if (recent < 9) return c;
-      c++;
-    end
+    while (!rule_allows(sends, c)) c++;
+    return c;
   endfunction
 
   task run();
@@ -339,16 +349,20 @@ class dln_driver;
     while (sent < si.size()) begin
       cyc = vif.cycle;
       vif.in_valid = 0;
-      if (decided != sent) begin
+      if (plan.size() == 0 && decided != sent) begin
         decided = sent;
         if (burst_end <= sent && rng.uniform() < burst_prob && sent + 4 <= si.size()) begin
           burst_end = sent + 4;
           bursts++;
         end
       end
-      ready_at = (sent < burst_end) ? due(burst_end - 1) : due(sent);
+      if (plan.size() > 0) ready_at = t0 + plan[sent];
+      else ready_at = (sent < burst_end) ? due(burst_end - 1) : due(sent);
       while (sends.size() > 0 && sends[0] < cyc - 63) void'(sends.pop_front());
-      if (cyc >= ready_at && sends.size() < 9) begin
+      // A planned sample that breaks the rule is an error of the test, and it is held until the rule allows it.
+      if (plan.size() > 0 && cyc == ready_at && !rule_allows(sends, cyc))
+        tb_error($sformatf("input plan breaks the sample rule at sample %0d, cycle %0d", sent, cyc));
+      if (cyc >= ready_at && rule_allows(sends, cyc)) begin
         vif.in_valid = 1;
         vif.in_i = si[sent][11:0];
         vif.in_q = sq[sent][11:0];

@@ -767,10 +767,12 @@ class dln_tx;
   dln_cfg frame_cfg[$];
   real pre_cells_re[], pre_cells_im[];  // last preamble's cells
   real pre_a_re[], pre_a_im[];  // last preamble's part A, unscaled
+  int pre_lc;  // length of part C
 
   function new(dln_rng r);
     rng = r;
     frame_no = 0;
+    pre_lc = 542;
   endfunction
 
   function void add_idle(int count);
@@ -792,8 +794,8 @@ class dln_tx;
     int unsigned scr = cfg.tab.scr_init;
     int k = 0;
     real x = 1.0;
-    int lc = 542;
-    int lb = 482;
+    int lc = pre_lc;
+    int lb = 1024 - pre_lc;
     real scale = 1.0 / $sqrt(384.0);
     real ang;
     signature_bits(cfg.tab, cfg.s1_index, s2i, s);
@@ -1719,13 +1721,15 @@ class dln_replay;
     sym.timing_error = timing - real'(sym.start_tx) * (1.0 + ppm * 1e-6);
     advance = sym.cfg.g / 4;
     if (advance > 32) advance = 32;
-    // the bound holds for the windows read out to the output; warm windows serve the loops' pull-in
-    if (w.warm || w.discard) timing_skipped++;
+    // The bound holds for the windows read out to the output; warm windows serve the loops' pull-in. A window
+    // of a symbol that must never be output, which the scoreboard fails if it is, is held at its fill and
+    // discarded later, so its descriptor does not show it.
+    if (w.warm || w.discard || sym.forbid) timing_skipped++;
     else begin
       if (sym.timing_error < timing_lo) timing_lo = sym.timing_error;
       if (sym.timing_error > timing_hi) timing_hi = sym.timing_error;
     end
-    if (!w.warm && !w.discard && (sym.timing_error < -TIMING_EARLY || sym.timing_error > advance)) begin
+    if (!w.warm && !w.discard && !sym.forbid && (sym.timing_error < -TIMING_EARLY || sym.timing_error > advance)) begin
       timing_bad++;
       if (timing_first == "")
         timing_first = $sformatf("frame %0d l %0d: symbol timing %0.2f samples from the first path, allowed %0.0f to %0d",
