@@ -340,6 +340,35 @@ Top-level tests
      - A software reset at 1K on the small build under stalls, taken after
        91 cells of a symbol with no beat offered, so the scoreboard holds part
        of a symbol across the reset (DR-55)
+   * - ``top_burst_pairs``
+     - 1K with the input sent as pairs of 4-sample bursts after 70 idle
+       cycles, the second burst 5 to 12 cycles after the first, then samples
+       8 cycles apart. CNT_IN_OVF is read after every pair and must stay 0,
+       and every cell is compared. The driver checks every send against the
+       sample rule (at most 9 samples in any 64 cycles, at most 4 in
+       consecutive cycles), and the whole plan is checked before it is sent
+   * - ``top_burst_random``
+     - 1K with the input sent as bursts of 1 to 4 samples, each as early as
+       the sample rule allows after a random pause: no sample dropped
+   * - ``top_prelen_64`` .. ``top_prelen_960``, ``top_prelen_2k_277``
+     - PRE_LEN written before ENABLE with Lc from 64 to 960 and Lb the rest
+       of 1,024, PRE_THR at reset, 4,500 samples or more of noise, then 1K
+       frames (2K with Lc 277) at 30 dB: every preamble sent is decoded at
+       its start, and the output is checked as in ``top_e2e_1k``
+   * - ``top_frame_count``
+     - 1K, GI 1/32, six symbols a frame, the input stopping 64 samples after
+       the last frame. CNT_FRAMES, read every 300 cycles, steps once per
+       frame start in TRACK, no earlier than Lc samples after the preamble
+       starts (no preamble can be detected before its part A arrives) and no
+       later than ``E + TRACK.TOLERANCE + 2048 + 640``, and the start whose
+       window is still open at the end is not counted
+   * - ``top_state_loss``
+     - 1K, GI 1/32, six symbols a frame, the preamble of frame 5 sent 300
+       samples late (a timing miss). STATE is read every other cycle, with
+       the read's cycle parity changed every 32 reads, from before that
+       preamble until SYNC, and every value read must be the one its state
+       allows: in GUARD the size alone known, the initial guard entry and
+       4,095 symbols
 
 Reference receiver on the core's decisions
 ------------------------------------------

@@ -796,6 +796,8 @@ module tb;
 `include "tests_reset.svh"
 `include "tests_release.svh"
 
+`include "tests_faults_in.svh"
+
   // MAIN
   bit test_known;
 
@@ -918,6 +920,12 @@ module tb;
           if (chosen("release_loops_1k_g8")) t_release_loops(10, 8);
           if (chosen("release_loops_1k_g16")) t_release_loops(10, 16);
           if (chosen("release_loops_2k_g16")) t_release_loops(11, 16);
+          if (chosen("burst_pairs")) t_burst_pairs();
+          if (chosen("burst_random")) t_burst_random();
+          if (chosen("prelen_1k")) t_prelen(10);
+          if (chosen("prelen_2k")) t_prelen(11);
+          if (chosen("frame_count")) t_frame_count();
+          if (chosen("state_loss")) t_state_loss();
           begin
             @(negedge clk);
             if (!test_known) $fatal(1, "unknown test %s", test);
