@@ -219,6 +219,13 @@ are free and each symbol is written linearly and read out in a separate pass.
 For sequences that are inverse of each other the output is the same in both
 modes.
 
+A pass moves one cell every other cycle, and the address generator examines
+16 candidates a cycle. With ``tready`` high, the ``Cd`` beats of a symbol
+therefore come out within ``2 Cd + 2^(Nr-4) + 16`` cycles of its first beat.
+With FDI.INDEPENDENT = 0 the exchange that reads a symbol also writes the next
+one, so there the bound holds while the next symbol's cells are offered
+without a gap.
+
 Offsets and the words sent to the front end
 -------------------------------------------
 

@@ -187,6 +187,9 @@ Unit tests
        gains would leave (DR-45)
    * - ``unit_fdi``
      - Output order against a model of the spec's generator in both modes,
+       frames at full rate with Nr 12 to 15, maximal-length taps and random
+       permutations against about 700 cells and against 1 to 4, each symbol
+       out within the spec's bound on its beats,
        flush, count mismatch (DR-3), aborts, backpressure, software reset,
        symbols abandoned after a late readout taken at full rate under a
        stalled output (DR-14) and with the output moving again at the late

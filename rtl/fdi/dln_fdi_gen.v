@@ -18,108 +18,183 @@ module dln_fdi_gen #(
   localparam integer REG_W = 14;  // Nr - 1 at most
   localparam integer CAND_W = 15;
   localparam integer INDEX_W = 16;
+  localparam integer STEPS = 16;  // candidates examined per cycle
+  localparam integer STEP_W = 4;
+  localparam integer BLOCK_W = REG_W + STEPS;
   localparam integer FIFO_DEPTH = 4;
   localparam integer COUNT_W = $clog2(FIFO_DEPTH) + 1;
+  localparam [INDEX_W-1:0] STEPS_SPAN = STEPS[INDEX_W-1:0];
+
+  // The register is kept at the top of its 14 bits whatever Nr is, so that the
+  // feedback bit always enters bit 13 and the unrolled steps need no shifter.
+  // Taps, permutation and mask are moved up to match at the start.
 
   // SETTINGS
-  reg     [        3:0] gen_nr_q;
   reg     [  REG_W-1:0] gen_taps_q;
   reg     [       55:0] gen_perm_q;
-  reg     [       14:0] gen_cells_q;
   reg     [  REG_W-1:0] gen_mask_q;
+  reg     [       14:0] gen_cells_q;
+  reg     [ CAND_W-1:0] gen_odd_cells_q;  // limit on R for an odd index
+  reg     [ CAND_W-1:0] gen_half_q;
 
   // SEQUENCE STATE
   reg                   gen_run_q;
-  reg     [INDEX_W-1:0] gen_index_q;
-  reg     [  REG_W-1:0] gen_lfsr_q;
   reg     [       14:0] gen_kept_q;
-  reg                   gen_cand_valid_s1;
-  reg     [ CAND_W-1:0] gen_cand_s1;
+  reg     [BLOCK_W-1:0] gen_lfsr_q;  // block base state, then the 16 new bits
+  reg                   gen_prefix_q;  // block of i = 0 and 1
+  reg     [INDEX_W-1:0] gen_left_q;  // candidates left from the block base
 
-  wire    [COUNT_W-1:0] gen_fifo_count;
+  // PICK STAGE
+  reg     [  STEPS-1:0] gen_pick_q;
+  reg     [BLOCK_W-1:0] gen_block_q;
+  reg                   gen_past_q;
+
   wire                  gen_fifo_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [COUNT_W-1:0] gen_fifo_count;  // the handshake alone is used
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  gen_push;
-  wire                  gen_fire;
-  wire                  gen_exhausted;
-  wire                  gen_feedback;
+  wire                  gen_load;
+  wire    [  REG_W-1:0] gen_one;
+  wire                  gen_past;
+  reg     [BLOCK_W-1:0] gen_next;
+  reg     [  REG_W-1:0] gen_chain;
+  reg                   gen_bit;
+  reg     [  STEPS-1:0] gen_valid;
+  reg     [  REG_W-1:0] gen_value;
+  reg     [ CAND_W-1:0] gen_limit;
+  reg     [  STEPS-1:0] gen_pick_hot;
+  reg     [ STEP_W-1:0] gen_pick_index;
   reg     [  REG_W-1:0] gen_permuted;
   reg     [ CAND_W-1:0] gen_cand;
-  wire    [INDEX_W-1:0] gen_span;
-  integer               bit_j;
-
-  assign gen_span = {{(INDEX_W - 1) {1'b0}}, 1'b1} << gen_nr_q;
-  assign gen_exhausted = (gen_index_q >= gen_span);
-  assign gen_fire = gen_run_q && gen_fifo_in_ready &&
-      ({1'b0, gen_fifo_count} + {{COUNT_W{1'b0}}, gen_cand_valid_s1} < FIFO_DEPTH[COUNT_W:0]);
-  assign gen_feedback = ^(gen_lfsr_q & gen_taps_q);
+  wire    [  STEPS-1:0] gen_pick_rest;
+  wire    [        3:0] start_shift;
+  wire    [  REG_W-1:0] start_low;
+  integer               step_m;
 
   // BIT PERMUTATION
+  function automatic [REG_W-1:0] permute;
+    input [REG_W-1:0] value;
+    input [REG_W-1:0] mask;
+    input [55:0] perm;
+    integer j;
+    begin
+      permute = {REG_W{1'b0}};
+      for (j = 0; j < REG_W; j = j + 1) begin
+        if (mask[j] && value[j]) begin
+          permute = permute | ({{(REG_W - 1) {1'b0}}, 1'b1} << perm[4*j+:4]);
+        end
+      end
+    end
+  endfunction
+
+  // UNROLLED STEPS
+  assign gen_one = gen_mask_q & ~{gen_mask_q[REG_W-2:0], 1'b0};
+
   always @(*) begin
-    gen_permuted = {REG_W{1'b0}};
-    for (bit_j = 0; bit_j < REG_W; bit_j = bit_j + 1) begin
-      if (gen_mask_q[bit_j] && gen_lfsr_q[bit_j]) begin
-        gen_permuted = gen_permuted | ({{(REG_W - 1) {1'b0}}, 1'b1} << gen_perm_q[4*bit_j+:4]);
+    gen_chain = gen_prefix_q ? gen_one : gen_lfsr_q[BLOCK_W-1-:REG_W];
+    gen_next  = {{STEPS{1'b0}}, gen_chain};
+    for (step_m = 0; step_m < STEPS; step_m = step_m + 1) begin
+      gen_bit = ^(gen_chain & gen_taps_q);
+      gen_next[REG_W+step_m] = gen_bit;
+      gen_chain = {gen_bit, gen_chain[REG_W-1:1]};
+    end
+  end
+
+  // VALIDITY CHECK
+  // Past the last candidate a bad table would stall the pass, so address 0
+  // is issued instead and the symbol comes out wrong but complete.
+  assign gen_past = !gen_prefix_q && (gen_left_q == {INDEX_W{1'b0}});
+
+  always @(*) begin
+    for (step_m = 0; step_m < STEPS; step_m = step_m + 1) begin
+      gen_value = permute(gen_lfsr_q[step_m+:REG_W], gen_mask_q, gen_perm_q);
+      gen_limit = step_m[0] ? gen_odd_cells_q : gen_cells_q;
+      if (gen_past) begin
+        gen_valid[step_m] = 1'b1;
+      end else if (gen_prefix_q ? (step_m >= 2) :
+                   ((gen_left_q < STEPS_SPAN) && (step_m >= gen_left_q))) begin
+        gen_valid[step_m] = 1'b0;
+      end else begin
+        gen_valid[step_m] = {{(CAND_W - REG_W) {1'b0}}, gen_value} < gen_limit;
       end
     end
   end
 
-  // CANDIDATE
-  // Past the last candidate a bad table would stall the pass, so address 0
-  // is issued instead and the symbol comes out wrong but complete.
+  // PICK
   always @(*) begin
-    gen_cand = {{(CAND_W - REG_W) {1'b0}}, gen_permuted};
-    if (gen_index_q[0]) begin
-      gen_cand = gen_cand | ({{(CAND_W - 1) {1'b0}}, 1'b1} << (gen_nr_q - 4'd1));
+    gen_pick_hot   = gen_pick_q & (~gen_pick_q + 1'b1);
+    gen_pick_index = {STEP_W{1'b0}};
+    for (step_m = 0; step_m < STEPS; step_m = step_m + 1) begin
+      if (gen_pick_hot[step_m]) begin
+        gen_pick_index = step_m[STEP_W-1:0];
+      end
     end
-    if (gen_exhausted) begin
+    gen_permuted = permute(gen_block_q[{1'b0, gen_pick_index}+:REG_W], gen_mask_q, gen_perm_q);
+    gen_cand = {1'b0, gen_permuted} | (gen_pick_index[0] ? gen_half_q : {CAND_W{1'b0}});
+    if (gen_past_q) begin
       gen_cand = {CAND_W{1'b0}};
     end
   end
 
+  assign gen_pick_rest = gen_pick_q & ~gen_pick_hot;
+  assign gen_push = gen_run_q && (gen_pick_q != {STEPS{1'b0}}) && gen_fifo_in_ready;
+  assign gen_load = gen_run_q && ((gen_push ? gen_pick_rest : gen_pick_q) == {STEPS{1'b0}});
+
+  // START SETTINGS
+  assign start_shift = 4'd15 - cfg_nr;
+  assign start_low = ({{(REG_W - 1) {1'b0}}, 1'b1} << (cfg_nr - 4'd1)) - 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_nr_q          <= 4'd0;
-      gen_taps_q        <= {REG_W{1'b0}};
-      gen_perm_q        <= 56'd0;
-      gen_cells_q       <= 15'd0;
-      gen_mask_q        <= {REG_W{1'b0}};
-      gen_run_q         <= 1'b0;
-      gen_index_q       <= {INDEX_W{1'b0}};
-      gen_lfsr_q        <= {REG_W{1'b0}};
-      gen_kept_q        <= 15'd0;
-      gen_cand_valid_s1 <= 1'b0;
-      gen_cand_s1       <= {CAND_W{1'b0}};
+      gen_taps_q      <= {REG_W{1'b0}};
+      gen_perm_q      <= 56'd0;
+      gen_mask_q      <= {REG_W{1'b0}};
+      gen_cells_q     <= 15'd0;
+      gen_odd_cells_q <= 15'd0;
+      gen_half_q      <= {CAND_W{1'b0}};
+      gen_run_q       <= 1'b0;
+      gen_kept_q      <= 15'd0;
+      gen_lfsr_q      <= {BLOCK_W{1'b0}};
+      gen_prefix_q    <= 1'b0;
+      gen_left_q      <= {INDEX_W{1'b0}};
+      gen_pick_q      <= {STEPS{1'b0}};
+      gen_block_q     <= {BLOCK_W{1'b0}};
+      gen_past_q      <= 1'b0;
     end else if (clr) begin
-      gen_run_q         <= 1'b0;
-      gen_cand_valid_s1 <= 1'b0;
-      gen_kept_q        <= 15'd0;
+      gen_run_q  <= 1'b0;
+      gen_kept_q <= 15'd0;
+      gen_pick_q <= {STEPS{1'b0}};
     end else if (start) begin
-      gen_nr_q          <= cfg_nr;
-      gen_mask_q        <= ({{(REG_W - 1) {1'b0}}, 1'b1} << (cfg_nr - 4'd1)) - 1'b1;
-      gen_taps_q        <= cfg_taps & (({{(REG_W - 1) {1'b0}}, 1'b1} << (cfg_nr - 4'd1)) - 1'b1);
-      gen_perm_q        <= cfg_perm;
-      gen_cells_q       <= cfg_cells;
-      gen_run_q         <= (cfg_cells != 15'd0);
-      gen_index_q       <= {INDEX_W{1'b0}};
-      gen_lfsr_q        <= {REG_W{1'b0}};
-      gen_kept_q        <= 15'd0;
-      gen_cand_valid_s1 <= 1'b0;
+      gen_taps_q <= (cfg_taps & start_low) << start_shift;
+      gen_perm_q <= cfg_perm << {start_shift, 2'b00};
+      gen_mask_q <= start_low << start_shift;
+      gen_cells_q <= cfg_cells;
+      gen_odd_cells_q <= (cfg_cells > {1'b0, start_low} + 1'b1) ? cfg_cells - {1'b0, start_low} - 1'b1 :
+          15'd0;
+      gen_half_q <= {1'b0, start_low} + 1'b1;
+      gen_run_q <= (cfg_cells != 15'd0);
+      gen_kept_q <= 15'd0;
+      gen_lfsr_q <= {BLOCK_W{1'b0}};
+      gen_prefix_q <= 1'b1;
+      gen_left_q <= ({{(INDEX_W - 1) {1'b0}}, 1'b1} << cfg_nr) - {{(INDEX_W - 2) {1'b0}}, 2'd2};
+      gen_pick_q <= {STEPS{1'b0}};
     end else begin
       // STEP
-      gen_cand_valid_s1 <= gen_fire;
-      if (gen_fire) begin
-        gen_cand_s1 <= gen_cand;
-        if (!gen_exhausted) begin
-          gen_index_q <= gen_index_q + 1'b1;
+      if (gen_load) begin
+        gen_pick_q   <= gen_valid;
+        gen_block_q  <= gen_lfsr_q;
+        gen_past_q   <= gen_past;
+        gen_lfsr_q   <= gen_next;
+        gen_prefix_q <= 1'b0;
+        if (!gen_prefix_q) begin
+          gen_left_q <= (gen_left_q > STEPS_SPAN) ? gen_left_q - STEPS_SPAN : {INDEX_W{1'b0}};
         end
-        if (gen_index_q == {{(INDEX_W - 1) {1'b0}}, 1'b1}) begin
-          gen_lfsr_q <= {{(REG_W - 1) {1'b0}}, 1'b1};
-        end else if (gen_index_q > {{(INDEX_W - 1) {1'b0}}, 1'b1}) begin
-          gen_lfsr_q <= (gen_lfsr_q >> 1) | (({{(REG_W - 1) {1'b0}}, gen_feedback}) << (gen_nr_q - 4'd2));
-        end
+      end else if (gen_push) begin
+        gen_pick_q <= gen_pick_rest;
       end
 
-      // VALIDITY CHECK
+      // KEPT COUNT
       if (gen_push) begin
         gen_kept_q <= gen_kept_q + 1'b1;
         if (gen_kept_q + 1'b1 == gen_cells_q) begin
@@ -128,9 +203,6 @@ module dln_fdi_gen #(
       end
     end
   end
-
-  assign gen_push = gen_cand_valid_s1 && ({1'b0, gen_cand_s1} < {1'b0, gen_cells_q}) &&
-      (gen_kept_q < gen_cells_q);
 
   // PREFETCH FIFO
   dln_fifo #(
@@ -142,7 +214,7 @@ module dln_fdi_gen #(
       .clr       (clr || start),
       .in_valid  (gen_push),
       .in_ready  (gen_fifo_in_ready),
-      .in_data   (gen_cand_s1[ADDR_W-1:0]),
+      .in_data   (gen_cand[ADDR_W-1:0]),
       .out_valid (addr_valid),
       .out_ready (addr_ready),
       .out_data  (addr),

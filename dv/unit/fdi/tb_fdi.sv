@@ -367,6 +367,11 @@ module tb_fdi;
     if (report_gap > 0) report_gap--;
   end
 
+  // PASS LENGTH
+  int pass_bound = 0;  // most cycles from a symbol's first beat to its last, 0 while unchecked
+  int pass_first_cycle = 0;
+  int pass_worst = 0;
+
   task automatic check_beat();
     beat_t e;
     if (expected_q.size() == 0) begin
@@ -382,6 +387,17 @@ module tb_fdi;
     end
     beats_seen++;
     if (m_axis_tlast) symbols_seen++;
+    if (pass_bound != 0) begin
+      if (m_axis_tuser[12]) pass_first_cycle = cycle;
+      if (m_axis_tlast) begin
+        if (cycle - pass_first_cycle > pass_worst) pass_worst = cycle - pass_first_cycle;
+        if (cycle - pass_first_cycle > pass_bound) begin
+          $error("symbol %0d out over %0d cycles, at most %0d allowed", m_axis_tuser[11:0],
+                 cycle - pass_first_cycle, pass_bound);
+          errors++;
+        end
+      end
+    end
   endtask
 
   // DRIVER
@@ -560,6 +576,26 @@ module tb_fdi;
     if (r < 9) return 12;
     return 13;
   endfunction
+
+  // PASS LENGTH AGAINST THE CELL COUNT
+  // Nr well above log2(Cd) leaves most candidates to be skipped. A frame goes
+  // through at full rate with tready high, and each symbol's beats must come
+  // out within 2 Cd + 2^(Nr-4) + 16 cycles of its first.
+  task automatic pass_length(bit indep, int nr, int cd);
+    random_bank(bank_cfg[0], nr, indep);
+    bank_cfg[0].cells_data = cd;
+    bank_cfg[0].cells_p2 = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    gap_pct = 0;
+    ready_pct = 100;
+    pass_worst = 0;
+    pass_bound = 2 * cd + (1 << (nr - 4)) + 16;
+    send_frame(6, 1, 0, 0, 1);
+    drain($sformatf("pass length, Nr %0d, %0d cells, %s", nr, cd, indep ? "independent" : "exchange"));
+    $display("longest symbol %0d cycles, bound %0d", pass_worst, pass_bound);
+    pass_bound = 0;
+  endtask
 
   // SCENARIOS
   task automatic software_reset_with_beat();
@@ -1297,6 +1333,14 @@ module tb_fdi;
     send_symbol(0, 1, 1, 0, 1, BADCFG);
     send_frame(3, 1, 0, 0, 1);
     drain("configuration error");
+
+    // few cells against a long sequence, both modes
+    for (int nr = 12; nr <= 15; nr++) begin
+      pass_length(1'b0, nr, $urandom_range(720, 680));
+      pass_length(1'b1, nr, $urandom_range(720, 680));
+    end
+    pass_length(1'b0, 15, $urandom_range(4, 1));
+    pass_length(1'b1, 15, $urandom_range(4, 1));
 
     // random segments with bank changes, errors and backpressure
     for (int seg = 0; seg < nseg; seg++) begin
