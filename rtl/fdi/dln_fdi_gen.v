@@ -66,7 +66,9 @@ module dln_fdi_gen #(
   reg     [  STEPS-1:0] gen_pick_hot;
   reg     [ STEP_W-1:0] gen_pick_index;
   reg     [  REG_W-1:0] gen_permuted;
-  reg     [ CAND_W-1:0] gen_cand;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [ CAND_W-1:0] gen_cand;  // a kept candidate is below C_max and fits the address
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [  STEPS-1:0] gen_pick_rest;
   wire    [        3:0] start_shift;
   wire    [  REG_W-1:0] start_low;
