@@ -553,6 +553,7 @@ module dln_sync #(
   wire [ 1:0] fr_discard;
   wire        fr_adopt;
   wire        fr_adopt_bank;
+  wire        fr_confirm;
   wire        fr_miss;
 
   dln_sync_frame u_frame (
@@ -560,6 +561,7 @@ module dln_sync #(
       .rst_n         (rst_n),
       .clear         (sw_rst),
       .tracking      (trk_on_q),
+      .counting      (trk_on_q & (trk_mode_q == DLN_ST_TRACK)),
       .lose          (trk_lose),
       .frame_start   (fr_start),
       .frame_expect  (fr_expect),
@@ -578,6 +580,7 @@ module dln_sync #(
       .discard       (fr_discard),
       .adopt         (fr_adopt),
       .adopt_bank    (fr_adopt_bank),
+      .confirm       (fr_confirm),
       .pre_miss      (fr_miss)
   );
 
@@ -943,7 +946,7 @@ module dln_sync #(
   assign sync_miss_hold  = mh_hold;
   assign sync_miss_discard = mh_discard;
   assign sync_slot_cancel = sl_cancel;
-  assign sync_frame      = fr_start & (trk_mode_q == DLN_ST_TRACK);
+  assign sync_frame      = fr_confirm;
   assign sync_pre_miss   = fr_miss;
   assign sync_state      = st_state_q;
   // shown with the state, a cycle after trk_on_q rises

@@ -5,6 +5,7 @@ module dln_sync_frame (
     input wire clear,
 
     input wire        tracking,
+    input wire        counting,      // confirmations are counted
     input wire        lose,          // tracking ends this cycle
     input wire        frame_start,   // a frame starts in tracking
     input wire [31:0] frame_expect,  // its expected preamble start
@@ -25,6 +26,7 @@ module dln_sync_frame (
     output wire [1:0] discard,     // frame of the bank ended tracking
     output wire       adopt,
     output wire       adopt_bank,
+    output wire       confirm,
     output wire       pre_miss
 );
 
@@ -60,6 +62,7 @@ module dln_sync_frame (
   reg acq_pending_q;
   reg adopt_q;
   reg adopt_bank_q;
+  reg confirm_q;
   reg miss_q;
 
   wire new_bank = ~cur_bank_q;
@@ -100,6 +103,7 @@ module dln_sync_frame (
       acq_pending_q <= 1'b0;
       adopt_q       <= 1'b0;
       adopt_bank_q  <= 1'b0;
+      confirm_q     <= 1'b0;
       miss_q        <= 1'b0;
       for (b = 0; b < 2; b = b + 1) begin
         rec_lo_q[b]       <= 32'd0;
@@ -114,10 +118,12 @@ module dln_sync_frame (
       rec_discard_q <= 2'b00;
       acq_pending_q <= 1'b0;
       adopt_q       <= 1'b0;
+      confirm_q     <= 1'b0;
       miss_q        <= 1'b0;
     end else begin
-      adopt_q <= 1'b0;
-      miss_q  <= 1'b0;
+      adopt_q   <= 1'b0;
+      confirm_q <= 1'b0;
+      miss_q    <= 1'b0;
 
       // acquisition adoption into the bank not used last
       if (tracking) begin
@@ -137,6 +143,7 @@ module dln_sync_frame (
           if (pre_peak && in_window[b]) begin
             rec_conf_q[b]  <= 1'b1;
             rec_index_q[b] <= pre_peak_index;
+            confirm_q      <= counting;
             if (pre_busy_miss) begin
               rec_verdict_q[b] <= 1'b1;
             end else begin
@@ -145,7 +152,8 @@ module dln_sync_frame (
           end else if (peak_late[b]) begin
             rec_conf_q[b]    <= 1'b1;
             rec_verdict_q[b] <= 1'b1;
-            miss_q           <= 1'b1;
+            confirm_q        <= counting;
+            miss_q           <= counting;
           end
         end
         if (rec_open_q[b] && rec_peak_q[b] && !rec_verdict_q[b] && (decode_hit[b] || decode_late[b])) begin
@@ -189,6 +197,7 @@ module dln_sync_frame (
   assign discard    = rec_discard_q;
   assign adopt      = adopt_q;
   assign adopt_bank = adopt_bank_q;
+  assign confirm    = confirm_q;
   assign pre_miss   = miss_q;
 
 endmodule

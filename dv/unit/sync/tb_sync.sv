@@ -522,6 +522,7 @@ module tb_sync;
   longint frame_adopt_at[MAX_FRAMES];
   int     frame_adoptions[MAX_FRAMES];
   bit     frame_released[MAX_FRAMES];
+  int     frame_counts[MAX_FRAMES];  // CNT_FRAMES events per frame
   int     adopt_acq = 0, pre_misses = 0, holds_seen = 0, releases_checked = 0;
   int     both_open = 0;  // cycles with two frames held
   longint pre_miss_at = -1;
@@ -637,6 +638,21 @@ module tb_sync;
       if (sync_pre_miss) begin
         pre_misses++;
         pre_miss_at = last_sample;
+      end
+
+      // a frame start is counted when it is confirmed in TRACK
+      if (sync_frame) begin
+        frame_k = 0;
+        for (int k = 1; k < sc.frames; k++)
+          if ((last_sample - confirm_at(k) < 0 ? confirm_at(k) - last_sample : last_sample - confirm_at(k)) <
+              (last_sample - confirm_at(frame_k) < 0 ? confirm_at(frame_k) - last_sample :
+               last_sample - confirm_at(frame_k)))
+            frame_k = k;
+        frame_counts[frame_k]++;
+        check(sync_state == ST_TRACK, $sformatf("%s: frame start counted in state %0d", sc.name, sync_state));
+        check(near(last_sample, confirm_at(frame_k), 4 + ((sc.jump < 0) ? -sc.jump : sc.jump)), $sformatf(
+              "%s: frame %0d counted at sample %0d, confirmed at %0d", sc.name, frame_k, last_sample,
+              confirm_at(frame_k)));
       end
     end
   end
@@ -1043,6 +1059,7 @@ module tb_sync;
       frame_bank[k] = -1;
       frame_adopt_at[k] = -1;
       frame_adoptions[k] = 0;
+      frame_counts[k] = 0;
       frame_released[k] = 0;
     end
     offset_fills = 0;
@@ -1144,6 +1161,13 @@ module tb_sync;
       if (frame_released[k])
         check(frame_adoptions[k] == 1, $sformatf(
               "%s: frame %0d released after %0d adoptions", sc.name, k, frame_adoptions[k]));
+    end
+    // every frame released without the search was confirmed in TRACK, and no frame counts twice
+    for (int k = 0; k < sc.frames; k++) begin
+      check(frame_counts[k] <= 1, $sformatf("%s: frame %0d counted %0d times", sc.name, k, frame_counts[k]));
+      if (frame_released[k] && !sc.search)
+        check(frame_counts[k] == 1, $sformatf("%s: frame %0d released but counted %0d times", sc.name, k,
+                                              frame_counts[k]));
     end
     check(pending_frame.size() == 0, $sformatf(
           "%s: %0d held windows never saw their frame adopt", sc.name, pending_frame.size()));
