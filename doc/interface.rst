@@ -342,8 +342,11 @@ FFT size resets the guard to its initial entry and the symbol count to its
 initial value (4,095), and the state returns to GUARD. The initial FFT size and
 guard entry are in register INIT. The adopted values, or the initial ones
 until a value is adopted, are readable in STATE and GUARD_LEN, and STATE.KNOWN
-has one bit each for size, guard and count. After a reset STATE shows the
-initial values of INIT's reset and 4,095 symbols.
+has one bit each for size, guard and count. The fields of one STATE read
+belong to one state, so at the end of tracking a read gives either TRACK (or
+OFFSET) with the old values or GUARD with the values of the reset rules.
+After a reset STATE shows the initial values of INIT's reset and 4,095
+symbols.
 
 Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever

@@ -114,6 +114,7 @@ module dln_csr #(
   localparam [15:0] STATUS_LAST = DLN_REG_PRE_INDEX;
   localparam [15:0] CNT_LAST = DLN_REG_CNT_PRE_MISS;
   localparam [DLN_IRQ_W-1:0] IRQ_MASK = {DLN_IRQ_W{1'b1}};
+  localparam [31:0] STATE_RESET = 32'hFFF0_0B00;  // IDLE, INIT's reset values, 4,095 symbols
 
   // counter order, by address
   localparam integer CNT_IN_OVF = 0;
@@ -619,7 +620,7 @@ module dln_csr #(
   // enabled that cycle already reads as SEARCH
   wire [ 2:0] state_shown = !csr_enable_q ? DLN_ST_IDLE :
                             (sync_state == DLN_ST_IDLE) ? DLN_ST_SEARCH : sync_state;
-  wire [31:0] state_word = {
+  wire [31:0] state_live = {
     state_nsym_q,
     2'b00,
     state_known_q,
@@ -630,6 +631,32 @@ module dln_csr #(
     1'b0,
     state_shown
   };
+
+  // At a loss of lock sync shows GUARD two cycles before the controller's
+  // cleared values reach the snapshot. STATE keeps its last word until the
+  // state and the KNOWN bits agree again, so that no read mixes two states.
+  reg [2:0] state_known_implied;
+  reg [31:0] state_held_q;
+
+  always @(*) begin
+    case (state_shown)
+      DLN_ST_SEARCH: state_known_implied = 3'b000;
+      DLN_ST_GUARD:  state_known_implied = 3'b001;
+      DLN_ST_FRAME:  state_known_implied = 3'b011;
+      default:       state_known_implied = 3'b111;
+    endcase
+  end
+
+  wire        state_agree = (state_shown == DLN_ST_IDLE) || (state_known_q == state_known_implied);
+  wire [31:0] state_word = state_agree ? state_live : state_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_held_q <= STATE_RESET;
+    end else begin
+      state_held_q <= state_word;
+    end
+  end
 
   always @(*) begin
     csr_read_value = 32'h0;

@@ -699,7 +699,7 @@ module tb_csr;
     logic [31:0] init;
     bit err;
     gi_nsym = 12'($urandom);
-    gi_known = 3'b101;
+    gi_known = 3'b111;
     gi_guard_entry = 3'd6;
     gi_fft_log2 = 4'd13;
     sync_lock = 1;
@@ -716,13 +716,20 @@ module tb_csr;
     expected = {12'hFFF, 2'b00, 3'b000, init[6:4], init[3:0], 3'b000, 1'b1, 1'b0, 3'd0};
     read_expect(16'h200, expected, "STATE while disabled");
     write_ok(16'h004, 32'h1);
-    expected = {gi_nsym, 2'b00, 3'b101, 3'd6, 4'd13, 3'b000, 1'b1, 1'b0, 3'd6};
+    expected = {gi_nsym, 2'b00, 3'b111, 3'd6, 4'd13, 3'b000, 1'b1, 1'b0, 3'd6};
     read_expect(16'h200, expected, "STATE");
+    // sync is IDLE only after a software reset, with the controller at its initial values
     sync_state = 3'd0;
+    sync_lock = 0;
+    gi_known = 3'b000;
+    gi_nsym = 12'hFFF;
+    gi_guard_entry = init[6:4];
+    gi_fft_log2 = init[3:0];
     @(negedge clk);
-    expected[2:0] = 3'd1;
+    expected = {12'hFFF, 2'b00, 3'b000, init[6:4], init[3:0], 3'b000, 1'b0, 1'b0, 3'd1};
     read_expect(16'h200, expected, "STATE for sync IDLE while enabled");
     sync_state = 3'd6;
+    sync_lock = 1;
     write_ok(16'h004, 32'h0);
     read_expect(16'h204, 32'h5A5A, "GUARD_LEN");
     read_expect(16'h208, trk_freq_word, "FREQ_WORD");
@@ -954,6 +961,81 @@ module tb_csr;
     gi_fft_log2    = 4'd13;
     gi_guard_entry = 3'd2;
     repeat (2) @(negedge clk);
+  endtask
+
+  // STATE ACROSS THE END OF TRACKING
+  // The stub units move as sync and the controller do. At a loss of lock sync shows GUARD a cycle
+  // before the controller drops its guard and count; at a strong decode of another size in TRACK the
+  // controller takes the size a cycle before sync leaves TRACK. Every STATE read must give the whole
+  // word of TRACK or that of GUARD after the controller's reset rules (INIT's guard entry, 4,095
+  // symbols, the size kept or the new one). The reads fall on every cycle around the change across
+  // the offsets.
+  task automatic state_across_loss(input bit size_first, input int offset);
+    logic [31:0] init, data, tracking_word, guard_word;
+    logic [ 3:0] new_log2;
+    bit err, seen_guard;
+    string what;
+    what = size_first ? "size change in TRACK" : "loss of lock";
+    apb_read(16'h040, init, err);
+    units_tracking();
+    new_log2 = size_first ? 4'd12 : 4'd13;
+    tracking_word = {12'd20, 2'b00, 3'b111, 3'd2, 4'd13, 3'b000, 1'b1, 1'b0, 3'd6};
+    guard_word = {12'hFFF, 2'b00, 3'b001, init[6:4], new_log2, 3'b000, 1'b0, 1'b0, 3'd2};
+    read_expect(16'h200, tracking_word, $sformatf("%s, offset %0d: STATE in TRACK", what, offset));
+    seen_guard = 0;
+    fork
+      begin
+        repeat (offset) @(negedge clk);
+        @(negedge clk);
+        if (size_first) begin
+          gi_fft_log2    = new_log2;
+          gi_known       = 3'b001;
+          gi_guard_entry = init[6:4];
+          gi_nsym        = 12'hFFF;
+          @(negedge clk);
+          sync_state     = 3'd2;
+          sync_lock      = 1'b0;
+          sync_lock_lost = 1'b1;
+          @(negedge clk);
+          sync_lock_lost = 1'b0;
+        end else begin
+          sync_state     = 3'd2;
+          sync_lock      = 1'b0;
+          sync_lock_lost = 1'b1;
+          @(negedge clk);
+          sync_lock_lost = 1'b0;
+          @(negedge clk);
+          gi_known       = 3'b001;
+          gi_guard_entry = init[6:4];
+          gi_nsym        = 12'hFFF;
+        end
+      end
+      repeat (4) begin
+        apb_read(16'h200, data, err);
+        check(!err && (data === tracking_word || data === guard_word) && !(seen_guard && data === tracking_word),
+              $sformatf("%s, offset %0d: STATE read %h, expected %h, then %h", what, offset, data, tracking_word,
+                        guard_word));
+        if (data === guard_word) seen_guard = 1;
+      end
+    join
+    read_expect(16'h200, guard_word, $sformatf("%s, offset %0d: STATE in GUARD", what, offset));
+  endtask
+
+  task automatic test_state_across_loss();
+    write_ok(16'h004, 32'h1);
+    for (int offset = 0; offset < 4; offset++) begin
+      state_across_loss(1'b0, offset);
+      state_across_loss(1'b1, offset);
+    end
+    write_ok(16'h004, 32'h0);
+    write_ok(16'h008, 32'h3FF);
+    write_ok(16'h25C, 32'h0);
+    sync_state     = 3'd0;
+    sync_lock      = 1'b0;
+    gi_known       = 3'b000;
+    gi_nsym        = '0;
+    gi_fft_log2    = '0;
+    gi_guard_entry = '0;
   endtask
 
   // a CTRL write whose next transfer reads STATE in the cycle after its pready;
@@ -1302,6 +1384,7 @@ module tb_csr;
     test_cfg_err();
     test_readback();
     test_banks();
+    test_state_across_loss();
     test_soft_reset();
     test_random_traffic();
     test_hw_reset();
