@@ -1225,6 +1225,89 @@ module tb_regs;
     done("reset_window");
   endtask
 
+  // TABLE WRITE CUT BY A HARDWARE RESET
+  // Table contents are kept across rst_n, so an rst_n that falls in the cycle of a table write may
+  // drop the write enable but must leave the address and data at the table as they were after the
+  // last clock edge. A macro that still takes the write then writes the entry firmware addressed.
+  typedef struct packed {
+    logic        we;
+    logic [15:0] addr;
+    logic [31:0] data;
+  } table_port_t;
+
+  function automatic table_port_t table_port(input table_e t);
+    table_port_t port;
+    case (t)
+      TableCp: begin
+        port.we   = u_dut.u_pmap.cp_ram_we;
+        port.addr = 16'(u_dut.u_pmap.cp_ram_addr);
+        port.data = 32'(u_dut.u_pmap.cp_ram_wdata);
+      end
+      TableTr: begin
+        port.we   = u_dut.u_pmap.tr_ram_we;
+        port.addr = 16'(u_dut.u_pmap.tr_ram_addr);
+        port.data = 32'(u_dut.u_pmap.tr_ram_wdata);
+      end
+      TableSig: begin
+        port.we   = u_dut.u_sig.ram_we;
+        port.addr = 16'(u_dut.u_sig.ram_addr);
+        port.data = u_dut.u_sig.tbl_wdata;
+      end
+      default: begin
+        port.we   = u_dut.u_sig.tbl_grant && u_dut.u_sig.tbl_is_map && u_dut.u_sig.tbl_we;
+        port.addr = u_dut.u_sig.tbl_addr;
+        port.data = u_dut.u_sig.tbl_wdata;
+      end
+    endcase
+    return port;
+  endfunction
+
+  task automatic test_table_reset(input int trials);
+    table_port_t port_edge, port_reset;
+    table_e      t;
+    int          index;
+    logic [31:0] data;
+    logic        err;
+    bit          seen;
+    set_enable(1'b0);
+    for (int trial = 0; trial < trials; trial++) begin
+      t = table_e'(trial % 4);
+      for (int n = 0; n < 4; n++) table_write(t, $urandom_range(0, table_length(t) - 1), 32'($urandom));
+      index = $urandom_range(1, table_length(t) - 1);
+      data  = 32'($urandom) | 32'h1;
+      seen  = 1'b0;
+      @(negedge clk);
+      fork
+        apb_write(table_base(t) + 16'(index * 4), data, 4'hF, err);
+        begin
+          for (int c = 0; c < 16 && !seen; c++) begin
+            @(posedge clk);
+            #1;
+            seen = (table_port(t).we === 1'b1);
+          end
+          port_edge = table_port(t);
+          #2 rst_n = 1'b0;
+          #1 port_reset = table_port(t);
+        end
+      join
+      check(seen, $sformatf("%s[%0d] write: no write enable at the table", table_name(t), index));
+      check(port_reset.addr === port_edge.addr && port_reset.data === port_edge.data, $sformatf(
+            "%s[%0d] write cut by rst_n: the table saw address 0x%04h data 0x%08h, then 0x%04h 0x%08h",
+            table_name(t), index, port_edge.addr, port_edge.data, port_reset.addr, port_reset.data));
+      tab_known[t][index] = 1'b0;
+      psel    = 1'b0;
+      penable = 1'b0;
+      idle(3);
+      model_reset();
+      rst_n = 1'b1;
+      idle(3);
+      check_all_registers("after a table write cut by rst_n");
+      model_settle();
+      check_all_tables("after a table write cut by rst_n");
+    end
+    done("table_reset");
+  endtask
+
   // PREAMBLE
   // Built as the specification's Preamble section gives it, with the default PRE_LEN (Lc 542,
   // Lb 482), no scrambler, and a carrier map and signatures drawn here.
@@ -1542,6 +1625,7 @@ module tb_regs;
       "soft_reset",
       "hard_reset",
       "reset_window",
+      "table_reset",
       "busy_tables",
       "final"
   };
@@ -1569,6 +1653,7 @@ module tb_regs;
     test_soft_reset();
     test_hard_reset(4);
     test_reset_window(18);
+    test_table_reset(8);
     test_busy_tables();
     test_hard_reset(1);
     check_all_tables("final");

@@ -253,8 +253,6 @@ module dln_csr #(
       csr_pmap_req_q   <= 1'b0;
       csr_sig_req_q    <= 1'b0;
       csr_tbl_we_q     <= 1'b0;
-      csr_tbl_addr_q   <= 16'h0;
-      csr_tbl_wdata_q  <= 32'h0;
     end else begin
       csr_pready_q  <= 1'b0;
       csr_pslverr_q <= 1'b0;
@@ -269,11 +267,9 @@ module dln_csr #(
           csr_pslverr_q <= dec_err;
           csr_prdata_q  <= (pwrite || dec_err) ? 32'h0 : csr_read_value;
         end else begin
-          csr_pmap_req_q  <= dec_pmap;
-          csr_sig_req_q   <= dec_sig;
-          csr_tbl_we_q    <= pwrite;
-          csr_tbl_addr_q  <= apb_word;
-          csr_tbl_wdata_q <= pwdata;
+          csr_pmap_req_q <= dec_pmap;
+          csr_sig_req_q  <= dec_sig;
+          csr_tbl_we_q   <= pwrite;
         end
       end else if (csr_ctrl_wait_q) begin
         csr_pready_q <= 1'b1;
@@ -283,6 +279,16 @@ module dln_csr #(
         csr_pready_q   <= 1'b1;
         csr_prdata_q   <= csr_tbl_we_q ? 32'h0 : tbl_rdata;
       end
+    end
+  end
+
+  // The table address and data have no reset, so that an rst_n falling in a
+  // table write clears only the request and the table RAMs never see an
+  // address or word part way to 0.
+  always @(posedge clk) begin
+    if (apb_start && !dec_now) begin
+      csr_tbl_addr_q  <= apb_word;
+      csr_tbl_wdata_q <= pwdata;
     end
   end
 

@@ -133,15 +133,20 @@ module dln_pmap #(
   assign cp_list_grant = !search && cp_list_req && !tbl_cp_grant;
   assign tr_list_grant = tr_list_req && !tbl_tr_grant;
 
-  assign cp_ram_en = tbl_cp_grant || cp_list_grant || (search && trk_cp_en);
+  // The table address is selected unless the data path reads, so that an
+  // rst_n cutting a table write drops the write enable without moving the
+  // address under it.
+  wire cp_path_read = cp_list_grant || (search && trk_cp_en);
+
+  assign cp_ram_en = tbl_cp_grant || cp_path_read;
   assign cp_ram_we = tbl_cp_grant && tbl_we;
-  assign cp_ram_addr  = tbl_cp_grant ? tbl_addr[2+:DLN_CP_ADDR_W] :
+  assign cp_ram_addr  = !cp_path_read ? tbl_addr[2+:DLN_CP_ADDR_W] :
                         search ? trk_cp_addr[DLN_CP_ADDR_W-1:0] : cp_list_addr;
   assign cp_ram_wdata = tbl_wdata[15:0];
 
   assign tr_ram_en = tbl_tr_grant || tr_list_grant;
   assign tr_ram_we = tbl_tr_grant && tbl_we;
-  assign tr_ram_addr = tbl_tr_grant ? tbl_addr[2+:DLN_TR_ADDR_W] : tr_list_addr;
+  assign tr_ram_addr = tr_list_grant ? tr_list_addr : tbl_addr[2+:DLN_TR_ADDR_W];
   assign tr_ram_wdata = {1'b0, tbl_wdata[14:0]};
 
   // table answer two cycles after the grant

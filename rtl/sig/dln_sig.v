@@ -249,7 +249,8 @@ module dln_sig #(
 
   wire ram_en = tbl_ram_grant || distance_issue;
   wire ram_we = tbl_ram_grant && tbl_we;
-  wire [SIG_ADDR_W-1:0] ram_addr = tbl_ram_grant ? tbl_addr[9:2] : distance_addr;
+  // the table address unless the search reads, so that a write cut by rst_n keeps it
+  wire [SIG_ADDR_W-1:0] ram_addr = distance_issue ? distance_addr : tbl_addr[9:2];
   wire [SIG_W-1:0] ram_rdata;
 
   dln_ram_sp #(
