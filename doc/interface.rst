@@ -2325,8 +2325,8 @@ The symbols that a software reset clears are not drops: CNT_DROP_SYM,
 CNT_DROP_CELL and OUT_DROP do not count them, and neither do warm symbols
 (Symbols before the output). CNT_SYM_OUT counts ``tlast``
 beats taken at the port, so a symbol cleared before its last beat is not
-counted. Whether a frame start in TRACK whose preamble window is still open at
-the software reset counts in CNT_FRAMES is left open.
+counted. A frame start in TRACK whose preamble window is still open at the
+software reset is never confirmed, so CNT_FRAMES does not count it.
 
 Clearing CTRL.ENABLE has the same effect on the data path as a software reset,
 from the wait cycle of that write, and holds it there until ENABLE is set
