@@ -350,8 +350,11 @@ FFT size resets the guard to its initial entry and the symbol count to its
 initial value (4,095), and the state returns to GUARD. The initial FFT size and
 guard entry are in register INIT. The adopted values, or the initial ones
 until a value is adopted, are readable in STATE and GUARD_LEN, and STATE.KNOWN
-has one bit each for size, guard and count. After a reset STATE shows the
-initial values of INIT's reset and 4,095 symbols.
+has one bit each for size, guard and count. The fields of one STATE read
+belong to one state, so at the end of tracking a read gives either TRACK (or
+OFFSET) with the old values or GUARD with the values of the reset rules.
+After a reset STATE shows the initial values of INIT's reset and 4,095
+symbols.
 
 Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
@@ -2346,8 +2349,8 @@ The symbols that a software reset clears are not drops: CNT_DROP_SYM,
 CNT_DROP_CELL and OUT_DROP do not count them, and neither do warm symbols
 (Symbols before the output). CNT_SYM_OUT counts ``tlast``
 beats taken at the port, so a symbol cleared before its last beat is not
-counted. Whether a frame start in TRACK whose preamble window is still open at
-the software reset counts in CNT_FRAMES is left open.
+counted. A frame start in TRACK whose preamble window is still open at the
+software reset is never confirmed, so CNT_FRAMES does not count it.
 
 Clearing CTRL.ENABLE has the same effect on the data path as a software reset,
 from the wait cycle of that write, and holds it there until ENABLE is set
