@@ -796,6 +796,8 @@ module tb;
 `include "tests_reset.svh"
 `include "tests_release.svh"
 
+`include "tests_faults_out.svh"
+
   // MAIN
   bit test_known;
 
@@ -918,6 +920,28 @@ module tb;
           if (chosen("release_loops_1k_g8")) t_release_loops(10, 8);
           if (chosen("release_loops_1k_g16")) t_release_loops(10, 16);
           if (chosen("release_loops_2k_g16")) t_release_loops(11, 16);
+          if (chosen("held_swreset")) t_held_reset(0);
+          if (chosen("held_disable")) t_held_reset(1);
+          if (chosen("carrier_cut")) t_carrier_cut();
+          if (chosen("carrier_none")) t_carrier_none();
+          if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
+          if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
+          if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);
+          if (chosen("fdi_nr12_inplace_g32")) t_fdi_long(12, 0, 128);
+          if (chosen("fdi_nr12_indep_g8")) t_fdi_long(12, 1, 32);
+          if (chosen("fdi_nr12_indep_g32")) t_fdi_long(12, 1, 128);
+          if (chosen("fdi_nr13_inplace_g8")) t_fdi_long(13, 0, 32);
+          if (chosen("fdi_nr13_inplace_g32")) t_fdi_long(13, 0, 128);
+          if (chosen("fdi_nr13_indep_g8")) t_fdi_long(13, 1, 32);
+          if (chosen("fdi_nr13_indep_g32")) t_fdi_long(13, 1, 128);
+          if (chosen("fdi_nr14_inplace_g8")) t_fdi_long(14, 0, 32);
+          if (chosen("fdi_nr14_inplace_g32")) t_fdi_long(14, 0, 128);
+          if (chosen("fdi_nr14_indep_g8")) t_fdi_long(14, 1, 32);
+          if (chosen("fdi_nr14_indep_g32")) t_fdi_long(14, 1, 128);
+          if (chosen("fdi_nr15_inplace_g8")) t_fdi_long(15, 0, 32);
+          if (chosen("fdi_nr15_inplace_g32")) t_fdi_long(15, 0, 128);
+          if (chosen("fdi_nr15_indep_g8")) t_fdi_long(15, 1, 32);
+          if (chosen("fdi_nr15_indep_g32")) t_fdi_long(15, 1, 128);
           begin
             @(negedge clk);
             if (!test_known) $fatal(1, "unknown test %s", test);
