@@ -142,7 +142,12 @@ module dln_fft #(
   // pmap releases the buffer without a cell.
   wire work_held = fft_work_desc_q[DLN_DESC_HOLD];
   wire work_bank = fft_work_desc_q[DLN_DESC_BANK];
-  wire held_verdict = work_held && !sync_open[work_bank] && !sync_miss_hold;
+  wire work_empty = fft_work_state_q == WORK_EMPTY;
+
+  // The descriptor outlives a software reset, so the verdict also needs a
+  // symbol in the buffer. Otherwise a stale hold bit would tag a bank use
+  // that no symbol ends.
+  wire held_verdict = work_held && !work_empty && !sync_open[work_bank] && !sync_miss_hold;
   wire held_discard = sync_discard[work_bank] || sync_miss_discard;
 
   // TAKE-BACK

@@ -1050,6 +1050,67 @@ module tb_fft #(
     repeat (4) @(posedge clk);
   endtask
 
+  // SOFTWARE RESET OVER A HELD SYMBOL
+  // The reset clears the held symbol and sync's frame records with it. No
+  // verdict may follow for the empty buffer, since no symbol would end the
+  // bank use that its tag starts. Clearing ENABLE holds the same reset.
+  task automatic held_reset_tests();
+    int tags, untags, frees, drops, aborts, takes;
+    longint cycles;
+    for (int held_case = 0; held_case < 3; held_case++) begin
+      sync_tracking <= 1'b1;
+      dl_owned = 1'b0;
+      sync_open <= 2'b01;
+      repeat (2) @(posedge clk);
+      tags   = tag_count;
+      untags = untag_count;
+      frees  = free_count;
+      drops  = drop_count;
+      aborts = abort_count;
+      takes  = take_count;
+      if (held_case == 1) begin
+        fill(2048, held_desc(11, 1'b0), 1'b0, 24'h012345);
+        repeat (20) @(posedge clk);
+        expect_true(dut.u_engine.eng_busy, "held 2K symbol not in its transform at the reset");
+      end else begin
+        fill(256, held_desc(8, 1'b0), 1'b0, 24'h012345);
+        repeat (4 * (256 / 4 + 40) + 200) @(posedge clk);
+        expect_true(!dut.u_engine.eng_busy && !fft_work_valid, "held symbol not transformed and kept");
+      end
+      sw_rst        <= 1'b1;
+      sync_open     <= 2'b00;
+      sync_tracking <= 1'b0;
+      repeat ((held_case == 2) ? 200 : 1) @(posedge clk);
+      sw_rst <= 1'b0;
+      repeat (40) @(posedge clk);
+      expect_true(tag_count == tags, $sformatf("case %0d: %0d tags after the reset cleared a held symbol",
+                                               held_case, tag_count - tags));
+      expect_true(untag_count == untags && take_count == takes,
+                  $sformatf("case %0d: untag or take-back after the reset", held_case));
+      expect_true(free_count == frees, $sformatf("case %0d: slot released after the reset", held_case));
+      expect_true(drop_count == drops && abort_count == aborts,
+                  $sformatf("case %0d: drop or abort after the reset", held_case));
+      expect_true(!fft_work_valid, $sformatf("case %0d: work buffer offered after the reset", held_case));
+    end
+
+    // the next held symbol is released with one tag
+    sync_tracking <= 1'b1;
+    dl_owned = 1'b0;
+    sync_open <= 2'b10;
+    repeat (2) @(posedge clk);
+    tags = tag_count;
+    load_case("random_256");
+    fill(256, held_desc(8, 1'b1), 1'b1, '0);
+    repeat (4 * (256 / 4 + 40) + 200) @(posedge clk);
+    sync_open <= 2'b00;
+    wait_valid(cycles);
+    repeat (2) @(posedge clk);
+    expect_true(tag_count == tags + 1 && last_tag_bank == 1'b1, "held symbol after the reset not tagged once");
+    read_out(256, 1'b1);
+    check_spectrum("held_256_after_reset", 256, int'(fft_work_desc[24:20]), 1'b0, SQNR_MIN_DB, 0.0);
+    release_work();
+  endtask
+
   // MAIN
   initial begin
     longint cycles;
@@ -1091,6 +1152,8 @@ module tb_fft #(
     hold_tests();
     $display("- miss hold and take-back");
     take_tests();
+    $display("- software reset over a held symbol");
+    held_reset_tests();
     $display("- preamble and symbol priority");
     priority_tests();
     if (FFT_MAX_LOG2 == 15) begin
