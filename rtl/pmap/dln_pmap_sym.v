@@ -485,6 +485,7 @@ module dln_pmap_sym #(
             sym_pn_taps_q <= load_cfg[W_PN+0+:16];
             sym_pn_init_q <= load_cfg[W_PN+16+:16];
             sym_pn_len_q <= load_cfg[W_LFSR+8+:5];
+            car_k_q <= 15'd0;
             buffer_gone_q <= 1'b0;
             sym_closed_q <= 1'b0;
             push_data_q <= 16'd0;
@@ -635,7 +636,8 @@ module dln_pmap_sym #(
 
   // READOUT AND STREAM
   // Only a symbol past its checks, whose readout feeds the stream, can be
-  // found late.
+  // found late. The check starts in ST_PN, ahead of the carrier setup in
+  // ST_ALIGN, so the carrier count is cleared when the symbol is loaded.
   wire late_check = (sym_state_q == ST_PN) || (sym_state_q == ST_ALIGN) || (sym_state_q == ST_RUN);
 
   dln_pmap_read #(

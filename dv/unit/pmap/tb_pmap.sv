@@ -1175,6 +1175,78 @@ module tb_pmap;
 
   int late_checks = 0;
 
+  // FEWER CARRIERS THAN THE SYMBOL BEFORE
+  // Each symbol after a longer one is checked with its own carriers read so
+  // far, from its first check on. Every fill sample lies in the first 256 of
+  // a 1K window, where 6 * (N - 1 - a) stays above 2 * C + 1024 for any C
+  // used here, so no symbol may be found late.
+  task automatic fewer_carriers(input int shrink);
+    sym_cfg_t full;
+    int full_cp[$];
+    int full_tr[$];
+    int late_before;
+    bit running = 1'b1;
+    drain_stream();
+    new_group(800);
+    while (cfg.c < 2 * shrink + 40) new_group(800);
+    tbl_traffic = 1'b0;
+    ready_percent = 100;
+    force_log2 = 10;
+    full = cfg;
+    full_cp = cp_list;
+    full_tr = tr_list;
+    if (6 * (1023 - 255) < 2 * full.c + 1024) fail("fill addresses leave no margin for the carriers");
+    late_before = late_seen;
+    fork
+      begin
+        run_symbol(5, 1'b0, K_NORMAL);
+
+        // the band narrowed and kept centred, the lists cut below the new last carrier
+        cfg.c  = full.c - shrink;
+        cfg.k0 = full.k0 + shrink / 2;
+        cp_list.delete();
+        tr_list.delete();
+        foreach (full_cp[i]) if (full_cp[i] < cfg.c - 1) cp_list.push_back(full_cp[i]);
+        foreach (full_tr[i]) if (full_tr[i] < cfg.c - 1) tr_list.push_back(full_tr[i]);
+        cfg.cp_len = cp_list.size();
+        cfg.tr_len = tr_list.size();
+        run_symbol(0, 1'b1, K_NORMAL);
+
+        // two carriers, both edge pilots, with one cell programmed
+        cfg = full;
+        cp_list = full_cp;
+        tr_list = full_tr;
+        run_symbol(6, 1'b0, K_NORMAL);
+        cfg.c = 2;
+        cp_list.delete();
+        tr_list.delete();
+        cfg.cp_len = 0;
+        cfg.tr_len = 0;
+        run_symbol(7, 1'b0, K_MISMATCH);
+        drain_stream();
+        running = 1'b0;
+      end
+      begin
+        int a = 0;
+        while (running) begin
+          sync_fill_valid = 1'b1;
+          sync_fill_addr  = 15'(a);
+          a = (a + 1) % 256;
+          @(negedge clk);
+        end
+        sync_fill_valid = 1'b0;
+      end
+    join
+    cfg = full;
+    cp_list = full_cp;
+    tr_list = full_tr;
+    force_log2 = -1;
+    if (late_seen != late_before) begin
+      fail($sformatf("%0d late flags for symbols after a longer one, symbol %0d last", late_seen - late_before,
+                     late_sym_seen));
+    end
+  endtask
+
   // MAIN
   initial begin
     int rdata;
@@ -1373,6 +1445,10 @@ module tb_pmap;
     late_readout(10, 40);
     late_readout(11, 300);
     if (late_checks != 2) fail("late readout not checked");
+
+    // a symbol with fewer carriers than the one before, and one with no data cell
+    fewer_carriers(24);
+    fewer_carriers(64);
 
     $display(
         "symbols %0d, beats %0d, aborts %0d, rate checks %0d, table accesses %0d (worst %0d cycles)",
