@@ -131,7 +131,10 @@ Unit tests
        transform and with the work buffer offered clears both, one with a
        delay-line read in flight drops it, and a write in the first cycle
        after the reset is read back at once; after ``rst_n`` the accesses
-       start in the first cycle too. Fill strobes after tracking has ended
+       start in the first cycle too. A software reset over a held symbol
+       (transformed, in its transform, or with ENABLE cleared for 200
+       cycles) is followed by no tag, untag, slot release or drop, and the
+       next held symbol is tagged once. Fill strobes after tracking has ended
        write nothing
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
@@ -145,7 +148,10 @@ Unit tests
        readout turn computed in real arithmetic from its bin and the
        descriptor's window offset (within 2 LSB), with random offsets and
        sizes and a directed run at 1K, 8K (K0 = 688) and 32K whose offset
-       changes from symbol to symbol (DR-31)
+       changes from symbol to symbol (DR-31). A symbol with fewer carriers
+       than the one before (the band narrowed by 24 and by 64 carriers, and
+       two edge pilots with one cell programmed) is not found late at the
+       start of a fill, and the two-carrier one is a count mismatch
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts; the time
