@@ -1180,15 +1180,41 @@ module tb_pmap;
   // far, from its first check on. Every fill sample lies in the first 256 of
   // a 1K window, where 6 * (N - 1 - a) stays above 2 * C + 1024 for any C
   // used here, so no symbol may be found late.
+  function automatic sym_cfg_t narrowed(input sym_cfg_t c, input int shrink);
+    c.c   = c.c - shrink;
+    c.k0  = c.k0 + shrink / 2;
+    c.dp2 = 0;
+    return c;
+  endfunction
+
+  // every symbol of the case must reach the stream, so each needs a data cell
+  function automatic bit fewer_usable(input int shrink);
+    beat_t beats[$];
+    int full_cp[$] = cp_list;
+    int full_tr[$] = tr_list;
+    sym_cfg_t c = narrowed(cfg, shrink);
+    bit usable;
+    if (cfg.c < 2 * shrink + 40) return 1'b0;
+    usable = model_symbol(cfg, 5, 1'b0, 0, beats) > 0 && model_symbol(cfg, 6, 1'b0, 0, beats) > 0;
+    cp_list.delete();
+    tr_list.delete();
+    foreach (full_cp[i]) if (full_cp[i] < c.c - 1) cp_list.push_back(full_cp[i]);
+    foreach (full_tr[i]) if (full_tr[i] < c.c - 1) tr_list.push_back(full_tr[i]);
+    usable = usable && model_symbol(c, 0, 1'b1, 0, beats) > 0;
+    cp_list = full_cp;
+    tr_list = full_tr;
+    return usable;
+  endfunction
+
   task automatic fewer_carriers(input int shrink);
     sym_cfg_t full;
     int full_cp[$];
     int full_tr[$];
     int late_before;
+    int streamed_before;
     bit running = 1'b1;
     drain_stream();
-    new_group(800);
-    while (cfg.c < 2 * shrink + 40) new_group(800);
+    do new_group(800); while (!fewer_usable(shrink));
     tbl_traffic = 1'b0;
     ready_percent = 100;
     force_log2 = 10;
@@ -1197,13 +1223,13 @@ module tb_pmap;
     full_tr = tr_list;
     if (6 * (1023 - 255) < 2 * full.c + 1024) fail("fill addresses leave no margin for the carriers");
     late_before = late_seen;
+    streamed_before = symbols_checked;
     fork
       begin
         run_symbol(5, 1'b0, K_NORMAL);
 
         // the band narrowed and kept centred, the lists cut below the new last carrier
-        cfg.c  = full.c - shrink;
-        cfg.k0 = full.k0 + shrink / 2;
+        cfg = narrowed(full, shrink);
         cp_list.delete();
         tr_list.delete();
         foreach (full_cp[i]) if (full_cp[i] < cfg.c - 1) cp_list.push_back(full_cp[i]);
@@ -1241,6 +1267,9 @@ module tb_pmap;
     cp_list = full_cp;
     tr_list = full_tr;
     force_log2 = -1;
+    if (symbols_checked != streamed_before + 4) begin
+      fail($sformatf("%0d of 4 symbols after a longer one streamed", symbols_checked - streamed_before));
+    end
     if (late_seen != late_before) begin
       fail($sformatf("%0d late flags for symbols after a longer one, symbol %0d last", late_seen - late_before,
                      late_sym_seen));
