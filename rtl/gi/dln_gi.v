@@ -562,11 +562,12 @@ module dln_gi #(
 
   // FRACTIONAL OFFSET, ONCE PER ADOPTED GUARD
   // The correlations of the symbol peaks from the adoption on add up to one
-  // vector, whose angle the shared CORDIC measures after every peak. The
+  // vector, whose angle the shared CORDIC measures after every change. The
   // word stays constant over the sum, and the last angle is sent when
   // tracking starts, before the first symbol window opens. A peak's vector
   // comes a window after its best match, and the next region, whether a
-  // symbol or a crossing too close to one, takes the wait over.
+  // symbol or a crossing too close to one, takes the wait over. Only a peak
+  // one regular period after the one before it is summed.
   reg frac_wait_q;
   reg [FRAC_COUNT_W-1:0] frac_peaks_q;
   reg signed [FRAC_ACC_W-1:0] frac_re_q;
@@ -593,11 +594,80 @@ module dln_gi #(
   reg [5:0] cen_shift_q;
   reg [15:0] centroid_q;
 
+  // REGULAR PERIOD
+  // A period is regular within a tolerance of N + G, or of N + G plus the
+  // preamble. The tolerance stays below half the preamble, so that a region
+  // inside a preamble is regular only on the place of the missing symbol.
+  localparam [GLEN_W-1:0] PERIOD_SLACK_MAX = 15'd1016;
+  localparam [31:0] PREAMBLE_SPAN = 32'd2048;
+  reg [31:0] period_low_q;  // N + G less the tolerance
+  reg [31:0] period_span_low_q;  // the same plus the preamble
+  reg [GLEN_W:0] period_width_q;  // twice the tolerance
+  wire [GLEN_W-1:0] guard_eighth = guard_len_q >> 3;
+  wire [GLEN_W-1:0] period_tolerance = (guard_eighth > PERIOD_SLACK_MAX) ? (PERIOD_SLACK_MAX + 15'd4) :
+      (guard_eighth + 15'd4);
+  wire [31:0] period_offset = corr_mid_index - chain_mid_q[0] - period_low_q;
+  wire [31:0] period_span_offset = corr_mid_index - chain_mid_q[0] - period_span_low_q;
+  wire period_regular = prev_mid_valid_q && ((period_offset <= {{(31 - GLEN_W) {1'b0}}, period_width_q}) ||
+      (period_span_offset <= {{(31 - GLEN_W) {1'b0}}, period_width_q}));
+
+  // the bounds follow the adopted guard, two cycles after it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_low_q      <= 32'd0;
+      period_span_low_q <= 32'd0;
+      period_width_q    <= {(GLEN_W + 1) {1'b0}};
+    end else begin
+      period_low_q      <= {{(31 - LEN_W) {1'b0}}, symbol_len} - {{(32 - GLEN_W) {1'b0}}, period_tolerance};
+      period_span_low_q <= period_low_q + PREAMBLE_SPAN;
+      period_width_q <= {period_tolerance, 1'b0};
+    end
+  end
+
+  // LAST TWO VECTORS SUMMED
+  // A region on the place of the missing symbol passes the period check, so
+  // each preamble decode takes back a summed vector whose peak lies in that
+  // preamble. At 1K the next symbol peak can be summed before the decode, so
+  // two vectors are kept.
+  localparam [31:0] SPAN_LEAD = 32'd64;  // the decode index may come late by a few samples
+  localparam [31:0] SPAN_LEN = 32'd2112;
+  reg [1:0] mark_valid_q;
+  reg mark_slot_q;  // slot of the next vector
+  reg [31:0] mark_index_q[0:1];
+  reg [PEAK_W-1:0] mark_re_q[0:1];
+  reg [PEAK_W-1:0] mark_im_q[0:1];
+  reg decode_q;
+  reg [31:0] decode_start_q;
+  reg take_back_q;
+  reg [1:0] take_back_count_q;
+  reg signed [PEAK_W:0] take_back_re_q;
+  reg signed [PEAK_W:0] take_back_im_q;
+
   wire signed [FRAC_ACC_W-1:0] peak_re_wide = {{(FRAC_ACC_W - PEAK_W) {corr_frac_re[PEAK_W-1]}}, corr_frac_re};
   wire signed [FRAC_ACC_W-1:0] peak_im_wide = {{(FRAC_ACC_W - PEAK_W) {corr_frac_im[PEAK_W-1]}}, corr_frac_im};
   wire frac_peak = corr_peak && !corr_clear && !too_close && known_q[KNOWN_GUARD] && !frac_sent_q &&
-      (frac_peaks_q != FRAC_PEAKS_MAX);
+      (frac_peaks_q != FRAC_PEAKS_MAX) && period_regular;
   wire frac_collect = corr_frac && frac_wait_q && !corr_clear && !frac_sent_q && (frac_peaks_q != FRAC_PEAKS_MAX);
+
+  wire [31:0] mark_offset_0 = mark_index_q[0] - decode_start_q;
+  wire [31:0] mark_offset_1 = mark_index_q[1] - decode_start_q;
+  wire [1:0] mark_in_span = {
+    mark_valid_q[1] && (mark_offset_1 < SPAN_LEN), mark_valid_q[0] && (mark_offset_0 < SPAN_LEN)
+  };
+  wire signed [PEAK_W:0] back_re_0 = mark_in_span[0] ? {mark_re_q[0][PEAK_W-1], mark_re_q[0]} : {(PEAK_W + 1) {1'b0}};
+  wire signed [PEAK_W:0] back_im_0 = mark_in_span[0] ? {mark_im_q[0][PEAK_W-1], mark_im_q[0]} : {(PEAK_W + 1) {1'b0}};
+  wire signed [PEAK_W:0] back_re_1 = mark_in_span[1] ? {mark_re_q[1][PEAK_W-1], mark_re_q[1]} : {(PEAK_W + 1) {1'b0}};
+  wire signed [PEAK_W:0] back_im_1 = mark_in_span[1] ? {mark_im_q[1][PEAK_W-1], mark_im_q[1]} : {(PEAK_W + 1) {1'b0}};
+  wire signed [FRAC_ACC_W-1:0] add_re = frac_collect ? peak_re_wide : {FRAC_ACC_W{1'b0}};
+  wire signed [FRAC_ACC_W-1:0] add_im = frac_collect ? peak_im_wide : {FRAC_ACC_W{1'b0}};
+  // The take-back waits for an angle in flight, so that the angle sent is
+  // always that of the whole sum. From the start of tracking the sum is final.
+  wire take_back = take_back_q && !sync_tracking && !frac_busy_q;
+  wire signed [FRAC_ACC_W-1:0] back_re = take_back ?
+      {{(FRAC_ACC_W - PEAK_W - 1) {take_back_re_q[PEAK_W]}}, take_back_re_q} : {FRAC_ACC_W{1'b0}};
+  wire signed [FRAC_ACC_W-1:0] back_im = take_back ?
+      {{(FRAC_ACC_W - PEAK_W - 1) {take_back_im_q[PEAK_W]}}, take_back_im_q} : {FRAC_ACC_W{1'b0}};
+  wire frac_change = frac_collect || take_back;
   wire frac_send = sync_tracking && known_q[KNOWN_GUARD] && !frac_sent_q && frac_have_q && !frac_busy_q;
 
   // both parts within the CORDIC's input, as for the peak sum
@@ -633,27 +703,39 @@ module dln_gi #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frac_wait_q  <= 1'b0;
-      frac_peaks_q <= {FRAC_COUNT_W{1'b0}};
-      frac_re_q    <= {FRAC_ACC_W{1'b0}};
-      frac_im_q    <= {FRAC_ACC_W{1'b0}};
-      frac_norm_q  <= 1'b0;
-      frac_shift_q <= 6'd0;
-      frac_start_q <= 1'b0;
-      frac_busy_q  <= 1'b0;
-      frac_have_q  <= 1'b0;
-      frac_angle_q <= 16'd0;
-      frac_sent_q  <= 1'b0;
-      frac_valid_q <= 1'b0;
-      frac_word_q  <= 32'd0;
-      cen_step_q   <= CEN_IDLE;
-      cen_start_q  <= 1'b0;
-      centroid_q   <= 16'd0;
+      frac_wait_q       <= 1'b0;
+      frac_peaks_q      <= {FRAC_COUNT_W{1'b0}};
+      frac_re_q         <= {FRAC_ACC_W{1'b0}};
+      frac_im_q         <= {FRAC_ACC_W{1'b0}};
+      mark_valid_q      <= 2'b00;
+      mark_slot_q       <= 1'b0;
+      decode_q          <= 1'b0;
+      decode_start_q    <= 32'd0;
+      take_back_q       <= 1'b0;
+      take_back_count_q <= 2'd0;
+      take_back_re_q    <= {(PEAK_W + 1) {1'b0}};
+      take_back_im_q    <= {(PEAK_W + 1) {1'b0}};
+      frac_norm_q       <= 1'b0;
+      frac_shift_q      <= 6'd0;
+      frac_start_q      <= 1'b0;
+      frac_busy_q       <= 1'b0;
+      frac_have_q       <= 1'b0;
+      frac_angle_q      <= 16'd0;
+      frac_sent_q       <= 1'b0;
+      frac_valid_q      <= 1'b0;
+      frac_word_q       <= 32'd0;
+      cen_step_q        <= CEN_IDLE;
+      cen_start_q       <= 1'b0;
+      centroid_q        <= 16'd0;
     end else if (sw_rst || !known_q[KNOWN_GUARD]) begin
       frac_wait_q  <= 1'b0;
       frac_peaks_q <= {FRAC_COUNT_W{1'b0}};
       frac_re_q    <= {FRAC_ACC_W{1'b0}};
       frac_im_q    <= {FRAC_ACC_W{1'b0}};
+      mark_valid_q <= 2'b00;
+      mark_slot_q  <= 1'b0;
+      decode_q     <= 1'b0;
+      take_back_q  <= 1'b0;
       frac_norm_q  <= 1'b0;
       frac_start_q <= 1'b0;
       frac_have_q  <= 1'b0;
@@ -664,7 +746,7 @@ module dln_gi #(
       // an angle still in the CORDIC comes back while this holds, and is dropped
       frac_busy_q  <= 1'b0;
     end else begin
-      frac_norm_q  <= frac_collect;
+      frac_norm_q  <= frac_change;
       frac_start_q <= frac_norm_q;
       frac_valid_q <= cen_done;
       cen_start_q  <= 1'b0;
@@ -673,11 +755,35 @@ module dln_gi #(
       end else if (frac_collect) begin
         frac_wait_q <= 1'b0;
       end
+
+      // vectors inside the decoded preamble
+      decode_q       <= sig_done && !sync_tracking;
+      decode_start_q <= sig_index - SPAN_LEAD;
+      if (decode_q) begin
+        take_back_q       <= (mark_in_span != 2'b00);
+        take_back_count_q <= {1'b0, mark_in_span[0]} + {1'b0, mark_in_span[1]};
+        take_back_re_q    <= back_re_0 + back_re_1;
+        take_back_im_q    <= back_im_0 + back_im_1;
+      end else if (take_back || sync_tracking) begin
+        take_back_q <= 1'b0;
+      end
       if (frac_collect) begin
-        frac_peaks_q <= frac_peaks_q + 1'b1;
-        frac_re_q    <= frac_re_q + peak_re_wide;
-        frac_im_q    <= frac_im_q + peak_im_wide;
-        frac_busy_q  <= 1'b1;
+        mark_valid_q[mark_slot_q] <= 1'b1;
+        mark_slot_q               <= !mark_slot_q;
+      end
+      if (decode_q && mark_in_span[0] && !(frac_collect && !mark_slot_q)) begin
+        mark_valid_q[0] <= 1'b0;
+      end
+      if (decode_q && mark_in_span[1] && !(frac_collect && mark_slot_q)) begin
+        mark_valid_q[1] <= 1'b0;
+      end
+
+      if (frac_change) begin
+        frac_peaks_q <= frac_peaks_q + {{(FRAC_COUNT_W - 1) {1'b0}}, frac_collect} -
+            (take_back ? {{(FRAC_COUNT_W - 2) {1'b0}}, take_back_count_q} : {FRAC_COUNT_W{1'b0}});
+        frac_re_q <= frac_re_q + add_re - back_re;
+        frac_im_q <= frac_im_q + add_im - back_im;
+        frac_busy_q <= 1'b1;
       end else if (frac_angle_done && !frac_norm_q && !frac_start_q) begin
         frac_busy_q <= 1'b0;
       end
@@ -716,6 +822,14 @@ module dln_gi #(
           cen_step_q <= CEN_IDLE;
         end
       endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frac_collect) begin
+      mark_index_q[mark_slot_q] <= peak_index_q;
+      mark_re_q[mark_slot_q]    <= corr_frac_re;
+      mark_im_q[mark_slot_q]    <= corr_frac_im;
     end
   end
 
