@@ -75,7 +75,10 @@ Unit tests
        within 16 samples of the middle of their range (DR-42), and 16K
        frames of one symbol at 50 ppm, whose periods all span a preamble
        and must give no vote, followed by frames of four symbols that take
-       the guard (DR-37)
+       the guard (DR-37), and 1K frames with a guard of 8 samples whose
+       preambles hold regions that match their copies a symbol later, one
+       off the symbol period and two on the place of the missing symbol,
+       each reported as a symbol peak and none moving the fraction
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections

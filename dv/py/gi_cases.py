@@ -6,7 +6,7 @@ state after each one.
 
 Expectations follow from the transmitted frame and the controller's adoption
 and rounding rules, never from the RTL.
-Output: <out>/<case>/{config,samples,events,starts}.hex, build/cases/gi unless
+Output: <out>/<case>/{config,samples,events,starts,strays}.hex, build/cases/gi unless
 --out is given. tb_gi runs it at start-up, since the 32K cases are too large to
 keep in the repository. Run from the repository root: python3 dv/py/gi_cases.py
 """
@@ -73,7 +73,7 @@ def write(path, text):
 
 def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, snr_db, script,
               init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY, count_periods=False,
-              ppm=0.0, channel=(), level=RMS, spread=0):
+              ppm=0.0, channel=(), level=RMS, spread=0, strays=()):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
     # symbols per frame, one count for every frame or a list of them
@@ -84,10 +84,17 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     pieces = [level / np.sqrt(2) * (rng.standard_normal(LEAD_IN) + 1j * rng.standard_normal(LEAD_IN))]
     pre_starts = []
     useful_starts = []
+    stray_starts = []
     position = LEAD_IN
-    for frame_symbols in counts:
+    for frame, frame_symbols in enumerate(counts):
         pre_starts.append(position)
         preamble = level / np.sqrt(2) * (rng.standard_normal(PREAMBLE) + 1j * rng.standard_normal(PREAMBLE))
+        # regions inside the preamble
+        for at in [offset for stray_frame, offset in strays if stray_frame == frame]:
+            segment = 3.0 * preamble[at:at + guard]
+            preamble[at:at + guard] = segment
+            preamble[at + size:at + size + guard] = 1j * segment
+            stray_starts.append(position + at + guard)
         pieces.append(preamble)
         position += PREAMBLE
         for _ in range(frame_symbols):
@@ -112,6 +119,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
         signal = resample(signal, stretch)
         pre_starts = [int(round(p / stretch)) for p in pre_starts]
         useful_starts = [int(round(p / stretch)) for p in useful_starts]
+        stray_starts = [int(round(p / stretch)) for p in stray_starts]
 
     # carrier offset of epsilon carriers of this size, then noise
     n = np.arange(len(signal))
@@ -196,13 +204,15 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     eps_word = int(round(epsilon * 2 ** (32 - log2_n))) & 0xFFFFFFFF
     config = [init_word] + gi_words + [len(signal), len(events), len(useful_starts), INDEX_BASE, eps_word,
                                        log2_n, guard, estimate & 0xFFFFFFFF, centroid & 0xFFFFFFFF,
-                                       max([delay for delay, _ in channel], default=0), spread]
+                                       max([delay for delay, _ in channel], default=0), spread,
+                                       len(stray_starts)]
     write(folder / "config.hex", HEADER + "".join(f"{w:08x}\n" for w in config))
     write(folder / "samples.hex",
         "".join(f"{((q & 0xFFF) << 12) | (i & 0xFFF):06x}\n" for i, q in zip(i_part, q_part)))
     write(folder / "events.hex", HEADER + "".join("".join(f"{w & 0xFFFFFFFF:08x}\n" for w in e) for e in events))
     write(folder / "starts.hex", 
         "".join(f"{(INDEX_BASE + s) & 0xFFFFFFFF:08x}\n" for s in useful_starts))
+    write(folder / "strays.hex", "".join(f"{(INDEX_BASE + s) & 0xFFFFFFFF:08x}\n" for s in stray_starts))
     print(f"{name}: N {size} G {guard} entry {tx_entry} L {counts} samples {len(signal)} events {len(events)} "
           f"counts {[e[7] for e in events if e[4] & 4]} estimate {estimate} centroid {centroid}")
 
@@ -365,6 +375,21 @@ def main():
         ("decode", 6, True, True, None),
         ("decode", 7, True, True, None),
     ], init_entry=2, count_periods=True, ppm=-50.0)
+
+    # 1K with the shortest guard of 8 samples and, in three preambles after
+    # the adoption, a region three times louder than the symbols that matches
+    # its copy a symbol later, turned by a quarter. The first lies 256 samples
+    # into its preamble. The other two lie where the symbol after the frame's
+    # last one would be, so their periods are regular and only the decode
+    # takes them back. Each must be reported as a peak, and none may move the
+    # fraction.
+    make_case(rng, "preamble_strays_1k", 10, t2_list, 0, 8, 5, 0.12, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+        ("decode", 4, True, True, None),
+    ], init_entry=2, decode_delay=1650, strays=[(2, 256), (3, 0), (4, 0)])
 
 
 if __name__ == "__main__":

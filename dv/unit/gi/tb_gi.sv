@@ -4,10 +4,11 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 14;
+  localparam integer CASES = 15;
   localparam integer MAX_SAMPLES = 850000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
+  localparam integer MAX_STRAYS = 8;
   localparam integer CHECK_DELAY = 150;  // samples from an event to its state check
   localparam integer PEAK_TOLERANCE = 4;  // samples, plus a sixteenth of the guard
   localparam integer WATCHDOG = 40000000;
@@ -32,7 +33,8 @@ module tb_gi;
       "long_echo_slow_50ppm_32k",
       "long_echo_fast_50ppm_32k",
       "long_echo_broad_32k",
-      "preamble_span_16k"
+      "preamble_span_16k",
+      "preamble_strays_1k"
   };
 
   // CLOCK AND RESET
@@ -168,11 +170,13 @@ module tb_gi;
   end
 
   // CASE DATA
-  logic [31:0] config_words[0:15];
+  logic [31:0] config_words[0:16];
   logic [23:0] samples[0:MAX_SAMPLES-1];
   logic [31:0] event_words[0:8*MAX_EVENTS-1];
   logic [31:0] starts[0:MAX_STARTS-1];
+  logic [31:0] strays[0:MAX_STRAYS-1];  // useful starts of the regions placed inside preambles
   integer start_count;
+  integer stray_count = 0;
   integer eps_word;
   integer estimate_word;  // clock estimate of sync, -ppm * 2^32 / 10^6
   integer centroid_expected;
@@ -181,6 +185,7 @@ module tb_gi;
 
   // PEAK AND FRACTIONAL CHECKS
   integer peaks_checked = 0;
+  integer stray_peaks = 0;
   integer peaks_missed = 0;
   integer peaks_while_tracking = 0;
   integer frac_count = 0;
@@ -196,6 +201,15 @@ module tb_gi;
   integer tone_peaks = 0;
   integer tone_start = 1 << 30;
 
+  function automatic bit on_stray(input logic [31:0] index);
+    for (int k = 0; k < stray_count; k++) begin
+      integer distance;
+      distance = $signed(index - strays[k]);
+      if ((distance < 0 ? -distance : distance) <= peak_tolerance) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (sync_tracking) begin
       tracking_quiet <= tracking_quiet + 1;
@@ -209,7 +223,10 @@ module tb_gi;
     if (gi_peak && tracking_quiet > 40) begin
       peaks_while_tracking++;
     end
-    if (gi_peak && gi_known[1] && !sync_tracking) begin
+    if (gi_peak && gi_known[1] && !sync_tracking && on_stray(gi_peak_index)) begin
+      stray_peaks++;
+      $display("peak at %h on a region inside a preamble", gi_peak_index);
+    end else if (gi_peak && gi_known[1] && !sync_tracking) begin
       integer best;
       best = 1 << 30;
       for (int s = 0; s < start_count; s++) begin
@@ -318,6 +335,8 @@ module tb_gi;
     sample_count = config_words[5];
     event_count = config_words[6];
     start_count = config_words[7];
+    stray_count = config_words[16];
+    stray_peaks = 0;
     index_base = config_words[8];
     eps_word = $signed(config_words[9]);
     case_log2 = config_words[10];
@@ -331,6 +350,7 @@ module tb_gi;
     $readmemh({case_dir, name, "/samples.hex"}, samples, 0, sample_count - 1);
     $readmemh({case_dir, name, "/events.hex"}, event_words, 0, 8 * event_count - 1);
     $readmemh({case_dir, name, "/starts.hex"}, starts, 0, start_count - 1);
+    if (stray_count > 0) $readmemh({case_dir, name, "/strays.hex"}, strays, 0, stray_count - 1);
     cfg_acq[31:0] = config_words[0];
     for (int w = 0; w < 4; w++) begin
       cfg_acq[32*(1+w)+:32] = config_words[1+w];
@@ -404,6 +424,12 @@ module tb_gi;
       repeat (TRACK_END_WAIT) @(posedge clk);
       sync_tracking <= 1'b0;
       @(posedge clk);
+    end
+    // a region that is not reported tests nothing
+    if (stray_peaks != stray_count) begin
+      $error("%s: %0d of %0d regions inside preambles reported as symbol peaks", name, stray_peaks,
+             stray_count);
+      errors++;
     end
     if (frac_count - frac_before != frac_expected) begin
       $error("%s: %0d fractional estimates for %0d tracking starts with a guard", name,
