@@ -472,17 +472,19 @@ The vector is ready ``W`` samples after its window, after the region's peak
 has been reported. Only the vector of a region reported as a symbol peak is
 summed, and only when its period is regular. The period is the distance
 between the middle of its region and that of the symbol peak before it. It is
-regular within ``min(G/8, 1016) + 4`` samples of ``N + G``, or of
-``N + G + 2048`` when a preamble lies between the two peaks. A region whose
+regular within ``min(N/16, 1024)`` samples of ``N + G``, or of
+``N + G + 2048`` when a preamble lies between the two peaks. The first symbol
+peak after the correlator starts has no period and is summed. A region whose
 middle lies less than ``N`` samples after that of the last symbol peak is
 not reported, and if it is the stronger of the two, the next period is
-measured from it. A region inside a preamble can be regular only where the
-symbol after the frame's last one would have been, so every preamble decode
+measured from it. A region inside a preamble is summed only within that
+tolerance of where the symbol after the frame's last one would have been, or
+as the first peak after the correlator starts, so every preamble decode
 before tracking starts takes back those of the last two summed vectors whose
 peaks lie between 64 samples before the preamble start that the decode
 reports and the end of that preamble. Two are kept because at 1K the next
 symbol peak can be summed before the decode. At 1K a preamble spans two
-symbol periods, and two regions exactly one period apart inside it, with the
+symbol periods, and two regions one period apart inside it, with the
 decode after the next symbol peak, would leave the first of them summed. The
 vectors of up to 64 symbols add up to one, so each weighs as much as its
 magnitude. The phase of the sum, in turns, is the offset in carriers of

@@ -567,7 +567,8 @@ module dln_gi #(
   // tracking starts, before the first symbol window opens. A peak's vector
   // comes a window after its best match, and the next region, whether a
   // symbol or a crossing too close to one, takes the wait over. Only a peak
-  // one regular period after the one before it is summed.
+  // one regular period after the one before it is summed, and a preamble
+  // decode takes back the vectors of peaks inside that preamble.
   reg frac_wait_q;
   reg [FRAC_COUNT_W-1:0] frac_peaks_q;
   reg signed [FRAC_ACC_W-1:0] frac_re_q;
@@ -595,32 +596,29 @@ module dln_gi #(
   reg [15:0] centroid_q;
 
   // REGULAR PERIOD
-  // A period is regular within a tolerance of N + G, or of N + G plus the
-  // preamble. The tolerance stays below half the preamble, so that a region
-  // inside a preamble is regular only on the place of the missing symbol.
-  localparam [GLEN_W-1:0] PERIOD_SLACK_MAX = 15'd1016;
+  // A period is regular within the tolerance of the guard estimates of N + G,
+  // or of N + G plus the preamble. A region inside a preamble is then regular
+  // only near the place of the missing symbol. The first peak after the
+  // correlator starts has no period and counts as regular.
   localparam [31:0] PREAMBLE_SPAN = 32'd2048;
   reg [31:0] period_low_q;  // N + G less the tolerance
   reg [31:0] period_span_low_q;  // the same plus the preamble
-  reg [GLEN_W:0] period_width_q;  // twice the tolerance
-  wire [GLEN_W-1:0] guard_eighth = guard_len_q >> 3;
-  wire [GLEN_W-1:0] period_tolerance = (guard_eighth > PERIOD_SLACK_MAX) ? (PERIOD_SLACK_MAX + 15'd4) :
-      (guard_eighth + 15'd4);
+  reg [LEN_W:0] period_width_q;  // twice the tolerance
   wire [31:0] period_offset = corr_mid_index - chain_mid_q[0] - period_low_q;
   wire [31:0] period_span_offset = corr_mid_index - chain_mid_q[0] - period_span_low_q;
-  wire period_regular = prev_mid_valid_q && ((period_offset <= {{(31 - GLEN_W) {1'b0}}, period_width_q}) ||
-      (period_span_offset <= {{(31 - GLEN_W) {1'b0}}, period_width_q}));
+  wire period_regular = !prev_mid_valid_q || ((period_offset <= {{(31 - LEN_W) {1'b0}}, period_width_q}) ||
+      (period_span_offset <= {{(31 - LEN_W) {1'b0}}, period_width_q}));
 
   // the bounds follow the adopted guard, two cycles after it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_low_q      <= 32'd0;
       period_span_low_q <= 32'd0;
-      period_width_q    <= {(GLEN_W + 1) {1'b0}};
+      period_width_q    <= {(LEN_W + 1) {1'b0}};
     end else begin
-      period_low_q      <= {{(31 - LEN_W) {1'b0}}, symbol_len} - {{(32 - GLEN_W) {1'b0}}, period_tolerance};
+      period_low_q <= {{(31 - LEN_W) {1'b0}}, symbol_len} - {{(32 - LEN_W) {1'b0}}, steady_limit};
       period_span_low_q <= period_low_q + PREAMBLE_SPAN;
-      period_width_q <= {period_tolerance, 1'b0};
+      period_width_q <= {steady_limit, 1'b0};
     end
   end
 
