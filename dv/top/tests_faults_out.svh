@@ -75,7 +75,8 @@ task automatic t_held_reset(bit disable_core);
   int frame, fill, first, symbols, last_frame, missed = 0;
   int unsigned v;
   env.setup(list, 1);
-  env.lock_lost_max = 3;
+  // a software reset or ENABLE cleared in TRACK is not a loss of lock
+  env.lock_lost_max = 0;
   // whole frames are dropped, so the symbol index alone cannot name the frame
   env.sb.match_by_content = 1;
   env.tx.add_idle(700);
