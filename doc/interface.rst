@@ -80,14 +80,20 @@ Sample input
 
 A sample is taken in every cycle in which ``in_valid`` is high. The long-run
 rate must not exceed one sample per 7 cycles, measured over any 64 cycles, and
-a burst of up to 4 samples in consecutive cycles is absorbed by a 4-entry FIFO.
-The FIFO sits after the derotator, which takes one sample per cycle, and a
-sample whose derotated value finds the FIFO full is dropped 8 cycles after it
-was taken. A dropped sample still advances the derotator's phase, so the
-samples after it keep the phase of their own input time. The drop sets IRQ_STATUS bit
-IN_OVF and increments CNT_IN_OVF. Samples are ignored, and neither counted nor
-flagged, while ``rst_n`` is low, while the core is disabled (CTRL.ENABLE = 0)
-and in the cycle of a software reset.
+a burst of up to 4 samples in consecutive cycles is absorbed by a 7-entry FIFO.
+Seven entries are the most that input within this rule can fill. The resampler
+takes one sample, or two, for each output and starts its outputs at least 6
+cycles apart, and a fast transmitter clock adds an output that takes no sample
+at most once in 512 outputs. Two runs of 4 samples that start 5 cycles apart,
+with one more sample two cycles after the second run and an extra output among
+them, fill all seven. The search over every input within the rule is
+``dv/py/fe_fifo_depth.py``. The FIFO sits after the derotator, which takes one
+sample per cycle, and a sample whose derotated value finds the FIFO full is
+dropped 8 cycles after it was taken. A dropped sample still advances the
+derotator's phase, so the samples after it keep the phase of their own input
+time. The drop sets IRQ_STATUS bit IN_OVF and increments CNT_IN_OVF. Samples
+are ignored, and neither counted nor flagged, while ``rst_n`` is low, while the
+core is disabled (CTRL.ENABLE = 0) and in the cycle of a software reset.
 
 The core works at the rate of the samples it receives. We call one received
 sample period ``T``. All lengths below are in samples of this rate.

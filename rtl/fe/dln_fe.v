@@ -24,7 +24,7 @@ module dln_fe (
   `include "dln_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer FIFO_DEPTH = 4;
+  localparam integer FIFO_DEPTH = 7;  // the fullest that input within the rate rule can make it
   localparam integer ROT_W = 16;  // derotated samples, FIFO and delay line
   localparam integer ROT_FRAC = 5;
   localparam integer C_W = 18;  // branch outputs and Horner terms

@@ -643,6 +643,53 @@ module tb_fe;
     end
   end
 
+  // LEGAL BURSTS
+  // Input within the rate rule: runs of at most 4 samples and at most 9 samples in any 64
+  // cycles. The two runs of 4 with one more sample fill 7 entries when an extra output of a
+  // fast transmitter clock falls among their launches.
+  localparam integer RULE_WINDOW = 64;
+  localparam integer RULE_MAX = 9;
+  localparam integer RUN_MAX = 4;
+  reg [RULE_WINDOW-2:0] rule_history = '0;
+  integer               rule_run = 0;
+
+  task automatic legal_cycle(input bit want);
+    real re, im;
+    if (want && $countones(rule_history) < RULE_MAX && rule_run < RUN_MAX) begin
+      tone_value(real'(in_count), re, im);
+      send_sample(to_sample(re), to_sample(im));
+      rule_history = {rule_history[RULE_WINDOW-3:0], 1'b1};
+      rule_run++;
+    end else begin
+      in_valid <= 1'b0;
+      @(posedge clk);
+      rule_history = {rule_history[RULE_WINDOW-3:0], 1'b0};
+      rule_run = 0;
+    end
+  endtask
+
+  task automatic legal_idle(input integer cycles);
+    for (int c = 0; c < cycles; c++) legal_cycle(1'b0);
+  endtask
+
+  // two runs of 4, the second starting space cycles after the first, and one more sample
+  // extra cycles after the first when extra is not 0
+  task automatic two_runs(input integer space, input integer extra);
+    legal_idle(RULE_WINDOW);
+    for (int c = 0; c < 2 * RULE_WINDOW; c++) begin
+      legal_cycle(c < RUN_MAX || (c >= space && c < space + RUN_MAX) || (extra != 0 && c == extra));
+    end
+  endtask
+
+  task automatic random_bursts(input integer cycles);
+    integer burst_left = 0;
+    for (int c = 0; c < cycles; c++) begin
+      if (burst_left == 0 && $urandom_range(99) < 8) burst_left = $urandom_range(RUN_MAX, 1);
+      legal_cycle(burst_left != 0);
+      if (burst_left != 0) burst_left--;
+    end
+  endtask
+
   initial begin
     for (int m = 0; m < 8; m++) begin
       coef[0][m] = real'(branch_coef(0, m)) / real'(1 << FE_COEF_FRAC);
@@ -799,6 +846,52 @@ module tb_fe;
     if (exact_errors != 0 || exact_clips != 0 || exact_outputs < 30000) begin
       $error("exact model: %0d of %0d outputs off, %0d clipped", exact_errors, exact_outputs,
              exact_clips);
+      errors++;
+    end
+
+    // legal bursts after idle and at random, none dropped and all in order
+    start_segment(0, 32'h0, 16'h0);
+    compare_on   = 1'b0;
+    exact_on     = 1'b0;
+    ovf_count    = 0;
+    burst_out    = 0;
+    order_errors = 0;
+    kept.delete();
+    order_check = 1'b1;
+    stream(100);
+    for (int space = RUN_MAX + 1; space <= 12; space++) begin
+      two_runs(space, 0);
+      two_runs(space, space + RUN_MAX + 1);
+      two_runs(space, space + RUN_MAX + 2);
+    end
+    random_bursts(120_000);
+    drain();
+    order_check = 1'b0;
+    accepted = int'(in_count) - ovf_count;
+    $display("legal bursts: %0d inputs, %0d dropped, %0d outputs", in_count, ovf_count, burst_out);
+    if (ovf_count != 0 || order_errors != 0 || burst_out != accepted - 8) begin
+      $error("legal bursts: %0d dropped, %0d outputs off, %0d outputs for %0d inputs", ovf_count,
+             order_errors, burst_out, in_count);
+      errors++;
+    end
+
+    // The largest rate word gives an extra output every 512. Each pattern of 9 samples
+    // moves it by one launch, so 600 of them put it on every launch of the bursts.
+    start_segment(-8388608, 32'h0, 16'h0);
+    compare_on = 1'b0;
+    exact_on   = 1'b0;
+    ovf_count  = 0;
+    burst_out  = 0;
+    stream(100);
+    for (int n = 0; n < 600; n++) begin
+      two_runs(RUN_MAX + 1 + n % 2, 2 * RUN_MAX + 2 + n % 2);
+    end
+    drain();
+    $display("legal bursts with extra outputs: %0d inputs, %0d dropped, %0d outputs", in_count,
+             ovf_count, burst_out);
+    if (ovf_count != 0 || burst_out < int'(in_count) - 8 + 5) begin
+      $error("legal bursts with extra outputs: %0d dropped, %0d outputs for %0d inputs",
+             ovf_count, burst_out, in_count);
       errors++;
     end
 
