@@ -355,9 +355,10 @@ Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
 precedes it: symbols, noise or silence. The sample index wraps after 2^32
 samples, and detection does not depend on its value. A detection whose metric
-reaches its maximum fewer than ``floor(Lc/8)`` samples after it first exceeded
-the threshold (PRE_THR) is dropped without a peak, and a metric still above the
-threshold in the next sample starts a new one. A preamble's metric climbs over
+reaches its maximum fewer than ``floor(Lc/8)`` samples after the metric itself
+first exceeded the threshold (PRE_THR) is dropped without a peak, and a metric
+still above the threshold in the next sample starts a new one. The count starts
+at that crossing even when a branch passes its own test later. A preamble's metric climbs over
 most of ``Lc`` samples above the threshold, while a noise excursion on symbols
 peaks just past it. PRE_LEN must change only while the
 core is disabled, and Lc and Lb must each be at least 64. The sample index of
@@ -1880,8 +1881,11 @@ Register map
        16, each branch a running sum of products of two front-end samples
        divided by 128). The threshold is the larger of the floor and the
        factor times the forgotten mean of the metric; a preamble starts when
-       the metric exceeds it and each branch magnitude over 16 exceeds half of
-       it (Acquisition and tracking gives the shortest rise kept).
+       the metric exceeds it and each branch magnitude over 16, scaled by
+       1,024 over that branch's length (Lb or Lc), exceeds it too. While the
+       metric stays above the threshold, a branch also passes when it exceeds
+       twice the threshold of the sample at which the metric rose above it
+       (Acquisition and tracking gives the shortest rise kept).
    * - 0x05C
      - SIG
      - RW

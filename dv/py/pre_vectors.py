@@ -15,6 +15,9 @@ offset, echo delay).
 With --cases DIR it writes the six cases of the unit test into DIR, with the
 options in CASES; tb_pre runs it so at start-up into the build folder.
 
+With --lc the preamble is split as Lc and 1024 - Lc instead of the PRE_LEN reset value,
+and --silence puts that many samples of silence, without noise, before everything else.
+
 With --bursts each gap also holds a short excursion of the metric: for 2 x BURST_LEN
 samples both branches see correlated products, the first half in phase and the second
 half in antiphase, so the metric climbs for BURST_LEN samples and falls back at once.
@@ -32,29 +35,37 @@ CASES = {
     "pre_silence_10db": "--count 6 --snr 10 --silent-gaps --gap-min 12000 --gap-max 13000 --seed 5",
     "pre_bursts": "--count 4 --snr 20 --gap-min 5000 --gap-max 5500 --bursts --seed 6",
 }
+# uneven splits of the preamble after 4,500 samples of data and frames apart, and data
+# after silence
+SPLITS = [64, 97, 155, 159, 208, 209, 277, 306, 433, 524, 652, 659, 913, 960]
+for _lc in SPLITS:
+    CASES[f"pre_split_{_lc}"] = (f"--count 3 --snr 30 --lc {_lc} --lead 4500 --gap-min 12000 "
+                                 f"--gap-max 14000 --seed {_lc}")
+for _lc in (64, 542, 960):
+    CASES[f"pre_silence_data_{_lc}"] = (f"--count 0 --snr 30 --lc {_lc} --silence 12000 "
+                                        f"--lead 20000 --seed {_lc + 1}")
 
 N = 1024
 ACTIVE = 384
 LC = 542
-LB = 482
 RMS = 125.0  # the front end's output for an input of 400 rms
 BURST_LEN = 24
 BURST_GAIN = 3.0
 BURST_AFTER = 4000  # gap samples before the burst, past the hold-off and the raised threshold
 
 
-def add_burst(signal, start, rng):
+def add_burst(signal, start, rng, lb):
     """Overwrites the samples that the two correlator branches pair at start .. start+2w-1."""
     width = 2 * BURST_LEN
     sign = np.where(np.arange(width) < BURST_LEN, 1.0, -1.0)
     n = start + np.arange(width)
-    for a_pos, c_pos in ((n - LB, n), (n - 2 * LB, n - N - LB)):
+    for a_pos, c_pos in ((n - lb, n), (n - 2 * lb, n - N - lb)):
         chunk = BURST_GAIN * data(rng, width)
         signal[a_pos] = chunk
         signal[c_pos] = sign * chunk * np.exp(2j * np.pi * c_pos / N)
 
 
-def preamble(rng):
+def preamble(rng, lc):
     bins = np.sort(rng.choice(np.arange(512 - 400, 512 + 401), ACTIVE, replace=False))
     cells = np.zeros(N, dtype=complex)
     cells[bins] = rng.choice([-1.0, 1.0], ACTIVE)
@@ -62,12 +73,12 @@ def preamble(rng):
     freq = (np.arange(N) - 512) / N
     part_a = np.exp(2j * np.pi * np.outer(m, freq)) @ cells
     part_a *= RMS / np.sqrt(np.mean(np.abs(part_a) ** 2))
-    n_c = np.arange(LC)
-    n_b = LC + np.arange(LB)
+    n_c = np.arange(lc)
+    n_b = lc + np.arange(N - lc)
     return np.concatenate([
-        part_a[:LC] * np.exp(2j * np.pi * n_c / N),
+        part_a[:lc] * np.exp(2j * np.pi * n_c / N),
         part_a,
-        part_a[LC:] * np.exp(2j * np.pi * n_b / N),
+        part_a[lc:] * np.exp(2j * np.pi * n_b / N),
     ])
 
 
@@ -96,6 +107,10 @@ def main(argv=None):
     parser.add_argument("--gap-min", type=int, default=2200, help="samples after a preamble")
     parser.add_argument("--gap-max", type=int, default=3200)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lc", type=int, default=LC, help="Lc, with Lb = 1024 - Lc")
+    parser.add_argument("--lead", type=int, default=3000, help="samples before the first preamble")
+    parser.add_argument("--silence", type=int, default=0,
+                        help="samples of silence without noise before the lead")
     parser.add_argument("--bursts", action="store_true",
                         help="a short metric excursion in every gap after a preamble")
     args = parser.parse_args(argv)
@@ -108,14 +123,14 @@ def main(argv=None):
 
     rng = np.random.default_rng(args.seed)
     gap_gain = 0.0 if args.silent_gaps else 1.0
-    pieces = [gap_gain * data(rng, 3000)]
-    position = 3000
+    pieces = [gap_gain * data(rng, args.lead)]
+    position = args.silence + args.lead
     events = []
     bursts = []
     for _ in range(args.count):
         frac = rng.uniform(-0.5, 0.5)
         integer = int(rng.integers(-32, 33))
-        pre = preamble(rng)
+        pre = preamble(rng, args.lc)
         n = position + np.arange(len(pre))
         pieces.append(pre * np.exp(2j * np.pi * (integer + frac) * n / N))
         events.append((position, int(round(frac * 2**22)), integer, args.echo_delay))
@@ -127,13 +142,14 @@ def main(argv=None):
     if args.bursts:
         burst_rng = np.random.default_rng(args.seed + 1000)
         for start in bursts:
-            add_burst(signal, start, burst_rng)
+            add_burst(signal, start - args.silence, burst_rng, N - args.lc)
     if args.echo_delay:
         phase = np.exp(2j * np.pi * rng.uniform())
         signal[args.echo_delay:] += args.echo_gain * phase * signal[:-args.echo_delay].copy()
     noise_power = RMS**2 / 10 ** (args.snr / 10)
     signal = signal + np.sqrt(noise_power / 2) * (
         rng.standard_normal(len(signal)) + 1j * rng.standard_normal(len(signal)))
+    signal = np.concatenate([np.zeros(args.silence, dtype=complex), signal])
     i_part = np.clip(np.round(signal.real), -2048, 2047).astype(int) & 0xFFF
     q_part = np.clip(np.round(signal.imag), -2048, 2047).astype(int) & 0xFFF
 

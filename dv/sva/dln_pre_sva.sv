@@ -20,7 +20,8 @@ module dln_pre_sva (
     input logic        queue_pop,
     input logic        queue_valid,
     input logic        queue_push,
-    input logic        queue_ready
+    input logic        queue_ready,
+    input logic        share_busy
 );
 
   // SLOT RESOURCES
@@ -110,6 +111,13 @@ module dln_pre_sva (
   a_pop_spacing :
   assert property (p_pop_spacing);
 
+  // each step compares the branches with the products of the step before, finished
+  property p_share_ready;
+    @(posedge clk) disable iff (!rst_n) queue_pop |-> !share_busy;
+  endproperty
+  a_share_ready :
+  assert property (p_share_ready);
+
   c_busy_miss :
   cover property (@(posedge clk) disable iff (!rst_n) pre_busy_miss);
   c_restart_in_capture :
@@ -138,5 +146,6 @@ bind dln_pre dln_pre_sva u_pre_sva (
     .queue_pop      (u_detect.det_queue_pop),
     .queue_valid    (u_detect.det_queue_valid),
     .queue_push     (u_detect.det_queue_push),
-    .queue_ready    (u_detect.det_queue_in_ready)
+    .queue_ready    (u_detect.det_queue_in_ready),
+    .share_busy     (u_detect.det_share_busy || (u_detect.det_pop_d != 2'b00))
 );

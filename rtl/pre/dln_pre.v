@@ -467,7 +467,8 @@ module dln_pre (
   dln_pre_detect #(
       .ACC_W   (ACC_W),
       .METRIC_W(24),
-      .ANGLE_W (ANGLE_W)
+      .ANGLE_W (ANGLE_W),
+      .LEN_W   (LEN_W)
   ) u_detect (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -476,6 +477,8 @@ module dln_pre (
       .cfg_factor (pre_thr_factor),
       .cfg_floor  (pre_thr_floor),
       .cfg_timeout(pre_lc_q[LEN_W-1:1]),
+      .len_b      (pre_lb_q),
+      .len_c      (pre_lc_q),
       .vector_b   (pre_ph_q[PH_VEC_B]),
       .vector_c   (pre_ph_q[PH_VEC_C]),
       .sum_b_re   (pre_sb_re_q),

@@ -2,7 +2,8 @@
 module dln_pre_detect #(
     parameter integer ACC_W    = 24,
     parameter integer METRIC_W = 24,
-    parameter integer ANGLE_W  = 16
+    parameter integer ANGLE_W  = 16,
+    parameter integer LEN_W    = 11
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -11,6 +12,8 @@ module dln_pre_detect #(
     input  wire        [      7:0] cfg_factor,
     input  wire        [     15:0] cfg_floor,
     input  wire        [      9:0] cfg_timeout,
+    input  wire        [LEN_W-1:0] len_b,
+    input  wire        [LEN_W-1:0] len_c,
     input  wire                    vector_b,
     input  wire                    vector_c,
     input  wire signed [ACC_W-1:0] sum_b_re,
@@ -35,7 +38,7 @@ module dln_pre_detect #(
   localparam integer METRIC_SHIFT = 4;
   localparam integer VEC_ITER = 16;
   localparam integer VEC_PER_STAGE = 3;
-  localparam integer QUEUE_W = 2 * METRIC_W + ANGLE_W;
+  localparam integer QUEUE_W = METRIC_W + 2 * ACC_W + ANGLE_W;
   localparam integer QUEUE_DEPTH = 8;
   localparam integer AVG_FRAC = 24;
   localparam integer AVG_W = METRIC_W + AVG_FRAC;
@@ -98,14 +101,6 @@ module dln_pre_detect #(
   };
   wire [ANGLE_W-1:0] det_angle_new = det_angle_b_q - det_vec_angle;
 
-  // smaller branch, scaled so that it compares with half the threshold
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ACC_W-1:0] det_mag_low = ($unsigned(det_vec_mag) < det_mag_b_q) ? det_vec_mag : det_mag_b_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [METRIC_W-1:0] det_low_new = {
-    {(METRIC_W - ACC_W + METRIC_SHIFT - 1) {1'b0}}, det_mag_low[ACC_W-1:METRIC_SHIFT-1]
-  };
-
   // METRIC QUEUE
   // The search step runs at a fixed place in a later sample slot, so that its inputs do
   // not depend on the spacing of the samples.
@@ -127,7 +122,7 @@ module dln_pre_detect #(
       .clr       (restart),
       .in_valid  (det_queue_push),
       .in_ready  (det_queue_in_ready),
-      .in_data   ({det_angle_new, det_low_new, det_metric_new}),
+      .in_data   ({det_angle_new, det_vec_mag, det_mag_b_q, det_metric_new}),
       .out_valid (det_queue_valid),
       .out_ready (det_queue_pop),
       .out_data  (det_queue_data),
@@ -137,8 +132,9 @@ module dln_pre_detect #(
   );
 
   wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
-  wire [METRIC_W-1:0] det_low = det_queue_data[2*METRIC_W-1:METRIC_W];
-  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-1:2*METRIC_W];
+  wire [ACC_W-1:0] det_mag_b = det_queue_data[METRIC_W+:ACC_W];
+  wire [ACC_W-1:0] det_mag_c = det_queue_data[METRIC_W+ACC_W+:ACC_W];
+  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-1:METRIC_W+2*ACC_W];
 
   // THRESHOLD
   // average x factor / 16 on the unit's third multiplier, registered between steps
@@ -159,12 +155,102 @@ module dln_pre_detect #(
   wire [THR_W-1:0] det_thr_scaled = det_thr_prod_q >> 4;
   wire [THR_W-1:0] det_thr = (det_thr_scaled > {{(THR_W - 16) {1'b0}}, cfg_floor})
                            ? det_thr_scaled : {{(THR_W - 16) {1'b0}}, cfg_floor};
-  // Both branches must carry their half of the threshold. After silence or weak noise the
+
+  // BRANCH SHARES
+  // Both branches must carry their share of the threshold. After silence or weak noise the
   // threshold is the floor, and for about 1,000 samples before the correlated parts line
   // up the B branch sums products of unrelated preamble samples, at a level that grows
-  // with the preamble's power, while the C branch still sees the silence.
-  wire det_above = ({{(THR_W - METRIC_W) {1'b0}}, det_m} > det_thr)
-                 && ({{(THR_W - METRIC_W) {1'b0}}, det_low} > det_thr);
+  // with the preamble's power, while the C branch still sees the silence. A branch of L
+  // products passes when 64 times its magnitude exceeds the threshold times L, which a
+  // preamble's branch reaches together with the metric whatever the split.
+  // Threshold times L takes three bits of L a cycle, from the threshold two cycles after a
+  // step, and is ready four cycles later, in time for the next step.
+  localparam integer SHARE_W = THR_W + LEN_W;
+  localparam integer DIGIT_W = 3;
+  localparam integer DIGITS = (LEN_W + DIGIT_W - 1) / DIGIT_W;
+  localparam integer SHARE_SHIFT = 6;  // 1024 products over a metric scale of 16
+  localparam integer DIGITS_W = $clog2(DIGITS + 1);
+  localparam integer DIGITS_AFTER_FIRST_I = DIGITS - 1;
+  localparam [DIGITS_W-1:0] DIGITS_AFTER_FIRST = DIGITS_AFTER_FIRST_I[DIGITS_W-1:0];
+
+  function [SHARE_W-1:0] digit_product;
+    input [SHARE_W-1:0] value;
+    input [DIGIT_W-1:0] digit;
+    begin
+      digit_product = (digit[0] ? value : {SHARE_W{1'b0}})
+                    + (digit[1] ? (value << 1) : {SHARE_W{1'b0}})
+                    + (digit[2] ? (value << 2) : {SHARE_W{1'b0}});
+    end
+  endfunction
+
+  reg  [               1:0] det_pop_d;
+  reg  [       SHARE_W-1:0] det_share_thr_q;
+  reg  [       SHARE_W-1:0] det_share_b_q;
+  reg  [       SHARE_W-1:0] det_share_c_q;
+  reg  [DIGIT_W*DIGITS-1:0] det_len_b_q;
+  reg  [DIGIT_W*DIGITS-1:0] det_len_c_q;
+  reg  [      DIGITS_W-1:0] det_digits_q;  // digits still to add
+  wire                      det_share_start = det_pop_d[1];
+  wire                      det_share_busy = (det_digits_q != 0);
+  wire [       SHARE_W-1:0] det_thr_wide = {{LEN_W{1'b0}}, det_thr};
+  wire [DIGIT_W*DIGITS-1:0] det_len_b_wide = {{(DIGIT_W * DIGITS - LEN_W) {1'b0}}, len_b};
+  wire [DIGIT_W*DIGITS-1:0] det_len_c_wide = {{(DIGIT_W * DIGITS - LEN_W) {1'b0}}, len_c};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_pop_d       <= 2'b00;
+      det_share_thr_q <= {SHARE_W{1'b0}};
+      det_share_b_q   <= {SHARE_W{1'b0}};
+      det_share_c_q   <= {SHARE_W{1'b0}};
+      det_len_b_q     <= {(DIGIT_W * DIGITS) {1'b0}};
+      det_len_c_q     <= {(DIGIT_W * DIGITS) {1'b0}};
+      det_digits_q    <= {DIGITS_W{1'b0}};
+    end else if (restart) begin
+      det_pop_d       <= 2'b00;
+      det_share_thr_q <= {SHARE_W{1'b0}};
+      det_share_b_q   <= {SHARE_W{1'b0}};
+      det_share_c_q   <= {SHARE_W{1'b0}};
+      det_len_b_q     <= {(DIGIT_W * DIGITS) {1'b0}};
+      det_len_c_q     <= {(DIGIT_W * DIGITS) {1'b0}};
+      det_digits_q    <= {DIGITS_W{1'b0}};
+    end else begin
+      det_pop_d <= {det_pop_d[0], det_queue_pop};
+      if (det_share_start) begin
+        det_share_thr_q <= det_thr_wide << DIGIT_W;
+        det_share_b_q   <= digit_product(det_thr_wide, det_len_b_wide[DIGIT_W-1:0]);
+        det_share_c_q   <= digit_product(det_thr_wide, det_len_c_wide[DIGIT_W-1:0]);
+        det_len_b_q     <= det_len_b_wide >> DIGIT_W;
+        det_len_c_q     <= det_len_c_wide >> DIGIT_W;
+        det_digits_q    <= DIGITS_AFTER_FIRST;
+      end else if (det_share_busy) begin
+        det_share_thr_q <= det_share_thr_q << DIGIT_W;
+        det_share_b_q   <= det_share_b_q + digit_product(det_share_thr_q, det_len_b_q[DIGIT_W-1:0]);
+        det_share_c_q   <= det_share_c_q + digit_product(det_share_thr_q, det_len_c_q[DIGIT_W-1:0]);
+        det_len_b_q     <= det_len_b_q >> DIGIT_W;
+        det_len_c_q     <= det_len_c_q >> DIGIT_W;
+        det_digits_q    <= det_digits_q - 1'b1;
+      end
+    end
+  end
+
+  wire [SHARE_W-1:0] det_scaled_b = {
+    {(SHARE_W - ACC_W - SHARE_SHIFT) {1'b0}}, det_mag_b, {SHARE_SHIFT{1'b0}}
+  };
+  wire [SHARE_W-1:0] det_scaled_c = {
+    {(SHARE_W - ACC_W - SHARE_SHIFT) {1'b0}}, det_mag_c, {SHARE_SHIFT{1'b0}}
+  };
+  // While the metric stays over the threshold, the branches need no more than twice their
+  // share at the step where it crossed. The forgotten mean climbs with the longer branch's
+  // ramp until the threshold nearly meets the metric's peak, and the shorter branch, which
+  // only ramps in its last samples, would then miss its share by the spread of its own
+  // segment's power. Data after silence stays far below twice the floor's share.
+  reg det_over_q;
+  reg [SHARE_W-1:0] det_held_b_q;
+  reg [SHARE_W-1:0] det_held_c_q;
+  wire det_metric_over = ({{(THR_W - METRIC_W) {1'b0}}, det_m} > det_thr);
+  wire det_pass_b = (det_scaled_b > det_share_b_q) || (det_over_q && (det_scaled_b > det_held_b_q));
+  wire det_pass_c = (det_scaled_c > det_share_c_q) || (det_over_q && (det_scaled_c > det_held_c_q));
+  wire det_above = det_metric_over && det_pass_b && det_pass_c;
 
   // The average starts once the correlator windows have filled. Its forgetting shift then
   // grows with the number of steps, so that it begins as a running mean instead of
@@ -235,6 +321,7 @@ module dln_pre_detect #(
   reg [METRIC_W-1:0] det_block_max_q;
   reg [31:0] det_edge_index_q;
   reg det_from_edge_q;  // started at an edge, not by a stronger metric in the hold-off
+  reg [31:0] det_cross_index_q;  // where the metric alone last crossed the threshold
 
   wire det_edge = det_above && !det_above_q;
   wire [31:0] det_since_block = step_index - det_block_index_q;
@@ -244,11 +331,13 @@ module dln_pre_detect #(
   wire det_fall = det_m < (det_max_q - (det_max_q >> 2));
   wire det_timeout = det_since_max >= {22'd0, cfg_timeout};
   // A preamble's metric climbs over most of Lc after it crosses the threshold, while a noise
-  // excursion on the symbols peaks a few samples after its edge. A search from an edge whose
-  // maximum comes within Lc/8 of it is dropped without a peak or a block, and the metric may
-  // start a new one at once. Lc/8 keeps a preamble that crosses a threshold raised by earlier
-  // preambles late in its ramp. A search restarted in the hold-off is kept, so that a
-  // preamble behind an early report still counts as busy.
+  // excursion on the symbols peaks a few samples after its edge. A search whose maximum
+  // comes within Lc/8 of the metric's own crossing is dropped without a peak or a block,
+  // and the metric may start a new one at once. Lc/8 keeps a preamble that crosses a
+  // threshold raised by earlier preambles late in its ramp. The rise is counted from the
+  // metric, not from the edge, because the shorter branch of an uneven split reaches its
+  // share only in its last few samples. A search restarted in the hold-off is kept, so
+  // that a preamble behind an early report still counts as busy.
   wire [31:0] det_rise = det_max_index_q - det_edge_index_q;
   wire det_short = det_from_edge_q && (det_rise < {24'd0, cfg_timeout[9:2]});
 
@@ -264,6 +353,10 @@ module dln_pre_detect #(
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
       det_from_edge_q   <= 1'b0;
+      det_over_q        <= 1'b0;
+      det_cross_index_q <= 32'd0;
+      det_held_b_q      <= {SHARE_W{1'b0}};
+      det_held_c_q      <= {SHARE_W{1'b0}};
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -280,6 +373,10 @@ module dln_pre_detect #(
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
       det_from_edge_q   <= 1'b0;
+      det_over_q        <= 1'b0;
+      det_cross_index_q <= 32'd0;
+      det_held_b_q      <= {SHARE_W{1'b0}};
+      det_held_c_q      <= {SHARE_W{1'b0}};
       det_avg_q         <= {AVG_W{1'b0}};
       det_count_q       <= {COUNT_W{1'b0}};
       peak              <= 1'b0;
@@ -287,6 +384,12 @@ module dln_pre_detect #(
       peak <= 1'b0;
       if (det_queue_pop) begin
         det_above_q <= det_above;
+        det_over_q  <= det_metric_over;
+        if (det_metric_over && !det_over_q) begin
+          det_cross_index_q <= step_index;
+          det_held_b_q      <= det_share_b_q << 1;
+          det_held_c_q      <= det_share_c_q << 1;
+        end
         if (det_filled) begin
           det_avg_q <= det_avg_q + det_avg_step[AVG_W-1:0];
         end
@@ -303,7 +406,7 @@ module dln_pre_detect #(
               det_max_q        <= det_m;
               det_max_index_q  <= step_index;
               det_max_angle_q  <= det_angle;
-              det_edge_index_q <= step_index;
+              det_edge_index_q <= det_over_q ? det_cross_index_q : step_index;
               det_from_edge_q  <= !det_blocked;
             end
           end
@@ -315,6 +418,7 @@ module dln_pre_detect #(
             end else if ((det_fall || det_timeout) && det_short) begin
               det_state_q <= ST_IDLE;
               det_above_q <= 1'b0;
+              det_over_q  <= 1'b0;
             end else if (det_fall || det_timeout) begin
               det_state_q <= ST_IDLE;
               det_block_q <= 1'b1;

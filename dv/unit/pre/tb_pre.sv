@@ -1,4 +1,4 @@
-// Preamble unit: detection, coarse offset, capture, busy miss, plateau, silence and reset
+// Preamble unit: detection, coarse offset, capture, busy miss, plateau, silence, splits and reset
 module tb_pre;
 
   localparam real TWO_PI = 6.283185307179586;
@@ -12,6 +12,8 @@ module tb_pre;
   localparam integer BUSY_PREAMBLE = 3;  // banks held over the next preamble
   localparam integer RESET_PREAMBLE = 6;  // software reset in mid-capture
   localparam real RATE_MIN = 0.99;
+  localparam int SPLITS[14] = '{64, 97, 155, 159, 208, 209, 277, 306, 433, 524, 652, 659, 913, 960};
+  localparam int SILENCE_SPLITS[3] = '{64, 542, 960};
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -230,12 +232,18 @@ module tb_pre;
   endfunction
 
   int captures = 0;
+  int lc_now = LC;
+
+  task automatic set_split(input int lc);
+    lc_now = lc;
+    cfg_acq[32*5+:32] = {5'd0, 11'(1024 - lc), 5'd0, 11'(lc)};
+  endtask
 
   task automatic check_capture();
     int a_start, worst, bank;
     real angle, x_re, x_im, e_re, e_im;
     logic [23:0] word;
-    a_start = int'(pre_cap_index) + index_base + LC;
+    a_start = int'(pre_cap_index) + index_base + lc_now;
     worst   = 0;
     for (int m = 0; m < 1024; m++) begin
       bank = digit_bank(m);
@@ -497,6 +505,39 @@ module tb_pre;
              ev_hits.size());
       errors++;
     end
+
+    // Every split of the preamble, after 4,500 samples of data at 30 dB: each preamble is
+    // reported once and captured.
+    foreach (SPLITS[k]) begin
+      set_split(SPLITS[k]);
+      captures = 0;
+      misses   = 0;
+      run_file($sformatf("%spre_split_%0d", case_dir, SPLITS[k]), 1'b0, -1);
+      detected = 0;
+      foreach (ev_hits[e]) if (ev_hits[e] == 1) detected++;
+      $display("split Lc %0d, Lb %0d: %0d of %0d preambles reported once, %0d captures",
+               SPLITS[k], 1024 - SPLITS[k], detected, ev_hits.size(), captures);
+      if (detected != ev_hits.size() || captures != ev_hits.size() || misses != 0) begin
+        $error("split Lc %0d: %0d of %0d preambles reported once, %0d captures", SPLITS[k],
+               detected, ev_hits.size(), captures);
+        errors++;
+      end
+    end
+
+    // Data after silence, with no preamble, while the threshold is still the floor. The
+    // C branch sees silence for 1,024 samples after the B branch sees data, so no split
+    // may report a peak.
+    foreach (SILENCE_SPLITS[k]) begin
+      set_split(SILENCE_SPLITS[k]);
+      captures = 0;
+      run_file($sformatf("%spre_silence_data_%0d", case_dir, SILENCE_SPLITS[k]), 1'b0, -1);
+      $display("data after silence, Lc %0d: %0d captures", SILENCE_SPLITS[k], captures);
+      if (captures != 0) begin
+        $error("data after silence, Lc %0d: %0d captures", SILENCE_SPLITS[k], captures);
+        errors++;
+      end
+    end
+    set_split(LC);
 
     // reset in mid-capture of the first preamble: the two after it are found and captured
     captures = 0;
