@@ -48,16 +48,22 @@ Unit tests
        ``m - 8`` matches the old words alone and every one from ``m + 8``
        the new alone, a change one input early or late misses some outputs,
        and words changed after the name wait for the next; a reset in mid-stream
-       with a sample in the first cycle after it; FIFO overflow, each drop
-       flagged 9 cycles after its sample. Headroom: full-scale corners in
+       with a sample in the first cycle after it; input within the rate rule
+       (two runs of 4 at every spacing from 5 to 12 cycles, with and without
+       a ninth sample, random legal bursts, and the same runs at the largest
+       rate word so that its extra output falls on every launch) with no
+       drop; FIFO overflow, each drop flagged 9 cycles after its sample.
+       Headroom: full-scale corners in
        patterns that meet the interpolator's largest tap sum, at eight rates
        and frequency words that sweep the delay and turn through every phase;
        the largest expected part above 1,800
    * - ``unit_pre``
      - Detection index and coarse offset on noisy preambles, capture
        contents, busy captures, a plateau echo with one detection, resets in
-       mid-capture, a preamble after a wrap of the sample index, and short
-       bursts over the threshold between preambles that report nothing
+       mid-capture, a preamble after a wrap of the sample index, short
+       bursts over the threshold between preambles that report nothing,
+       every preamble of fourteen splits from Lc 64 to 960 at 30 dB, and
+       data after silence that reports nothing at three splits
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
        weak decodes and ties, the decode bound of the specification from the
