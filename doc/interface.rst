@@ -80,14 +80,20 @@ Sample input
 
 A sample is taken in every cycle in which ``in_valid`` is high. The long-run
 rate must not exceed one sample per 7 cycles, measured over any 64 cycles, and
-a burst of up to 4 samples in consecutive cycles is absorbed by a 4-entry FIFO.
-The FIFO sits after the derotator, which takes one sample per cycle, and a
-sample whose derotated value finds the FIFO full is dropped 8 cycles after it
-was taken. A dropped sample still advances the derotator's phase, so the
-samples after it keep the phase of their own input time. The drop sets IRQ_STATUS bit
-IN_OVF and increments CNT_IN_OVF. Samples are ignored, and neither counted nor
-flagged, while ``rst_n`` is low, while the core is disabled (CTRL.ENABLE = 0)
-and in the cycle of a software reset.
+a burst of up to 4 samples in consecutive cycles is absorbed by a 7-entry FIFO.
+Seven entries are the most that input within this rule can fill. The resampler
+takes one sample, or two, for each output and starts its outputs at least 6
+cycles apart, and a fast transmitter clock adds an output that takes no sample
+at most once in 512 outputs. Two runs of 4 samples that start 5 cycles apart,
+with one more sample two cycles after the second run and an extra output among
+them, fill all seven. The search over every input within the rule is
+``dv/py/fe_fifo_depth.py``. The FIFO sits after the derotator, which takes one
+sample per cycle, and a sample whose derotated value finds the FIFO full is
+dropped 8 cycles after it was taken. A dropped sample still advances the
+derotator's phase, so the samples after it keep the phase of their own input
+time. The drop sets IRQ_STATUS bit IN_OVF and increments CNT_IN_OVF. Samples
+are ignored, and neither counted nor flagged, while ``rst_n`` is low, while the
+core is disabled (CTRL.ENABLE = 0) and in the cycle of a software reset.
 
 The core works at the rate of the samples it receives. We call one received
 sample period ``T``. All lengths below are in samples of this rate.
@@ -360,9 +366,10 @@ Preamble detection is armed about 3,072 samples after a reset, a software
 reset or a change of PRE_LEN. Once armed, a preamble is detected whatever
 precedes it: symbols, noise or silence. The sample index wraps after 2^32
 samples, and detection does not depend on its value. A detection whose metric
-reaches its maximum fewer than ``floor(Lc/8)`` samples after it first exceeded
-the threshold (PRE_THR) is dropped without a peak, and a metric still above the
-threshold in the next sample starts a new one. A preamble's metric climbs over
+reaches its maximum fewer than ``floor(Lc/8)`` samples after the metric itself
+first exceeded the threshold (PRE_THR) is dropped without a peak, and a metric
+still above the threshold in the next sample starts a new one. The count starts
+at that crossing even when a branch passes its own test later. A preamble's metric climbs over
 most of ``Lc`` samples above the threshold, while a noise excursion on symbols
 peaks just past it. PRE_LEN must change only while the
 core is disabled, and Lc and Lb must each be at least 64. The sample index of
@@ -1906,8 +1913,11 @@ Register map
        16, each branch a running sum of products of two front-end samples
        divided by 128). The threshold is the larger of the floor and the
        factor times the forgotten mean of the metric; a preamble starts when
-       the metric exceeds it and each branch magnitude over 16 exceeds half of
-       it (Acquisition and tracking gives the shortest rise kept).
+       the metric exceeds it and each branch magnitude over 16, scaled by
+       1,024 over that branch's length (Lb or Lc), exceeds it too. While the
+       metric stays above the threshold, a branch also passes when it exceeds
+       twice the threshold of the sample at which the metric rose above it
+       (Acquisition and tracking gives the shortest rise kept).
    * - 0x05C
      - SIG
      - RW
