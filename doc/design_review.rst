@@ -1083,3 +1083,123 @@ path. Both continue the ids of the tables above.
        each build: it ends at a register of csr (``paddr[4]`` into the read
        data in the large build, ``paddr[15]`` into the table write data in
        the small one)
+
+Faults found at the top level after layout
+------------------------------------------
+
+Each of these was shown at the ports by a directed case and mended in the
+RTL. The tests named last fail on the RTL before the mend and pass after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-62
+     - 1K, GI 1/32, six symbols a frame, tready high. A software reset, or
+       ENABLE cleared for 200 cycles, 5 to about 330 samples after a frame's
+       P2 window is filled, while that symbol waits for its frame's verdict.
+       The work descriptor's HOLD bit outlived the reset, so a held verdict
+       fired for an empty work buffer and tagged a bank use that no symbol
+       ended. Every second frame of the new tracking was then dropped whole.
+     - critical
+     - The held verdict also needs a symbol in the work buffer. The other
+       flags and descriptor bits of every unit were read for the same
+       hazard, and each clears on a software reset or is gated by it.
+     - ``unit_fft`` (a software reset over a held symbol in three states);
+       ``top_held_swreset`` and ``top_held_disable`` (resets 5, 100 and 330
+       samples after the fill, no drop, every cell checked)
+   * - DR-63
+     - 1K, the carriers cut by 24 to 64 for one frame, tready high. The
+       late-readout check ran from ST_PN with the previous symbol's carrier
+       count, so ``C - k`` wrapped and the P2 symbol was abandoned at its
+       first fill sample. With C = 2 and one data cell, the first such
+       symbol was counted as a drop and not as a mismatch.
+     - critical
+     - The carrier count is cleared when the symbol is loaded.
+     - ``unit_pmap`` (a narrower symbol after a wider one, and a two-carrier
+       symbol); ``top_carrier_cut_s2``, ``_s4`` and ``top_carrier_none``
+       (CNT_MISMATCH 12)
+   * - DR-64
+     - 1K, G = 8 or 32, loops off, about one acquisition in thirty. A
+       window crossed the guard correlator's threshold by chance inside the
+       preamble, and its vector entered the fractional offset. FREQ_WORD
+       entered TRACK 0.021 to 0.031 carrier off and the MER fell from 29 to
+       12 dB under LOCK.
+     - major
+     - A vector is summed only when its peak lies one symbol period, within
+       the guard estimates' tolerance, after the peak before it, or a period
+       and a preamble after it. Each preamble decode before tracking takes
+       back the last two summed vectors whose peaks lie inside that
+       preamble.
+     - ``unit_gi`` (``preamble_strays_1k``); ``top_release_rr1_1k_s2`` and
+       ``top_case_cr4_1k`` at seed 2
+   * - DR-65
+     - After an idle stretch, 4 samples in consecutive cycles and 4 more
+       starting 5 to 12 cycles after the first, within the input rule. The
+       4-entry FIFO, emptied at most once every 6 cycles, dropped 1 or 2
+       samples of every such pair.
+     - critical
+     - A 7-entry FIFO, the deepest fill that a search over every input
+       within the rule reaches (``dv/py/fe_fifo_depth.py``).
+     - ``unit_fe`` (both runs at every spacing, random legal bursts, the
+       extra output of a fast clock); ``top_burst_pairs`` and
+       ``top_burst_random``
+   * - DR-66
+     - 1K, about 700 data cells, FDI.Nr 12 to 15, tready high. The address
+       generator gave one candidate a cycle, so a pass took about
+       ``2^Nr`` cycles and the late-readout check abandoned up to 29
+       symbols in 24 frames.
+     - critical
+     - The generator examines 16 candidates a cycle and passes the first
+       valid one, so a symbol's beats come out within
+       ``2 Cd + 2^(Nr-4) + 16`` cycles of its first.
+     - ``unit_fdi`` (Nr 12 to 15, both modes, about 700 and 1 to 4 cells);
+       ``top_fdi_nr12`` to ``top_fdi_nr15`` in both modes at GI 1/128 and
+       1/32
+   * - DR-67
+     - PRE_LEN with Lc (or Lb) from 64 to about 370 and the other branch
+       the rest of 1,024. The detector also asked each branch magnitude
+       over 16 to exceed half of the threshold, which the shorter branch of
+       an uneven split never reaches, so no preamble was detected.
+     - major
+     - Each branch is compared with the threshold scaled by its length
+       (a serial shift-add product, no multiplier), and while the metric
+       stays above the threshold with twice the threshold of its crossing.
+       The shortest rise kept is counted from the metric's own crossing.
+     - ``unit_pre`` (14 splits from Lc 64 to 960, and silence before data);
+       ``top_prelen_64`` to ``top_prelen_960`` and ``top_prelen_2k_277``
+   * - DR-68
+     - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
+       timing grid entered a frame, about 40 samples after the expected
+       start, and counted a frame whose window was still open when the
+       input stopped.
+     - minor
+     - CNT_FRAMES and CNT_PRE_MISS count the frame starts that sync
+       confirms in TRACK.
+     - ``unit_sync``; ``top_frame_count``
+   * - DR-69
+     - 1K, TRACK, frame 5's preamble 300 samples late. For two cycles at
+       the loss of lock STATE read GUARD with the old guard entry, symbol
+       count and KNOWN bits.
+     - minor
+     - STATE keeps its last word while the state shown and the KNOWN bits
+       disagree, so every read gives the fields of one state.
+     - ``unit_csr`` and ``csr_small``; ``top_state_loss``
+   * - DR-70
+     - rst_n falls just before the clock edge that takes a table write. The
+       table RAMs' address and data came from csr registers that rst_n
+       clears, so the macro could take its write enable with an address
+       part way to 0 and write another entry. Zero-delay simulation cannot
+       show it.
+     - major
+     - csr's table address and data registers have no reset, and the CP,
+       TR and signature RAMs' address multiplexers hold the table address
+       unless the data path reads, so a falling rst_n clears only the
+       request.
+     - ``regs_large`` and ``regs_small`` (the table RAMs' address and data
+       at the fall of rst_n in a table write)
