@@ -26,13 +26,15 @@ Each item runs in `make test` (see the known issues for what fails):
 
 - Sample input with a fixed gain of 5/16 in shifts and adds and a CORDIC
   derotator on every input sample (the frequency word counts per input
-  sample), a 4-entry FIFO with overflow flag and counter, and a Farrow
+  sample), a 7-entry FIFO that holds every input within the rate rule, with
+  overflow flag and counter, and a Farrow
   resampler with 16-tap branch filters that sees the centred spectrum; every
   rotation of every 12-bit input stays unclipped and the sample is rounded to
   12 bits once, at the output. In tracking the new words take effect at the
   sample that sync names in the middle of the gap between two windows
   (dln_fe).
-- Preamble correlator, adaptive threshold, gradient peak search with plateau
+- Preamble correlator, adaptive threshold with each branch held to its share
+  by its length, gradient peak search with plateau
   hold-off, coarse fractional offset and part-A capture (dln_pre).
 - Preamble transform on the shared FFT, integer offset search over plus or
   minus 32 preamble carriers and a narrow range once a decode is accepted,
@@ -43,7 +45,8 @@ Each item runs in `make test` (see the known issues for what fails):
   way across the samples at the region's largest magnitude, regions that end
   only after W/32 samples below the threshold, guard median with no vote
   from a distance across a preamble from 16K, fractional offset from the
-  vector sum of the symbol peaks with the clock estimate times the
+  vector sum of the symbol peaks on a regular period (those inside a
+  preamble taken back at its decode) with the clock estimate times the
   spectrum's centroid taken out, symbol counter with rounding and the
   frame-parameter controller (dln_gi).
 - Symbol timing, distance detector, lock, a clock estimate from the preamble
@@ -77,6 +80,8 @@ Each item runs in `make test` (see the known issues for what fails):
   MER, and a continual-pilot list with no usable pair reported in CFG_ERR
   and LOCK_CAUSE 5 (dln_trk).
 - Frequency de-interleaver in one cell buffer, in-place or drained mode,
+  address generators that examine 16 candidates a cycle, so a pass keeps up
+  at every Nr,
   flush, count-mismatch and drop handling, symbols abandoned at full rate
   after a late readout (DR-14), symbols taken back by the cancel bit of
   their slot, which fdi releases when it starts the pass that outputs the
@@ -85,7 +90,9 @@ Each item runs in `make test` (see the known issues for what fails):
   write completes with one wait state) and reset values that select the
   receiving mode (loops on, MER loss of lock on, one warm frame), two shadow
   banks with per-bank use counts that include warm symbols, table apertures, status, MER and loss-of-lock cause, eleven
-  counters and the interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
+  counters (CNT_FRAMES at the frame starts confirmed in TRACK), a STATE word whose
+  fields always belong to one state, table writes whose address and data no
+  reset moves, and the interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
 
 Both builds come from one source: `rtl/dln_large.f` (1K to 32K) and
 `rtl/dln_small.f` (1K to 8K).
@@ -133,9 +140,12 @@ runs the 1K and 2K tests in Verilator and the simulator and the 4K and 8K
 top-level runs in the simulator only, with every unit's bound checkers. Every
 run starts the design's registers and memories from random values drawn from
 the seed (Verilator's unique X start with a random reset, the simulator's
-random two-state start of the design module). Failures listed in
-`dv/known_failing.list` are reported but do not fail `make test`; each is in
-the known-issues list below.
+random two-state start of the design module). A run listed in
+`dv/known_failing.list` fails `make test` unless it reaches the bench's
+final report in a simulator that its line names and every check that failed
+is one that the line names (each failed check prints its name, see the test
+plan's Known failures section). A time-out, a crash or any other failed
+check fails `make test`. Each listed run is in the known-issues list below.
 
 ## Measured results
 
@@ -169,7 +179,7 @@ the tree this README ships with; other figures say when they were taken.
 | DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); this tree, simulator | `make test-long` (`top_loop_dr6_32k`) |
 | DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_case_dr13_32k`) |
 | 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.78 against 21.13 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK; single symbols miss the per-symbol bound in the notches (known issues); this tree, simulator | `make test-long` (`top_round_loops_32k`) |
-| DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; +45 ppm misses on 2 CSI values (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
+| DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; +45 and -50 ppm miss the per-symbol bound (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
 | Guard fraction at the front end's level, 32K long echo, guard 2,432 | within the frequency loop's pull-in | 0.00003 carrier (0.00014 before the best-match window of DR-47) | `make test` (`unit_gi`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
 | Resampler and derotator MER | 40 dB (unit threshold) | 41.7 to 47.6 dB | `make test` (`unit_fe`) |
@@ -219,13 +229,12 @@ test-long` and its Verilator half, `make pnr`, `make pnr-units`, `make pnr-small
 
 ## Known issues
 
-Failing tests, each listed with its reason and first miss in
-`dv/known_failing.list` and reported by `make test` without failing it. No
+Failing tests, each listed in `dv/known_failing.list` with the simulators
+it fails in, the checks it may fail and its reason and first miss. `make
+test` fails if such a run fails any other check, times out or crashes. No
 listed test hangs. Only `top_round_32k` (the measurement mode outside its
-range) outputs wrong cells against the reference receiver that follows the
-core's windows and words, and `top_release_rr1_1k_s2` outputs cells far
-from the truth while LOCK is set; both run with the loops off, and both
-hold back release 1.0.
+range, loops off) outputs wrong cells against the reference receiver that
+follows the core's windows and words, and it holds back release 1.0.
 
 Per-symbol MER on the echo profiles (`make test`). The reference receiver
 now takes each window's position and the offset words from the core, and
@@ -239,7 +248,10 @@ without them the symbols are within 0.1 to 0.4 dB. The loops' words, the
 window moves and the symbol timing were checked and are not the cause. The
 specification gives no per-symbol figure, so whether the bound should leave
 out or weight these cells (which carry CSI 0), or the FFT words be widened,
-is for the architecture lead. The tests: `top_random` (seed 1),
+is for the architecture lead. Each of these runs is excused only for the
+per-symbol check (`symbol_mer`), so `make test` still fails it on a miss of
+requirement 3(b) over the run (`run_mer`) or on any wrong cell, CSI value or
+field. The tests: `top_random` (seed 1),
 `top_random_s113`, `top_mer_8k_long_s1`, `_s2`, `top_mer_8k_twelve_s1`,
 `_s2`, the four `top_mer_loops_8k` long-echo and twelve-tap runs, the seven
 `top_chest_8k` runs on the two profiles but twelve-tap linear with the time
@@ -253,12 +265,6 @@ are gone.
 
 Other failures in `make test`:
 
-- `top_release_rr1_1k_s2` (1K, GI 1/128, six symbols a frame, loops off,
-  seed 2): the RR-1 case itself passes, but FREQ_WORD enters TRACK 0.031
-  carrier off the channel, and with the loops off the run's MER is 11.84 dB
-  against 28.87 dB for the receiver on the true offsets, under LOCK.
-  `top_case_cr4_1k` at seed 2 does the same. The acquisition's fractional
-  estimate at 1K with a guard of 8 samples is the suspect; not yet found.
 - `top_release_rr2_s2` (1K then 2K, GI 1/128, two symbols a frame, seed 2):
   the first acquisition adopts the guard 1/4 with symbol counts that match
   no frame sent, so the 1K frames never lock and the RR-2 sequence is not
@@ -462,3 +468,26 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - A busy preamble inside its tracking window cannot be made at the ports
   with legal frames below 16K; `top_case_dr17_busy_16k` (`make test-long`)
   makes it at 16K with a test burst, and `unit_sync` covers it at the unit.
+- The guard fraction's take-back keeps the last two summed vectors, so at
+  1K two chance regions one period apart inside one preamble, with the
+  decode after the next symbol peak, leave the first summed; a decode that
+  lands after the lock takes nothing back, and a take-back that meets the
+  start of tracking within the few cycles of the CORDIC is dropped (found
+  by reasoning, not tested).
+- If rst_n falls in a table write while the core runs and a list or search
+  read of the same table waits, the read can still move the RAM address as
+  the write enable falls. Firmware that loads tables with the core disabled,
+  as the specification asks, does not meet it (found by reading).
+- IRQ_STATUS.LOCK_LOST and CNT_LOCK_LOST change one cycle before STATE.LOCK
+  clears, and with a TRACK.TOLERANCE of about half a frame or more two frame
+  starts can be confirmed in one cycle and are counted once in CNT_FRAMES
+  (found by reading).
+- The reference receiver's symbol-timing check leaves out the windows of
+  symbols that must never be output (held and discarded behind a late
+  preamble); the scoreboard fails any cell of such a symbol that is output.
+- The carrier-cut case of the late-readout check (`top_carrier_cut_s2`,
+  `_s4`) hits the fault only on some input plans: seeds 1, 3 and 6 reach no
+  cut symbol whose check starts before its carriers are set up. The unit
+  case in `unit_pmap` covers it on every seed.
+- The de-interleaver's two address generators each examine 16 candidates a
+  cycle, about 9,800 cells together, although only one runs in any pass.
