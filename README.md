@@ -284,6 +284,14 @@ Other failures in `make test`:
   does not carry the resampler's time through the acquisition between the
   two trackings, so the bench may be the cause.
 
+- `top_prelen_97` and `top_prelen_913` (1K, PRE_LEN split Lc 97 and 913,
+  PRE_THR at reset, 30 dB flat), both simulators: some preambles of each
+  run are never detected or decoded, because the detector's branch test,
+  scaled to each branch's length, still misses preambles of these uneven
+  splits (Preamble, PRE_THR). With Lc 97 the first acquisition adopts a
+  guard and symbol count that no frame has and tracking is lost once, so no
+  cell is output. The other twelve splits of the same sweep pass.
+
 In `make test-long`:
 
 - `top_round_32k` (32K, GI 1/128, long echo, +20 ppm, loops off): the
