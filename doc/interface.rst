@@ -511,9 +511,8 @@ magnitude. The phase of the sum, in turns, is the offset in carriers of
 tracking before its vector is ready, so it is not summed. The first window
 after lock opens almost a whole symbol later and never sees the change. The
 word does not move over the peaks that are summed, and GI_FRAC shows the
-estimate. An acquisition that does not reach lock adds no estimate. These
-are changes inside the guard correlator, and no port or register of the core
-changes with them.
+estimate. An acquisition that does not reach lock adds no estimate. The
+vectors and their take-back show at no port or register.
 
 Over the same span, from the adoption to the start of tracking, the
 correlator also sums ``r[n] * conj(r[n-1])`` of its filtered samples. It
@@ -588,8 +587,8 @@ is 0 (below about 20 ppm at 32K, and at 8K and below) the error stays, at
 most about 0.02 carrier at 20 ppm on the long echo, well inside the
 frequency loop's pull-in. The shift also lowers the correlation of each
 sample with its copy, and the part that no longer matches adds to the noise
-of the phase. In the unit test (32K, guard of 256 samples, 30 dB) we
-measured these errors against the true offset:
+of the phase. ``unit_gi`` (``make test``; 32K, guard of 256 samples, 30 dB)
+measures these errors against the true offset:
 
 .. list-table::
    :header-rows: 1
@@ -612,11 +611,9 @@ measured these errors against the true offset:
 
 The narrower band of the 32K filter also leaves fewer independent samples in
 a window, so with no clock offset its estimate is noisier than the figures
-above: on the loops-off 32K runs at GI 1/128 the error grew by 0.0004 to
-0.002 carrier against the ``[1 2 1]`` filter. On the same runs (flat, twelve
-taps and long echo, seed 1, and long echo, seed 2) FREQ_WORD now enters TRACK
-within 0.0006 carrier of the channel, where the largest magnitude of the
-whole window had left up to 0.0058 carrier on the long echo.
+above. On the loops-off 32K runs at GI 1/128 (``make test-long``,
+``top_mer_32k_*``: flat, twelve taps and long echo, seed 1, and long echo,
+seed 2) FREQ_WORD enters TRACK within 0.0006 carrier of the channel.
 
 In SYNC the symbol timing is corrected from the guard correlator's symbol
 peaks. Each peak gives a measurement, the distance from the symbol start
@@ -1844,8 +1841,9 @@ The slave follows AMBA APB4. Register accesses complete with no wait state
 (``pready`` high in the first access cycle), except a write to CTRL, which
 completes with one wait state (Resets). Table accesses complete within 16
 wait states. ``pslverr`` is set for an address that is neither a register nor a
-table entry, for a write to a read-only register, and for a table index at or
-above the build's list length. A failed write changes nothing, and a failed read
+table entry, for a write to a read-only register other than a counter (a
+write clears a counter), and for a table index at or above the build's list
+length. A failed write changes nothing, and a failed read
 returns 0. ``pstrb`` selects the bytes written into registers; table writes
 ignore it and write the whole entry. Reserved bits read 0.
 
@@ -2159,11 +2157,10 @@ Register map
 
 The counters are CNT_IN_OVF (0x240), CNT_PRE_BUSY (0x244), CNT_WEAK (0x248),
 CNT_DECODE_ERR (0x24C), CNT_MISMATCH (0x250), CNT_DROP_SYM (0x254),
-CNT_DROP_CELL (0x258), CNT_LOCK_LOST (0x25C), CNT_SYM_OUT (0x260, symbols
-output whole, counted at ``tlast``), CNT_FRAMES (0x264, frame starts in
-TRACK) and CNT_PRE_MISS (0x268, frame starts in TRACK whose preamble window
-passed with no peak). Each event is counted once,
-so a mismatched symbol adds one to CNT_MISMATCH.
+CNT_DROP_CELL (0x258), CNT_LOCK_LOST (0x25C), CNT_SYM_OUT (0x260), CNT_FRAMES
+(0x264) and CNT_PRE_MISS (0x268). Statistics gives the events of the last
+three. Each event is counted once, so a mismatched symbol adds one to
+CNT_MISMATCH.
 
 Table lengths are 2,048 CP entries and 512 TR entries in the large build, 512
 and 256 in the small one.
@@ -2350,8 +2347,11 @@ Resets
 
 ``rst_n`` clears every register, counter, table-free state and in-flight
 symbol. Table contents are undefined after power-up and kept across
-``rst_n``. While ``rst_n`` is low, ``m_axis_tvalid``, ``pready``, ``pslverr``
-and ``irq`` are low, and input samples are ignored. The release of ``rst_n``
+``rst_n``. A table write that ``rst_n`` cuts either writes its own entry or
+writes nothing, and no other entry changes, provided no data-path read of
+that table is waiting (always so while the core is disabled). While
+``rst_n`` is low, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are
+low, and input samples are ignored. The release of ``rst_n``
 passes a two-stage synchronizer, so the core leaves reset at the second rising
 edge of ``clk`` after ``rst_n`` rises. An APB access may start in the cycle
 that begins with the first rising edge of ``clk`` after ``rst_n`` rises. If
