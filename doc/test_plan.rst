@@ -122,7 +122,10 @@ Unit tests
        the sample 64 before the earlier window ends, with its middle
        ``e + floor(L / 2)`` (DR-58). LOCK must
        be set exactly while the state is OFFSET or TRACK, checked at every
-       change of either (DR-54). Each scenario
+       change of either (DR-54). Every frame start is counted for CNT_FRAMES
+       at most once, in TRACK only, within a few samples of the sample at
+       which it is confirmed, and every frame released without the search
+       is counted exactly once (DR-68). Each scenario
        starts with a software reset while the unit still works on the last
        scenario's stream, ``timing_miss`` with ``rst_n`` instead, and the
        stream starts again at once
@@ -145,6 +148,9 @@ Unit tests
        cycles) is followed by no tag, untag, slot release or drop, and the
        next held symbol is tagged once. Fill strobes after tracking has ended
        write nothing
+   * - ``unit_fft_prelevel``
+     - The preamble transform of low-level inputs against a direct DFT,
+       within the grid of the smallest exponent that holds the spectrum
    * - ``unit_pmap``
      - Carrier typing against a model of the spec's rules, backpressure,
        aborts, count mismatch, table access under load, the late-readout
@@ -235,7 +241,10 @@ Unit tests
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made
        unread by fft ends its count once), resets, CFG_ERR bit 6 and
-       LOCK_CAUSE 5 (DR-26)
+       LOCK_CAUSE 5 (DR-26). STATE is read in every cycle around a loss of
+       lock and around a strong decode of another size in TRACK, and every
+       read must give the whole word of TRACK or that of GUARD after the
+       controller's reset rules (DR-69)
 
 Top-level tests
 ---------------
@@ -247,7 +256,10 @@ Top-level tests
      - What it shows
    * - ``regs_large``, ``regs_small``
      - Reset values, registers, tables, interrupt, the reset window, both
-       resets in mid-traffic
+       resets in mid-traffic. ``rst_n`` falls in the cycle of a write to
+       each table: the table RAM's address and data must stay as they were
+       after the last clock edge, and every register and table entry is
+       read back afterwards (DR-70)
    * - ``top_model``
      - The reference model alone, with planted faults that the scoreboard
        must catch, a symbol cut by a software reset while its beats are
@@ -369,8 +381,8 @@ Top-level tests
      - 1K with the input sent as bursts of 1 to 4 samples, each as early as
        the sample rule allows after a random pause: no sample dropped
    * - ``top_prelen_64`` .. ``top_prelen_960``, ``top_prelen_2k_277``
-     - PRE_LEN written before ENABLE with Lc from 64 to 960 and Lb the rest
-       of 1,024, PRE_THR at reset, 4,500 samples or more of noise, then 1K
+     - PRE_LEN written before ENABLE with Lc of 64, 97, 155, 208, 277, 306,
+       433, 524, 542, 652, 659, 913 and 960 and Lb the rest of 1,024, PRE_THR at reset, 4,500 samples or more of noise, then 1K
        frames (2K with Lc 277) at 30 dB: every preamble sent is decoded at
        its start, and the output is checked as in ``top_e2e_1k``
    * - ``top_frame_count``
@@ -387,6 +399,33 @@ Top-level tests
        preamble until SYNC, and every value read must be the one its state
        allows: in GUARD the size alone known, the initial guard entry and
        4,095 symbols
+   * - ``top_held_swreset``, ``top_held_disable``
+     - 1K, GI 1/32, six symbols a frame, tready high. A software reset
+       (or ENABLE cleared for 200 cycles) 5, 100 and 330 input samples after
+       a frame's P2 window is filled, while that symbol is held for its
+       frame's verdict, each once the previous tracking has output five
+       frames. The first access after the reset reads SEARCH (or IDLE)
+       with nothing known, every frame of each later tracking is output
+       whole, and CNT_DROP_SYM, CNT_DROP_CELL, OUT_DROP and CNT_LOCK_LOST
+       do not move (DR-62)
+   * - ``top_carrier_cut_s2``, ``top_carrier_cut_s4``
+     - 1K, GI 1/32, six symbols a frame, tready high. From frame 6 every
+       other frame has 24 to 60 fewer carriers, with K0 moved up by half of
+       that, and CARRIERS, TABLES and CELLS are written 300 samples before
+       each frame's expected start, 24 times. Every symbol is output whole,
+       with no drop or count mismatch (DR-63)
+   * - ``top_carrier_none``
+     - 1K, two frames programmed with two carriers, both pilots, and one
+       cell of each kind, then the good values again. CNT_MISMATCH,
+       CNT_DROP_SYM and CNT_DROP_CELL each count exactly the twelve symbols
+       of the two frames, and every symbol before and after them is output
+       whole (DR-63)
+   * - ``top_fdi_nr11_*`` .. ``top_fdi_nr15_*``
+     - 1K, about 700 data cells, tready high, Nr of 11 to 15 with maximal
+       taps and random permutations in both sequences, in place
+       (``_inplace``) and drained (``_indep``, FDI.INDEPENDENT set), at
+       GI 1/128 (``_g8``) and 1/32 (``_g32``). Every symbol is output whole,
+       with no drop (DR-66)
 
 Reference receiver on the core's decisions
 ------------------------------------------
@@ -414,9 +453,9 @@ The bounds then hold for every output symbol, before the settling point
 too:
 
 - every cell and every CSI value against the reference receiver on the
-  same window, as before;
+  same window;
 - every output symbol's MER within the run's margin of that reference
-  (0.5 dB in the 3(b) runs); the loops-on runs' worst symbol is now a check;
+  (0.5 dB in the 3(b) runs), the loops-on runs included;
 - requirement 3(b) unchanged: the whole stretch's MER against the reference
   receiver on the true timing and the true offsets, within 0.5 dB.
 
@@ -1141,6 +1180,12 @@ except the eight 8K moving-channel estimator runs, which are in
        the start.
        After settling FREQ_WORD lags the channel by less than 0.006 carrier
        and every symbol meets the MER bound
+   * - ``top_reset_mode_p40_1k``, ``top_reset_mode_p40_8k``
+     - TRK and MER_CTRL left at their reset values, which the test reads
+       back, with the receiver clock 40 ppm off, beyond the measurement
+       mode's range: the loops pull in, the MER loss of lock never fires,
+       and every output cell is checked from the first output frame on
+       (RR-5)
    * - ``top_loop_dr9``
      - 1K, GI 1/16, loops on, with a carrier phase step of 0.3 to 0.45 turn
        at every preamble (DR-9). FREQ_WORD and PHASE_WORD, read over APB
@@ -1213,6 +1258,11 @@ except the eight 8K moving-channel estimator runs, which are in
      - The shortest guard at 32K on the long-echo channel with a clock
        offset of 20 ppm, so that a frame is not a whole number of symbols in
        input samples and the count must be rounded
+   * - ``top_round_mer_32k``
+     - ``top_round_32k`` with TRK written 0 and MER_CTRL at reset, five
+       symbols a frame: the MER loss of lock ends tracking with LOCK_CAUSE 4
+       and LOCK_LOST after LOSS_COUNT measured pairs, the first at its due
+       time, and acquisition locks again (RR-5)
    * - ``top_round_loops_32k``
      - The same with the loops on and frames of 12 symbols: MER within
        0.5 dB of the reference receiver after the settling point
@@ -1892,6 +1942,6 @@ Runs outside CI
 ``make test-long`` runs ``dv/tests_long.list``: the 16K and 32K runs, the
 slowly moving channels, the twelve-tap preamble runs, the readout turn's run
 with a backoff of 65,535 and 500 preambles on a third seed in one run on both
-channels. ``make test`` runs the 1K and 2K
+channels (``top_acq_flat_500``, ``top_acq_twelve_500``). ``make test`` runs the 1K and 2K
 tests in both simulators and the 4K and 8K runs in the simulator only, which
 is about three times faster than Verilator on them.
