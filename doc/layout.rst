@@ -113,13 +113,12 @@ module ports and is not itself proved.
 Results
 -------
 
-Every unit of the large build was laid out and proved on this tree's RTL
-with ``make pnr-unit`` (4 cores, on a machine shared with other jobs), each
-on its first attempt with the same config and SDC. dln_gi, dln_sync,
-dln_pmap, dln_chest, dln_trk and dln_fdi were run on this tree. dln_fe,
-dln_pre, dln_sig, dln_fft and dln_csr were run on an earlier tree, and
-their RTL has not changed since. Each proof ran in two steps, the routed
-netlist against the synthesis netlist register by register and the
+Every unit of the large build was laid out and proved with ``make
+pnr-unit`` (4 cores, on a machine shared with other jobs), each on its first
+attempt with the same config and SDC. These runs were made on earlier trees.
+Since then the RTL of every unit but dln_trk has changed, and the runs below
+have not been repeated on it. Each proof ran in two steps, the routed netlist
+against the synthesis netlist register by register and the
 synthesis netlist against the RTL with rst_n held low for 4 cycles, and
 both ended with exit 0.
 
@@ -227,17 +226,17 @@ On the earlier runs a unit took from 1 min 39 s (dln_csr) to 7 min 19 s
 (dln_fft) to lay out, synthesis of a unit under 20 s, and both proofs of a
 unit under 70 s.
 
-dln_chest had ended with no answer in a single proof from the RTL to the
-routed netlist (8,478 points open after an hour with no reset named, 268
-after 40 minutes with rst_n held low). The points left open were the data
-inputs of the interpolator's segment registers, cones of some 23,000 gates
+A single proof of dln_chest from the RTL to the routed netlist gives no
+answer (8,478 points open after an hour with no reset named, 268 after 40
+minutes with rst_n held low). The points left open are the data inputs of
+the interpolator's segment registers, cones of some 23,000 gates
 that the synthesis stages did not guide through the logic that layout had
 resized and rebuilt. Split at the synthesis netlist, both steps take about
 a minute.
 
-The small build was laid out on this tree with its units kept
-(``make pnr-small-units``), on its first attempt, in 10 min 30 s of layout
-with 4 cores:
+The small build was laid out with its units kept (``make
+pnr-small-units``) on the tree of the six newest unit runs above, on its
+first attempt, in 10 min 30 s of layout with 4 cores:
 
 .. list-table::
    :header-rows: 1
@@ -257,11 +256,11 @@ with 4 cores:
      - 0.587 / 0.122
      - 0, 0
 
-Its setup slack at the slow corner is 0.181 ns, against 1.727 to 3.008 ns in
-the earlier layouts of the same build. The worst path runs from the APB
-address input (``paddr[4]``, with the SDC's input delay) through the
-register decode into sync's rate divider (``u_rate.rate_left_q``); it was
-not examined further. Registering that decode would give the margin back.
+Its setup slack at the slow corner is 0.181 ns. The worst path runs from the
+APB address input (``paddr[4]``, with the SDC's input delay) through the
+register decode into sync's rate divider (``u_rate.rate_left_q``). The
+current RTL sends every write into a unit from csr's registers, so that path
+ends in csr, and the layout has not been repeated with it.
 
 Every proof of the same run ended with exit 0:
 
@@ -297,12 +296,11 @@ Every proof of the same run ended with exit 0:
    * - whole routed netlist against the synthesis netlist, register by register
      - proved (16 s)
 
-An earlier version of the run built every unit in place inside one
-synthesis of the top. Its stages were flat, and the stages of each unit
-synthesized alone did not lead the checker through dln_chest's and
-dln_fe's modules as built in place (no answer in 5 minutes, and dln_fe
-none after an hour). Each unit is now synthesized alone with its own
-stages, which guide its proof, and the top with every unit a black box.
+Each unit is synthesized alone with its own stages, which guide its proof,
+and the top with every unit a black box. With every unit built in place
+inside one flat synthesis of the top, the stages do not lead the checker
+through dln_chest's and dln_fe's modules (no answer in 5 minutes, and for
+dln_fe none after an hour).
 The claim that the module proofs add up to the whole rests on the kept
 module ports, and is not itself proved.
 
@@ -314,12 +312,13 @@ module ports does not stop this, and the checker refuses to compare an
 undriven output (seven of the twelve modules). This is why the second step
 is made on the whole netlist, where it is quick.
 
-``make gates`` was run on this tree. The reset check passed, with every
+``make gates`` was run on the same earlier tree. The reset check passed, with every
 control output known in and after reset, and ``top_e2e_1k`` passed on the
 small build's synthesis netlist with 25,573 checks, no error, 686,813
 cycles and an MER of 28.82 dB against 29.02 dB, the same figures as the
 RTL.
 
-Not run: the flat small build (``make pnr``) on this tree, KLayout's DRC
+Not run: every target above on the current RTL, the flat small build
+(``make pnr``) on any tree, KLayout's DRC
 and LVS on the merged GDS, and a gate-level run of the routed netlist with
 delays.
