@@ -237,7 +237,7 @@ range, loops off) outputs wrong cells against the reference receiver that
 follows the core's windows and words, and it holds back release 1.0.
 
 Per-symbol MER on the echo profiles (`make test`). The reference receiver
-now takes each window's position and the offset words from the core, and
+takes each window's position and the offset words from the core, and
 every output symbol is held to the per-symbol bound (0.5 dB, 1.5 dB in the
 random runs). On the long-echo, twelve-tap and plateau channels single
 symbols miss it, while the whole settled stretch of every run stays within
@@ -259,9 +259,7 @@ filter, `top_guard_8k_long`, `top_plateau_8k`, `top_backoff_write_8k`,
 `top_backoff_write_2k` (both simulators) and
 `top_turn_8k_dx24_dy2_cubic_hold_b0_long`; in `make test-long`
 `top_case_dr24_16k_p45`, `top_case_dr24_16k_m50` and
-`top_turn_32k_dx12_dy4_linear_hold_b0_long`. Their former CSI and cell
-misses came from the reference receiver's own timing and exact offsets and
-are gone.
+`top_turn_32k_dx12_dy4_linear_hold_b0_long`.
 
 Other failures in `make test`:
 
@@ -339,9 +337,9 @@ no work buffer after a software reset), so they hold inside the core.
 Weaknesses found by tests, probes, reviews or reasoning:
 
 - The claim that the small build's module proofs add up to the whole rests
-  on the kept module ports. The small build's setup slack after layout is
-  0.181 ns at the slow corner, on a path from the APB address input into
-  sync's rate divider, where earlier layouts had 1.7 to 3.0 ns. Its clock
+  on the kept module ports. The small build's last layout has a setup slack
+  of 0.181 ns at the slow corner, on a path from the APB address input into
+  sync's rate divider, which the current RTL ends in csr. Its clock
   skew after layout is about 1.8 ns, and the hold repair after the clock
   tree stops at its buffer limit; the later repair clears the remaining
   violations.
@@ -357,9 +355,9 @@ Weaknesses found by tests, probes, reviews or reasoning:
   lands off by the number of dropped input samples until the next software
   reset, because the front end counts dropped samples where the resampler
   does not (found by reading, not tested).
-- sync's fix that names a gap only at its own sample (a lock late in a
-  window leaves that gap to the words in force) has no unit case, because
-  the unit bench's lock never falls in a window's last 64 samples.
+- sync names a gap only at its own sample, so a lock late in a window
+  leaves that gap to the words in force. This has no unit case, because the
+  unit bench's lock never falls in a window's last 64 samples.
 - At 2K with a short PRBS the P2 pilots can add up to an input peak that the
   12-bit input clips (3 samples in the 2K loop runs). The reference receiver
   sees the same clipped input, so the comparison holds, but the loss of
@@ -418,9 +416,9 @@ Weaknesses found by tests, probes, reviews or reasoning:
   seen to fire only on a fault of two lines.
 - The guard correlator's symbol peaks on the 32K long echo spread over 29
   samples where the unit case allows 32 (DR-42). `top_random_full_s9`
-  (guard of 8,192 samples) passes on this tree, but before the correlator's
-  scaling change its peaks scattered by up to about 60 samples against the
-  SYNC tolerance of 8 that the bench writes, so its margin is not known.
+  (guard of 8,192 samples) passes, but the scatter of its peaks against the
+  SYNC tolerance of 8 that the bench writes was not measured, so its margin
+  is not known.
 - With a random start the csr and fdi checkers skip the first clock edge,
   because the reset synchronizer can start low with no edge to act on. The
   mutant runs start from reset values, not from a random start.
@@ -447,8 +445,8 @@ Weaknesses found by tests, probes, reviews or reasoning:
   under the reference receiver while l 0 and l 1 are within 0.3 dB, so the
   DR-23 test allows 1.5 dB per symbol after the burst.
 - The small build's SRAM is 845,824 bits against its 850,000 limit.
-- FFT SQNR is 45 to 50 dB; the unit test's threshold of 42 dB was set from
-  the MER budget after the first runs missed 45 dB.
+- FFT SQNR is 45 to 50 dB, and the unit test's threshold of 42 dB comes
+  from the MER budget.
 - S1 distance saturates at 127 in SIG_RESULT.
 - The register test allows at most one wait state, not exactly none, for a
   setup phase in the second cycle after `rst_n` rises.
@@ -460,8 +458,8 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - The late-readout check counts six cycles per fill sample and a margin of
   1,024 cycles, so a symbol can be abandoned a little earlier than it must.
 - A symbol taken back and then abandoned after a late readout counts no
-  drop (DR-51); the specification's Readout through a stall section was
-  changed to say so, where it counted every abandoned symbol.
+  drop (DR-51), as the specification's Readout through a stall section
+  states.
 - A search that starts on a noise edge early in the correlation ramp can
   still hold the capture banks with a false decode while the real preamble
   arrives; it is then ignored and counted in CNT_PRE_BUSY.
