@@ -67,7 +67,7 @@ localparam [31:0] DLN_TRACK_RESET = 32'h0012_0040;  // one warm frame
 localparam [31:0] DLN_TRK_RESET = 32'h3016_2200;  // loops on, Kpf 2, Kif 6, Kpr 1, Kir 0, Kc 3, search off
 localparam [31:0] DLN_MER_CTRL_RESET = 32'h0408_1801;  // 2 pairs averaged, loss at 2072 (15 dB) for 4 pairs
 
-// SYMBOL-PATH REGISTERS (live copy at DLN_SYM_BASE + 4w, adopted into a shadow bank at a preamble)
+// SYMBOL-PATH REGISTERS (live copy at DLN_SYM_BASE + 4w, adopted into a shadow bank at a frame start)
 localparam [15:0] DLN_SYM_BASE = 16'h0100;
 localparam integer DLN_SYM_WORDS = 18;
 localparam integer DLN_SYM_W = 32 * DLN_SYM_WORDS;
