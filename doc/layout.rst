@@ -115,12 +115,15 @@ Results
 
 Every unit of the large build was laid out and proved with ``make
 pnr-unit`` (4 cores, on a machine shared with other jobs), each on its first
-attempt with the same config and SDC. These runs were made on earlier trees.
-Since then the RTL of every unit but dln_trk has changed, and the runs below
-have not been repeated on it. Each proof ran in two steps, the routed netlist
-against the synthesis netlist register by register and the
-synthesis netlist against the RTL with rst_n held low for 4 cycles, and
-both ended with exit 0.
+attempt with the same config and SDC. dln_fe, dln_sig, dln_gi, dln_sync,
+dln_fft, dln_chest and dln_trk were run on RTL equal to this tree's, and
+their figures below are from those runs. dln_pre, dln_pmap, dln_fdi and
+dln_csr were run on earlier trees, and their RTL has changed since: their
+rows are from those runs and have not been repeated on this RTL (a run of
+dln_fdi was started and stopped unfinished). Each proof ran in two steps,
+the routed netlist against the synthesis netlist register by register and
+the synthesis netlist against the RTL with rst_n held low for 4 cycles, and
+both ended with exit 0 in every run of the table.
 
 .. list-table::
    :header-rows: 1
@@ -134,11 +137,11 @@ both ended with exit 0.
      - Router DRC, unrouted nets
      - Equivalence
    * - dln_fe
-     - 25,329
+     - 28,245
      - 0
-     - 0.74
-     - 2.712 / 7.516
-     - 0.382 / 0.179
+     - 0.78
+     - 1.223 / 6.503
+     - 0.372 / 0.188
      - 0, 0
      - proved
    * - dln_pre
@@ -150,35 +153,35 @@ both ended with exit 0.
      - 0, 0
      - proved
    * - dln_sig
-     - 23,279
+     - 23,281
      - 2
      - 0.78
-     - 4.825 / 5.117
-     - 0.223 / 0.167
+     - 4.872 / 5.137
+     - 0.200 / 0.181
      - 0, 0
      - proved
    * - dln_gi
-     - 40,623
+     - 43,462
      - 0
-     - 0.94
-     - 1.847 / 3.925
-     - 0.388 / 0.183
+     - 0.97
+     - 2.214 / 4.051
+     - 0.341 / 0.166
      - 0, 0
      - proved
    * - dln_sync
-     - 17,616
+     - 18,160
      - 0
-     - 0.63
-     - 1.421 / 4.252
-     - 0.288 / 0.172
+     - 0.64
+     - 1.938 / 6.823
+     - 0.255 / 0.172
      - 0, 0
      - proved
    * - dln_fft
-     - 60,935
+     - 60,653
      - 24
      - 3.55
-     - 2.071 / 7.658
-     - 0.693 / 0.147
+     - 2.142 / 7.767
+     - 0.365 / 0.012
      - 0, 0
      - proved
    * - dln_pmap
@@ -190,19 +193,19 @@ both ended with exit 0.
      - 0, 0
      - proved
    * - dln_chest
-     - 76,039
+     - 76,415
      - 6
      - 1.68
-     - 2.528 / 4.549
-     - 0.501 / 0.159
+     - 2.672 / 4.644
+     - 0.396 / 0.151
      - 0, 0
      - proved
    * - dln_trk
-     - 50,809
+     - 50,528
      - 4
      - 1.26
-     - 1.268 / 4.595
-     - 0.398 / 0.155
+     - 2.137 / 4.543
+     - 0.376 / 0.180
      - 0, 0
      - proved
    * - dln_fdi
