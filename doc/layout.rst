@@ -238,8 +238,9 @@ resized and rebuilt. Split at the synthesis netlist, both steps take about
 a minute.
 
 The small build was laid out with its units kept (``make
-pnr-small-units``) on the tree of the six newest unit runs above, on its
-first attempt, in 10 min 30 s of layout with 4 cores:
+pnr-small-units``) on an earlier tree, whose RTL differs from this tree's in
+every unit but dln_trk, on its first attempt, in 10 min 30 s of layout with
+4 cores:
 
 .. list-table::
    :header-rows: 1

@@ -189,12 +189,12 @@ the tree this README ships with; other figures say when they were taken.
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,273, branches 97.8 % of 1,637, 43 of 43 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
-| Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; this tree (`make mutants` by `.ci/run`, `make mutants-equiv` on its own) | `make mutants`, `make mutants-equiv` |
-| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on the previous tree, before the control, slot-table and update-sample changes (not rerun since) | `make pnr-small-units` |
-| Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC; worst setup +1.268 ns (dln_trk, slow), worst hold +0.119 ns (dln_fdi, fast); the six units whose RTL changed since the last release run on the previous tree, before the control, slot-table and update-sample changes (not rerun since), the other five on an earlier tree with the same RTL | `make pnr-unit`, `make pnr-units` |
-| Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL), on the trees named in the row above; the small build on the previous tree, before the control, slot-table and update-sample changes (not rerun since): the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes, all proved | `make pnr-unit`, `make pnr-small-units` |
-| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on the previous tree, before the control, slot-table and update-sample changes (not rerun since), 25,573 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
-| Small build's synthesized netlist started from X | every control output known in and after reset | passed on the previous tree, before the control, slot-table and update-sample changes (not rerun since) | `make gates` (reset check) |
+| Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` on this tree, `make mutants-equiv` on the previous tree | `make mutants`, `make mutants-equiv` |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on an earlier tree whose RTL differs in every unit but dln_trk (not rerun) | `make pnr-small-units` |
+| Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC; dln_fe, dln_sig, dln_gi, dln_sync, dln_fft, dln_chest and dln_trk on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast); dln_pre, dln_pmap, dln_fdi and dln_csr on earlier trees, their RTL changed since (not rerun) | `make pnr-unit`, `make pnr-units` |
+| Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL), on the trees named in the row above; the small build on an earlier tree whose RTL differs in every unit but dln_trk (not rerun): the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes, all proved | `make pnr-unit`, `make pnr-small-units` |
+| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on an earlier tree whose RTL differs in every unit but dln_trk (not rerun), 25,573 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
+| Small build's synthesized netlist started from X | every control output known in and after reset | passed on an earlier tree whose RTL differs in every unit but dln_trk (not rerun) | `make gates` (reset check) |
 
 The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
@@ -213,19 +213,20 @@ because the profiles' notches set the MER that even the true channel allows
 at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 `doc/layout.rst`.
 
-Run on this tree: `.ci/run` on a clean clone with an empty HOME (19 min
-32 s on 8 cores), which ran
-`make lint`, `make elab`, `make test` in both simulators from a random
-start (194 runs pass, the 29 listed below fail, none new), `make coverage`,
-`make formal` (six sby tasks pass) and `make mutants` (every row ends as its
-table says: 22 killed, 6 proved equivalent, 2 waived); `make synth`; `make
-mutants-equiv` (six proofs pass, and its four control rows are found not
-equivalent, as expected); and,
-from `make test-long` in the simulator only, `top_round_loops_32k`,
-`top_round_mer_32k`, `top_mer_loops_32k_flat_s1`, `top_loop_dr6_32k` and
-`top_case_dr17_busy_16k`. Not run on this tree: the rest of `make
-test-long` and its Verilator half, `make pnr`, `make pnr-units`, `make pnr-small-units` and
-`make gates`; their rows above are from the previous tree.
+Run on this tree's RTL: `make synth`; `make mutants` (every row ends as its
+table says: 22 killed, 8 proved equivalent or waived); `make formal` (six
+sby tasks pass);
+`make pnr-unit` with both equivalence steps for dln_fe, dln_sig, dln_gi,
+dln_sync, dln_fft, dln_chest and dln_trk (all pass, `doc/layout.rst`); and
+`make test` in both simulators on the tree before the two uneven-split
+entries were added to the known-failure list (273 runs pass, 28 listed
+failures, and `top_prelen_97` and `top_prelen_913` in both simulators, now
+listed). A `.ci/run` on a clean clone was started and stopped before its
+tests ended. Not run on this tree: `.ci/run` whole, `make coverage`,
+`make mutants-equiv`, `make test-long`, `make pnr`,
+`make pnr-small-units`, `make gates` and the unit layouts of dln_pre,
+dln_pmap, dln_fdi and dln_csr. The MER, coverage and mutant-proof figures
+marked "this tree, by `.ci/run`" above are from the previous tree.
 
 ## Known issues
 
