@@ -119,6 +119,7 @@ module tb_sync;
   logic [47:0] sync_fill_desc;
   logic [23:0] sync_rate_est;
   logic [ 2:0] sync_state;
+  logic [ 2:0] sync_lock_cause;
 
   dln_sync #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2)
@@ -179,6 +180,7 @@ module tb_sync;
       .sync_state     (sync_state),
       .sync_lock      (sync_lock),
       .sync_lock_lost (sync_lock_lost),
+      .sync_lock_cause(sync_lock_cause),
       .sync_stop      (sync_stop)
   );
 
@@ -422,6 +424,7 @@ module tb_sync;
   // One sample every 6 to 8 cycles, 7 on average. The unit strobes are
   // driven from this one process, the controller's reset rules included.
   int gap_count = 0;
+  bit inject_unmapped = 0;  // a strong decode with an unmapped size, outside the stream
 
   always @(posedge clk) begin
     fe_valid        <= 1'b0;
@@ -436,6 +439,13 @@ module tb_sync;
       gi_guard_len <= 15'd0;
       gi_nsym      <= 12'd0;
       gap_count = 0;
+    end
+    if (inject_unmapped) begin
+      sig_done      <= 1'b1;
+      sig_strong    <= 1'b1;
+      sig_size_ok   <= 1'b0;
+      sig_size_log2 <= 4'd0;
+      sig_index     <= 32'(last_sample) + 32'h4000_0000;  // matches no open frame
     end
     if (sync_stop) begin
       gi_known        <= 3'b001;
@@ -1306,6 +1316,36 @@ module tb_sync;
     return s;
   endfunction
 
+  // A strong unmapped decode reaches sync one cycle before a software reset,
+  // or before ENABLE is cleared (the reset then held for reset_cycles), so
+  // the loss of lock it would cause falls in the cycle of the reset.
+  task automatic reset_loss(input string name, input int reset_cycles);
+    logic [2:0] cause_before;
+    bit lost = 0;
+    check(sync_tracking, $sformatf("%s: not tracking before the reset", name));
+    cause_before = sync_lock_cause;
+    @(negedge clk);
+    inject_unmapped = 1;
+    @(negedge clk);
+    inject_unmapped = 0;
+    @(negedge clk);
+    sw_rst = 1'b1;
+    open_q = 2'b00;
+    repeat (reset_cycles) begin
+      @(negedge clk);
+      lost |= sync_lock_lost;
+    end
+    sw_rst = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      lost |= sync_lock_lost;
+    end
+    check(!lost, $sformatf("%s: LOCK_LOST from a decode that the reset cancelled", name));
+    check(sync_lock_cause == cause_before, $sformatf(
+          "%s: LOCK_CAUSE %0d after the reset, %0d before it", name, sync_lock_cause, cause_before));
+    check(!sync_tracking, $sformatf("%s: still tracking after the reset", name));
+  endtask
+
   // MAIN
   initial begin
     scenario_t s;
@@ -1631,6 +1671,17 @@ module tb_sync;
     s.name             = "far_false_silent_1k";
     s.far_false_silent = 1;
     run_scenario(s);
+
+    // a loss of lock in the cycle of a software reset, or of ENABLE cleared,
+    // is cancelled with it and leaves LOCK_CAUSE as it was
+    s               = base("reset_loss");
+    hard_reset_next = 1;
+    run_scenario(s);
+    reset_loss("reset_loss", 1);
+    s.name          = "reset_loss_enable";
+    hard_reset_next = 1;
+    run_scenario(s);
+    reset_loss("reset_loss_enable", 6);
 
     $display("tb_sync: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_sync failed");
