@@ -878,11 +878,12 @@ module dln_sync #(
     end
   end
 
-  // lowest cause number first
+  // Lowest cause number first. A loss in the cycle of a software reset is
+  // cancelled with it, so its cause is not kept either.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_cause_q <= DLN_LOCK_NONE;
-    end else if (trk_lose) begin
+    end else if (trk_lose && !sw_rst) begin
       lock_cause_q <= timing_miss ? DLN_LOCK_TIMING :
                       ((sg_conflict & sg_valid_q) | gi_param_change) ? DLN_LOCK_SIZE :
                       sg_conflict ? DLN_LOCK_UNMAPPED :
