@@ -1203,3 +1203,15 @@ RTL. The tests named last fail on the RTL before the mend and pass after it.
        request.
      - ``regs_large`` and ``regs_small`` (the table RAMs' address and data
        at the fall of rst_n in a table write)
+   * - DR-71
+     - TRACK, a loss of lock (a strong decode of an unmapped size) in the
+       cycle of a software reset or of ENABLE cleared. The reset cancelled
+       the loss, so LOCK_LOST stayed clear, but LOCK_CAUSE took its cause
+       and read 3 after the reset.
+     - minor
+     - LOCK_CAUSE takes a cause only outside a software reset and ENABLE
+       cleared. The registers of sync, csr and gi that a reset does not
+       clear were read for the same hazard, and each is qualified by a
+       flag that the reset clears.
+     - ``unit_sync`` (a one-cycle software reset and one held for six
+       cycles, each one cycle after the losing decode)
