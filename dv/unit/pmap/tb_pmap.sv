@@ -64,6 +64,8 @@ module tb_pmap;
   logic [          14:0] sync_fill_addr = '0;
   logic                  pmap_late;
   logic [          11:0] pmap_late_sym;
+  logic                  pmap_drop_bank;
+  logic                  pmap_drop_held;
 
   dln_pmap #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2)
@@ -113,8 +115,8 @@ module tb_pmap;
       .pmap_drop_sym    (pmap_drop_sym),
       .pmap_drop_end    (pmap_drop_end),
       .pmap_drop_cells  (pmap_drop_cells),
-      .pmap_drop_bank   (),
-      .pmap_drop_held   (),
+      .pmap_drop_bank   (pmap_drop_bank),
+      .pmap_drop_held   (pmap_drop_held),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
       .pmap_cfg_cause   (pmap_cfg_cause),
@@ -527,6 +529,21 @@ module tb_pmap;
     if (rst_n && pmap_cfg_err) begin
       cfg_err_seen   <= cfg_err_seen + 1;
       cfg_cause_seen <= pmap_cfg_cause;
+    end
+  end
+
+  // BANK-USE ENDS
+  // The ends that pmap reports, counted per bank as the core counts them: a
+  // drop or take-back of a symbol that sync had released, and a refused
+  // configuration, whose bank the core takes from the work buffer's
+  // descriptor in the cycle of the report.
+  wire cfg_end_bank = fft_work_desc[DLN_DESC_BANK];
+  int  bank_ends    [2] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n && !sw_rst) begin
+      if (pmap_drop_end && !pmap_drop_held) bank_ends[pmap_drop_bank]++;
+      if (pmap_cfg_err) bank_ends[cfg_end_bank]++;
     end
   end
 
@@ -991,6 +1008,169 @@ module tb_pmap;
     end
     if (drops_seen != drops_before) fail($sformatf("%s: counted as a drop", what));
     if (slot_free_seen != frees_before) fail($sformatf("%s: slot released here", what));
+  endtask
+
+  // REFUSAL MEETS A SWAP
+  // A symbol of one bank is refused for its pilot spacing while the swap
+  // takes its buffer and shows a symbol of the other bank. With the swap's
+  // abort in the cycle of the check, the symbol is dropped at the swap: it
+  // ends with an abort beat, counts as a drop and reports no refusal. With
+  // the abort a cycle later, the refusal stands and the swap finds nothing
+  // left to drop. Either way its bank's use ends once, in its own bank.
+  task automatic refused_meets_swap(input bit at_check);
+    sym_cfg_t bad;
+    sym_cfg_t other;
+    sym_exp_t e;
+    bit bank = $urandom_range(1, 0);
+    int ends_before[2];
+    int cfg_before;
+    int drops_before;
+    int t = 0;
+    logic [DLN_DESC_W-1:0] desc = '0;
+    logic [DLN_DESC_W-1:0] next_desc = '0;
+    string what = at_check ? "refusal meets the swap's abort" : "refusal before the swap's abort";
+    new_group(300);
+    ready_percent = 100;
+    bad = cfg;
+    bad.dy = 0;
+    bad.cells_data = $urandom_range(200, 1);
+    bad.cells_p2 = $urandom_range(200, 1);
+    other = cfg;
+    other.cells_data = bad.cells_data + 1;
+    other.cells_p2 = bad.cells_p2 + 1;
+    if (bank) begin
+      cfg_sym1 = pack_cfg(bad);
+      cfg_sym0 = pack_cfg(other);
+    end else begin
+      cfg_sym0 = pack_cfg(bad);
+      cfg_sym1 = pack_cfg(other);
+    end
+    desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd3;
+    desc[DLN_DESC_BANK] = bank;
+    desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W] = 3'd2;
+    next_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd4;
+    next_desc[DLN_DESC_BANK] = !bank;
+    next_desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W] = 3'd3;
+    if (at_check) begin
+      e.desc = desc;
+      e.desc[DLN_DESC_REINIT] = reinit_next;
+      reinit_next = 1'b0;
+      e.aborted = 1'b1;
+      e.complete_ok = 1'b0;
+      e.taken = 1'b0;
+      e.id = sym_id;
+      e.cells_prog = bad.cells_data;
+      exp_q.push_back(e);
+    end
+    sym_id++;
+    ends_before = bank_ends;
+    cfg_before = cfg_err_seen;
+    drops_before = drops_expected;
+
+    @(negedge clk);
+    fft_work_desc = desc;
+    fft_work_valid = 1'b1;
+    while (dut.u_sym.sym_state_q != 4'd3 && t < 5000) begin
+      @(negedge clk);
+      t++;
+    end
+    if (t >= 5000) fail($sformatf("%s: the check never came", what));
+    if (!at_check) @(negedge clk);
+    fft_work_abort = 1'b1;
+    fft_drop = 1'b1;
+    fft_work_valid = 1'b0;
+    fft_work_desc = next_desc;
+    @(negedge clk);
+    fft_work_abort = 1'b0;
+    fft_drop = 1'b0;
+    repeat (40) @(negedge clk);
+    fft_work_desc = '0;
+    drain_stream();
+    if (bank_ends[bank] - ends_before[bank] != 1 || bank_ends[!bank] != ends_before[!bank]) begin
+      fail($sformatf("%s: bank-use ends %0d in its bank %0d and %0d in the other, expected 1 and 0", what,
+                     bank_ends[bank] - ends_before[bank], bank, bank_ends[!bank] - ends_before[!bank]));
+    end
+    if (cfg_err_seen - cfg_before != (at_check ? 0 : 1)) begin
+      fail($sformatf("%s: %0d refusals reported, expected %0d", what, cfg_err_seen - cfg_before,
+                     at_check ? 0 : 1));
+    end
+    if (drops_expected - drops_before != (at_check ? 1 : 0)) fail($sformatf("%s: no abort beat", what));
+  endtask
+
+  // ONE EXTRA CELL AT A SWAP
+  // A data symbol is programmed with one data cell fewer than its carriers
+  // hold, and the swap takes its buffer after its last data carrier and
+  // before its last carrier. chest drops its newest data cell at an abort,
+  // so fdi sees exactly the programmed count and then the abort beat, and
+  // ends nothing. The symbol is a drop here: it counts its programmed cells
+  // and its bank's use ends here, once.
+  task automatic one_extra_cell_swap();
+    sym_cfg_t c;
+    beat_t beats[$];
+    sym_exp_t e;
+    int count;
+    int ends_before[2];
+    int t = 0;
+    bit bank = $urandom_range(1, 0);
+    logic [DLN_DESC_W-1:0] desc = '0;
+    do begin
+      new_group(400);
+      c = cfg;
+      cell_tag = $urandom();
+      count = model_symbol(c, 1, 1'b0, cell_tag, beats);
+    end while (count < 2);
+    ready_percent = 100;
+    c.cells_data = count - 1;
+    c.cells_p2 = count;
+    if (bank) begin
+      cfg_sym1 = pack_cfg(c);
+      cfg_sym0 = ~pack_cfg(c);
+    end else begin
+      cfg_sym0 = pack_cfg(c);
+      cfg_sym1 = ~pack_cfg(c);
+    end
+    desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd1;
+    desc[DLN_DESC_BANK] = bank;
+    desc[DLN_DESC_SLOT_LSB+:DLN_DESC_SLOT_W] = 3'd4;
+    foreach (beats[k]) begin
+      beats[k].value = turn_model(beats[k].value, c.k0 + k, int'(desc[DLN_DESC_LOG2_LSB+:DLN_DESC_LOG2_W]),
+                                  int'(desc[DLN_DESC_SHIFT_LSB+:DLN_DESC_SHIFT_W]));
+    end
+    e.beats = beats;
+    e.desc = desc;
+    e.desc[DLN_DESC_REINIT] = reinit_next;
+    reinit_next = 1'b0;
+    e.aborted = 1'b1;
+    e.complete_ok = 1'b0;
+    e.taken = 1'b0;
+    e.id = sym_id;
+    e.cells_prog = c.cells_data;
+    exp_q.push_back(e);
+    sym_id++;
+    ends_before = bank_ends;
+
+    @(negedge clk);
+    next_read_addr = c.k0;
+    reads_this_buffer = 0;
+    fft_work_desc = desc;
+    fft_work_valid = 1'b1;
+    while (dut.u_sym.sym_state_q != 4'd8) @(negedge clk);
+    while (dut.u_sym.push_data_q != 16'(count) && t < 20000) begin
+      @(negedge clk);
+      t++;
+    end
+    if (dut.u_sym.drop_closed || t >= 20000) fail("one extra cell: last carrier already pushed");
+    fft_work_abort = 1'b1;
+    fft_drop = 1'b1;
+    fft_work_valid = 1'b0;
+    @(negedge clk);
+    fft_work_abort = 1'b0;
+    fft_drop = 1'b0;
+    drain_stream();
+    if (bank_ends[bank] - ends_before[bank] != 1 || bank_ends[!bank] != ends_before[!bank]) begin
+      fail($sformatf("one extra cell: bank-use ends %0d in its bank and %0d in the other, expected 1 and 0",
+                     bank_ends[bank] - ends_before[bank], bank_ends[!bank] - ends_before[!bank]));
+    end
   endtask
 
   // new configuration group with its own tables
@@ -1468,6 +1648,11 @@ module tb_pmap;
     // taken back with an extra data cell, before and after that cell
     extra_cell_takeback(1'b0);
     extra_cell_takeback(1'b1);
+
+    // a refusal meets the swap, and a swap finds one extra data cell
+    refused_meets_swap(1'b1);
+    refused_meets_swap(1'b0);
+    one_extra_cell_swap();
 
     // no readout is late without a fill, then two late readouts
     if (late_seen != 0) fail($sformatf("%0d late flags without a fill", late_seen));
