@@ -318,6 +318,8 @@ module tb_fdi;
   localparam integer BADCFG_ABORT = 12;  // refused here, and aborted by pmap after some cells
   localparam integer BADCFG_EMPTY = 13;  // refused here, and aborted by pmap before its first cell
   localparam integer BADCFG_EXTRA = 14;  // refused here, an extra cell, then aborted by pmap, which counts nothing
+  localparam integer LATE_EXTRA = 15;  // dropped after a late readout, an extra cell, then aborted by pmap
+  localparam integer LATE_EXTRA_TAKEN = 16;  // the same, taken back by sync
   int    ends_seen = 0;
 
   // SINK
@@ -447,6 +449,7 @@ module tb_fdi;
       BADCFG_ABORT: n = $urandom_range(cd - 1, 1);
       BADCFG_EMPTY: n = 0;
       BADCFG_EXTRA: n = cd + $urandom_range(3, 1);
+      LATE_EXTRA, LATE_EXTRA_TAKEN: n = cd + $urandom_range(3, 1);
       NODATA:  n = 0;
       NODATA_LATE: n = 0;
       default: n = cd;
@@ -469,9 +472,9 @@ module tb_fdi;
     end else if (kind == BADCFG_ABORT || kind == BADCFG_EMPTY) begin
       expected_cfg_errs++;
       expected_drops.push_back(cd);
-    end else if (kind == ABANDON || kind == NODATA_LATE) begin
+    end else if (kind == ABANDON || kind == NODATA_LATE || kind == LATE_EXTRA) begin
       expected_drops.push_back(cd);
-    end else if (kind == WARM || kind == WARM_ABORT || kind == TAKEN) begin
+    end else if (kind == WARM || kind == WARM_ABORT || kind == TAKEN || kind == LATE_EXTRA_TAKEN) begin
       // nothing leaves and nothing is counted
     end else begin
       expected_drops.push_back(cd);
@@ -481,14 +484,16 @@ module tb_fdi;
     for (int p = 0; p < n; p++) begin
       if (stop_drive) return;
       put_beat(1'b0, (p == n - 1) && (kind != ABORT) && (kind != WARM_ABORT) && (kind != BADCFG_ABORT) &&
-               (kind != BADCFG_EXTRA), (p == 0), desc, cells[p]);
+               (kind != BADCFG_EXTRA) && (kind != LATE_EXTRA) && (kind != LATE_EXTRA_TAKEN), (p == 0), desc,
+               cells[p]);
     end
     last_sent = l;
     if ((kind == ABORT || kind == EMPTY || kind == BADCFG_ABORT || kind == BADCFG_EMPTY) && !stop_drive) begin
       pmap_report_q.push_back(cd);
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
-    if ((kind == WARM_ABORT || kind == BADCFG_EXTRA) && !stop_drive) begin
+    if ((kind == WARM_ABORT || kind == BADCFG_EXTRA || kind == LATE_EXTRA || kind == LATE_EXTRA_TAKEN) &&
+        !stop_drive) begin
       put_beat(1'b1, 1'b1, (n == 0), desc, 32'd0);
     end
     if ((kind == NODATA || kind == NODATA_LATE) && !stop_drive) begin
@@ -1067,6 +1072,57 @@ module tb_fdi;
     end
   endtask
 
+  // LATE READOUT OF AN EXTRA CELL THAT PMAP ABORTS
+  // The output stalls while symbol 1 is written. Symbol 1 carries extra data
+  // cells and its readout is then aborted, so pmap leaves its end to fdi. A
+  // late readout of symbol 2 drops 1 and 2 before fdi reaches symbol 1's
+  // extra cell. Symbol 1 must end once, at its first extra cell, and count
+  // one drop of its programmed cells, or none when sync has taken it back.
+  // Symbols 0 and 3 come out whole.
+  task automatic abandon_extra(bit indep, bit taken);
+    int cd = 2 * DLN_ELASTIC_DEPTH - 100;
+    int ends_before;
+    string what = $sformatf("late readout after an extra cell%s, %s", taken ? ", taken back" : "",
+                            indep ? "independent" : "exchange");
+    new_banks(10, indep);
+    bank_cfg[0].cells_data = cd;
+    build_sequences(bank_cfg[0]);
+    load_bank(0);
+    gap_pct = 0;
+    ready_pct = 100;
+    ready_hold_low = 1;
+    last_sent = -1;
+    ends_before = ends_seen;
+    fork
+      begin
+        send_symbol(0, 0, 1, 0, 0, GOOD);
+        send_symbol(1, 0, 0, 0, 0, taken ? LATE_EXTRA_TAKEN : LATE_EXTRA);
+        send_symbol(2, 0, 0, 0, 0, ABANDON);
+        send_symbol(3, 0, 0, 1, 0, GOOD);
+      end
+      begin
+        repeat (4 * cd + 2000) @(negedge clk);
+        if (last_sent != 0 || !ch_valid || u_dut.pass_step_q >= 15'(cd)) begin
+          $error("%s: the stream is not stalled in symbol 1 (last %0d)", what, last_sent);
+          errors++;
+        end
+        if (taken) take(1);
+        pmap_late = 1'b1;
+        pmap_late_sym = 12'd2;
+        @(negedge clk);
+        pmap_late = 1'b0;
+        while (last_sent < 2) @(negedge clk);
+        repeat (200) @(negedge clk);
+        ready_hold_low = 0;
+      end
+    join
+    drain(what);
+    if (ends_seen != ends_before + 4) begin
+      $error("%s: %0d symbol ends, expected 4", what, ends_seen - ends_before);
+      errors++;
+    end
+  endtask
+
   // TAKE-BACK OF A SYMBOL THAT NEVER ARRIVES
   // Symbol 1 is taken back and discarded upstream, so its slot is released
   // without reaching fdi. The next frame's symbol 1, of the same bank, follows
@@ -1381,6 +1437,9 @@ module tb_fdi;
     abandon_symbols(1'b1, 1'b1);
     abandon_no_data(1'b0);
     abandon_no_data(1'b1);
+    abandon_extra(1'b0, 1'b0);
+    abandon_extra(1'b1, 1'b0);
+    abandon_extra(1'b0, 1'b1);
 
     // symbols before the first output frame, both modes
     warm_symbols(1'b0);
