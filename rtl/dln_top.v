@@ -199,6 +199,7 @@ module dln_top #(
   wire                    pmap_drop_held;
   wire                    pmap_count_err;
   wire                    pmap_cfg_err;
+  wire                    pmap_cfg_bank;
   wire [             5:0] pmap_cfg_cause;
 
   // CELL STREAM AND PILOT TAPS
@@ -279,7 +280,7 @@ module dln_top #(
       .pmap_drop_held  (pmap_drop_held),
       .fdi_end         (fdi_end),
       .fdi_end_bank    (fdi_end_bank),
-      .cfg_err_bank    (fft_work_desc[DLN_DESC_BANK]),
+      .cfg_err_bank    (pmap_cfg_bank),
       .csr_bank_busy   (csr_bank_busy),
       .tbl_pmap_req    (tbl_pmap_req),
       .tbl_pmap_we     (tbl_pmap_we),
@@ -622,6 +623,7 @@ module dln_top #(
       .pmap_drop_held   (pmap_drop_held),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
+      .pmap_cfg_bank    (pmap_cfg_bank),
       .pmap_cfg_cause   (pmap_cfg_cause),
       .pmap_own         (pmap_own),
       .pmap_slot_free   (pmap_slot_free)

@@ -64,6 +64,7 @@ module dln_pmap #(
     output wire        pmap_drop_held,
     output wire        pmap_count_err,
     output wire        pmap_cfg_err,
+    output wire        pmap_cfg_bank,
     output wire [ 5:0] pmap_cfg_cause,
 
     // SYMBOLS IN FLIGHT
@@ -298,6 +299,7 @@ module dln_pmap #(
       .drop_held      (pmap_drop_held),
       .count_err      (pmap_count_err),
       .cfg_err        (pmap_cfg_err),
+      .cfg_bank       (pmap_cfg_bank),
       .cfg_cause      (pmap_cfg_cause),
       .own            (pmap_own),
       .slot_free      (pmap_slot_free)

@@ -19,7 +19,7 @@ module dln_pmap_sym #(
     output wire        rd_en,
     output wire [14:0] rd_addr,
     input  wire [23:0] fft_rd_data,
-    output reg         work_done,
+    output wire        work_done,
     input  wire        hold,
 
     // FILL OF THE OTHER BUFFER
@@ -62,6 +62,7 @@ module dln_pmap_sym #(
     output reg        drop_held,
     output reg        count_err,
     output reg        cfg_err,
+    output reg        cfg_bank,
     output reg [ 5:0] cfg_cause,
 
     // SYMBOLS IN FLIGHT
@@ -104,6 +105,11 @@ module dln_pmap_sym #(
 
 
   reg [3:0] sym_state_q;
+  reg done_q;
+
+  // A release that meets the swap's abort is held back, because the swap
+  // has already taken the buffer.
+  assign work_done = done_q && !fft_work_abort;
 
   // SYMBOL PARAMETERS
   reg [DLN_DESC_W-1:0] sym_desc_q;
@@ -305,7 +311,9 @@ module dln_pmap_sym #(
                                  drop_cells_pair[14:0];
   wire drop_own = fft_work_abort && (sym_state_q != ST_IDLE) && !buffer_gone_q;
   wire drop_closed = sym_closed_q || ((sym_state_q == ST_DRAIN) && pipe_empty);
-  wire drop_excess = (push_data_q > {1'b0, sym_cells_q});
+  // chest holds back the newest data cell and drops it at an abort, so fdi
+  // sees an extra cell, and ends the symbol there, only once two are pushed.
+  wire drop_excess = (push_data_q > {1'b0, sym_cells_q} + 16'd1);
   wire drop_ended = fft_drop && (drop_own ?
                     (!drop_closed && !drop_excess && !sym_desc_q[DLN_DESC_DISCARD]) :
                     !drop_desc_q[DLN_DESC_DISCARD]);
@@ -413,9 +421,10 @@ module dln_pmap_sym #(
       list_clr         <= 1'b1;
       cp_length        <= 12'd0;
       tr_length        <= 10'd0;
-      work_done        <= 1'b0;
+      done_q           <= 1'b0;
       count_err        <= 1'b0;
       cfg_err          <= 1'b0;
+      cfg_bank         <= 1'b0;
       cfg_cause        <= 6'd0;
       abort_push       <= 1'b0;
       abort_pending_q  <= 1'b0;
@@ -430,7 +439,7 @@ module dln_pmap_sym #(
       sym_state_q     <= ST_IDLE;
       pn_ok_q         <= 1'b0;
       list_clr        <= 1'b1;
-      work_done       <= 1'b0;
+      done_q          <= 1'b0;
       count_err       <= 1'b0;
       cfg_err         <= 1'b0;
       cfg_cause       <= 6'd0;
@@ -439,7 +448,7 @@ module dln_pmap_sym #(
       drop_sym        <= 1'b0;
       drop_end        <= 1'b0;
     end else begin
-      work_done  <= 1'b0;
+      done_q     <= 1'b0;
       count_err  <= 1'b0;
       cfg_err    <= 1'b0;
       cfg_cause  <= 6'd0;
@@ -495,7 +504,7 @@ module dln_pmap_sym #(
 
         ST_LOAD: begin
           if (sym_unread) begin
-            work_done    <= 1'b1;
+            done_q       <= !fft_work_abort;
             sym_closed_q <= 1'b1;
             sym_state_q  <= ST_RELEASE;
           end else begin
@@ -510,15 +519,20 @@ module dln_pmap_sym #(
         end
 
         ST_CHECK: begin
+          // A swap's abort in this cycle drops the symbol instead, and the
+          // drop ends its bank use, so the refusal is not reported.
           if (check_any) begin
-            cfg_err                     <= 1'b1;
-            cfg_cause[DLN_CFGERR_CELLS] <= check_cells || check_empty;
-            cfg_cause[DLN_CFGERR_GRID]  <= check_grid;
-            cfg_cause[DLN_CFGERR_TABLE] <= check_table;
-            cfg_cause[DLN_CFGERR_PILOT] <= check_pilot;
-            work_done                   <= 1'b1;
-            sym_closed_q                <= 1'b1;
-            sym_state_q                 <= ST_RELEASE;
+            if (!fft_work_abort) begin
+              cfg_err                     <= 1'b1;
+              cfg_bank                    <= sym_desc_q[DLN_DESC_BANK];
+              cfg_cause[DLN_CFGERR_CELLS] <= check_cells || check_empty;
+              cfg_cause[DLN_CFGERR_GRID]  <= check_grid;
+              cfg_cause[DLN_CFGERR_TABLE] <= check_table;
+              cfg_cause[DLN_CFGERR_PILOT] <= check_pilot;
+              done_q                      <= 1'b1;
+              sym_closed_q                <= 1'b1;
+              sym_state_q                 <= ST_RELEASE;
+            end
           end else begin
             list_clr    <= 1'b1;
             cp_length   <= sym_cp_len_q;
@@ -583,7 +597,7 @@ module dln_pmap_sym #(
         // a complete symbol whose buffer was taken at this moment is not released
         ST_DRAIN: begin
           if (pipe_empty) begin
-            work_done    <= !fft_work_abort;
+            done_q       <= !fft_work_abort;
             sym_closed_q <= 1'b1;
             sym_state_q  <= ST_RELEASE;
           end
@@ -615,7 +629,7 @@ module dln_pmap_sym #(
       // ABORT
       // A symbol taken back before its first carrier still ends with an abort
       // beat, so that chest and fdi see it end. The drop is counted above.
-      if (fft_work_abort && !work_done) begin
+      if (fft_work_abort && !done_q) begin
         if ((sym_state_q == ST_RUN) || ((sym_state_q == ST_DRAIN) && !pipe_empty)) begin
           sym_state_q <= ST_ABORT;
         end else if (abort_early && !sym_unread) begin

@@ -66,6 +66,7 @@ module tb_pmap;
   logic [          11:0] pmap_late_sym;
   logic                  pmap_drop_bank;
   logic                  pmap_drop_held;
+  logic                  pmap_cfg_bank;
 
   dln_pmap #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2)
@@ -119,6 +120,7 @@ module tb_pmap;
       .pmap_drop_held   (pmap_drop_held),
       .pmap_count_err   (pmap_count_err),
       .pmap_cfg_err     (pmap_cfg_err),
+      .pmap_cfg_bank    (pmap_cfg_bank),
       .pmap_cfg_cause   (pmap_cfg_cause),
       .pmap_own         (),
       .pmap_slot_free   (pmap_slot_free)
@@ -535,15 +537,13 @@ module tb_pmap;
   // BANK-USE ENDS
   // The ends that pmap reports, counted per bank as the core counts them: a
   // drop or take-back of a symbol that sync had released, and a refused
-  // configuration, whose bank the core takes from the work buffer's
-  // descriptor in the cycle of the report.
-  wire cfg_end_bank = fft_work_desc[DLN_DESC_BANK];
-  int  bank_ends    [2] = '{0, 0};
+  // configuration.
+  int bank_ends[2] = '{0, 0};
 
   always @(posedge clk) begin
     if (rst_n && !sw_rst) begin
       if (pmap_drop_end && !pmap_drop_held) bank_ends[pmap_drop_bank]++;
-      if (pmap_cfg_err) bank_ends[cfg_end_bank]++;
+      if (pmap_cfg_err) bank_ends[pmap_cfg_bank]++;
     end
   end
 
@@ -935,7 +935,8 @@ module tb_pmap;
   // pushes an extra data cell in mid-symbol. fft takes it back during its
   // readout: its stream ends with an abort beat and no drop is counted. Taken
   // back before the extra cell, its bank's use ends here, once. Taken back
-  // after it, fdi has ended the symbol at that cell, so it ends nowhere here.
+  // once two extra cells are pushed, fdi receives one, since chest holds the
+  // newest back, and ends the symbol at that cell, so it ends nowhere here.
   // Either way the symbol reached the stream, so fdi releases its slot.
   task automatic extra_cell_takeback(input bit after_extra);
     sym_cfg_t c;
