@@ -159,6 +159,8 @@ module dln_fdi #(
   reg abandon_q;
   reg [DLN_SYMIDX_W-1:0] abandon_sym_q;
   wire head_taken;  // the head beat's symbol is taken back
+  reg [14:0] head_count_q;  // cells of the head beat's symbol taken so far
+  reg head_closed_q;  // the head beat's symbol has ended here
 
   // CONTROL STATE
   reg [2:0] fdi_state_q;
@@ -316,9 +318,15 @@ module dln_fdi #(
   wire abandon_pop = abandon_q && head_valid;
   wire abandon_end = abandon_pop && (head_last || head_abort) &&
       (head_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] == abandon_sym_q);
-  wire abandon_counted = (fdi_state_q == ST_DISCARD) || ((fdi_state_q == ST_PASS) && pass_discard_q);
-  wire abandon_drop = abandon_pop && head_last && (!head_abort || head_empty) && !abandon_counted &&
-      !head_warm && !head_taken;
+  // pmap leaves a symbol whose extra cell reached the stream to fdi, also
+  // when it aborts the readout later, so an abandoned symbol ends at its
+  // first extra cell if it has one, and at its last beat otherwise.
+  wire abandon_counted = (fdi_state_q == ST_DISCARD) || ((fdi_state_q == ST_PASS) && pass_discard_q) ||
+      head_closed_q;
+  wire abandon_extra = !head_abort && (head_count_q >= head_cells);
+  wire abandon_close = abandon_pop && !abandon_counted && !head_warm &&
+      ((head_last && (!head_abort || head_empty)) || abandon_extra);
+  wire abandon_drop = abandon_close && !head_taken;
   wire empty_end = (fdi_state_q == ST_DECIDE) && !abandon_q && !new_bad_q && head_valid &&
       head_empty;
   wire own_drop = wr_excess || wr_short || abandon_drop || empty_end;
@@ -362,12 +370,10 @@ module dln_fdi #(
   wire refused_extra = discard_pop && discard_refused_q && !head_abort && (discard_count_q == new_cells_q);
   wire refused_end = refused_extra || (discard_pop && discard_refused_q && (head_last || head_abort) &&
       (!head_abort || head_empty));
-  wire abandon_last = abandon_pop && head_last && (!head_abort || head_empty) && !head_warm &&
-      !abandon_counted;
   wire warm_last = head_pop && head_warm && head_last && (!head_abort || head_empty);
-  assign fdi_end = wr_done_ok || wr_excess || wr_short || refused_end || empty_end || abandon_last ||
+  assign fdi_end = wr_done_ok || wr_excess || wr_short || refused_end || empty_end || abandon_close ||
       warm_last;
-  assign fdi_end_bank = (abandon_last || warm_last) ? head_desc[DLN_DESC_BANK] : new_bank_q;
+  assign fdi_end_bank = (abandon_close || warm_last) ? head_desc[DLN_DESC_BANK] : new_bank_q;
 
   // WARM SYMBOLS
   // Their beats are taken at full rate between symbols and go nowhere. They
@@ -438,6 +444,8 @@ module dln_fdi #(
       drop_wait_cells_q <= 16'd0;
       abandon_q         <= 1'b0;
       abandon_sym_q     <= {DLN_SYMIDX_W{1'b0}};
+      head_count_q      <= 15'd0;
+      head_closed_q     <= 1'b0;
     end else if (sw_rst) begin
       fdi_state_q       <= ST_IDLE;
       fdi_phase_q       <= 1'b0;
@@ -455,6 +463,8 @@ module dln_fdi #(
       fdi_cfg_err       <= 1'b0;
       drop_wait_q       <= 1'b0;
       abandon_q         <= 1'b0;
+      head_count_q      <= 15'd0;
+      head_closed_q     <= 1'b0;
     end else begin
       fdi_phase_q   <= !fdi_phase_q;
       fdi_drop_sym  <= 1'b0;
@@ -462,6 +472,17 @@ module dln_fdi #(
       fdi_cfg_err   <= 1'b0;
       if (sync_stop) begin
         fdi_flush_stop_q <= 1'b1;
+      end
+
+      // cells of the head symbol
+      if (head_pop && (head_last || head_abort)) begin
+        head_count_q  <= 15'd0;
+        head_closed_q <= 1'b0;
+      end else if (head_pop) begin
+        head_count_q <= head_count_q + 1'b1;
+        if (abandon_close) begin
+          head_closed_q <= 1'b1;
+        end
       end
 
       // abandoned symbols
