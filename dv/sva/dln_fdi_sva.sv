@@ -29,7 +29,12 @@ module dln_fdi_sva #(
     input wire               pass_rd_q,
     input wire               cell_en,
     input wire               step_rd,
-    input wire               fdi_phase_q
+    input wire               fdi_phase_q,
+    input wire               fdi_end,
+    input wire               head_last,
+    input wire               head_abort,
+    input wire               head_warm,
+    input wire [       14:0] head_cells
 );
 
   // OUTPUT STREAM TRACKING
@@ -124,6 +129,41 @@ module dln_fdi_sva #(
   a_abandon_no_write :
   assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) abandon_q |-> !step_wr);
 
+  // BANK-USE ENDS
+  // An end is reported with a beat of its symbol, once per symbol. pmap
+  // leaves every symbol whose extra cell reaches fdi to fdi, so such a
+  // symbol that is not warm has ended here by its last or abort beat.
+  logic [15:0] end_cells_q;
+  logic        end_done_q;
+  wire         end_closing = head_pop && (head_last || head_abort);
+  wire  [15:0] end_cells_now = end_cells_q + {15'd0, head_pop && !head_abort};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_cells_q <= '0;
+      end_done_q  <= 1'b0;
+    end else if (sw_rst || end_closing) begin
+      end_cells_q <= '0;
+      end_done_q  <= 1'b0;
+    end else begin
+      end_cells_q <= end_cells_now;
+      end_done_q  <= end_done_q || fdi_end;
+    end
+  end
+
+  a_end_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) fdi_end |-> head_pop)
+  else $error("bank-use end without a beat of its symbol");
+
+  a_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) fdi_end |-> !end_done_q)
+  else $error("symbol ended twice");
+
+  a_extra_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
+      end_closing && !head_warm && (end_cells_now > {1'b0, head_cells}) |-> end_done_q || fdi_end)
+  else $error("symbol with an extra cell not ended");
+
   c_abandon :
   cover property (@(posedge clk) disable iff (!rst_n) abandon_q && head_valid);
 
@@ -168,5 +208,10 @@ bind dln_fdi dln_fdi_sva #(
     .pass_rd_q    (pass_rd_q),
     .cell_en      (cell_en),
     .step_rd      (step_rd),
-    .fdi_phase_q  (fdi_phase_q)
+    .fdi_phase_q  (fdi_phase_q),
+    .fdi_end      (fdi_end),
+    .head_last    (head_last),
+    .head_abort   (head_abort),
+    .head_warm    (head_warm),
+    .head_cells   (head_cells)
 );

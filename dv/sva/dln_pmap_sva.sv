@@ -36,7 +36,14 @@ module dln_pmap_sva #(
     input logic        out_room,
     input logic        turn_start,
     input logic        turn_ready,
-    input logic        turn_cell
+    input logic        turn_cell,
+    input logic        pmap_drop_end,
+    input logic        pmap_drop_held,
+    input logic        abort_own,
+    input logic        abort_closed,
+    input logic [47:0] sym_desc,
+    input logic [15:0] push_data,
+    input logic [14:0] sym_cells
 );
 
   // TABLE WAIT
@@ -133,6 +140,25 @@ module dln_pmap_sva #(
   c_drop_report :
   cover property (@(posedge clk) disable iff (!rst_n) pmap_drop_sym && pmap_drop_cells != '0);
 
+  // BANK-USE ENDS
+  // A refused symbol ends at its refusal and never also as a drop. A symbol
+  // taken in mid-readout ends here unless fdi can see an extra cell of it,
+  // which needs two past its count, since chest drops the newest data cell
+  // at an abort.
+  `include "dln_defs.vh"
+
+  wire sym_read = !sym_desc[DLN_DESC_DISCARD] || sym_desc[DLN_DESC_WARM];
+
+  a_refusal_single :
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst)) pmap_cfg_err |-> !pmap_drop_end)
+  else $error("refused symbol also ended as a drop");
+
+  a_abort_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || $sampled(sw_rst))
+      abort_own && !abort_closed && sym_read && (push_data <= {1'b0, sym_cells} + 16'd1) |=>
+      pmap_drop_end && !pmap_drop_held)
+  else $error("symbol taken in mid-readout, which fdi cannot end, not ended here");
+
   c_abort_beat :
   cover property (@(posedge clk) pm_valid && pm_ready && pm_abort);
 
@@ -149,5 +175,10 @@ bind dln_pmap dln_pmap_sva #(
     .out_room(u_sym.out_in_ready),
     .turn_start(u_sym.u_read.turn_start),
     .turn_ready(u_sym.u_read.turn_ready),
-    .turn_cell(u_sym.u_read.pipe_valid_q[u_sym.PIPE_LEN-1])
+    .turn_cell(u_sym.u_read.pipe_valid_q[u_sym.PIPE_LEN-1]),
+    .abort_own(u_sym.drop_own),
+    .abort_closed(u_sym.drop_closed),
+    .sym_desc(u_sym.sym_desc_q),
+    .push_data(u_sym.push_data_q),
+    .sym_cells(u_sym.sym_cells_q)
 );
