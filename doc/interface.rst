@@ -2197,7 +2197,14 @@ ends. A symbol ends on every path out of the symbol path:
 
 A symbol ends once, also where two of these meet. A symbol that the
 de-interleaver refuses for its interleaver settings, and whose readout is then
-aborted, ends with the abort.
+aborted, ends with the abort. A symbol whose buffer the swap takes in the
+cycle in which pilot marking checks its configuration is dropped, not
+refused, so it counts as a drop and sets no CFG_ERR bit. A symbol with an
+extra data cell that is then dropped, abandoned or taken back ends at that
+cell if the de-interleaver receives it, and with the drop or take-back
+otherwise. Channel estimation holds each data cell back until the next one
+arrives and discards the held cell at an abort, so the de-interleaver receives
+an extra cell of an aborted readout only when two were read.
 
 A window that will never be read counts in no bank: the windows of the
 integer search, a warm window completed before its frame's verdict and
