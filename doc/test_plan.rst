@@ -426,6 +426,16 @@ Top-level tests
        (``_inplace``) and drained (``_indep``, FDI.INDEPENDENT set), at
        GI 1/128 (``_g8``) and 1/32 (``_g32``). Every symbol is output whole,
        with no drop (DR-66)
+   * - ``top_bank_extra``, ``top_bank_short``
+     - 1K, GI 1/32, six symbols a frame, flat, 30 dB, tready high. Three
+       register sets that differ in C and K0, pilot pattern, Dp2, PN,
+       boosts, CSI shift and interleaver taps and permutations are written
+       from frame 5 on, a different one for every frame, after the previous
+       frame's last symbol. Frame 8 has CELLS one below (one above) the
+       counts its symbols carry. Its six symbols are dropped, CNT_MISMATCH
+       and CNT_DROP_SYM count exactly six and CNT_DROP_CELL their programmed
+       counts, and every other frame is output whole with the cells of its
+       own set
 
 Reference receiver on the core's decisions
 ------------------------------------------

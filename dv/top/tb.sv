@@ -798,6 +798,7 @@ module tb;
 
 `include "tests_faults_in.svh"
 `include "tests_faults_out.svh"
+`include "tests_bank.svh"
 
   // MAIN
   bit test_known;
@@ -931,6 +932,8 @@ module tb;
           if (chosen("held_disable")) t_held_reset(1);
           if (chosen("carrier_cut")) t_carrier_cut();
           if (chosen("carrier_none")) t_carrier_none();
+          if (chosen("bank_extra")) t_bank_count(1);
+          if (chosen("bank_short")) t_bank_count(-1);
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);

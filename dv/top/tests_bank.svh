@@ -1,0 +1,123 @@
+// Directed tests of shadow-bank use with the banked registers changed every frame
+
+// REGISTER SETS
+// Three sets of the common format that differ in C and K0, the pilot pattern, Dp2, PN, boosts, CSI shift and
+// the interleaver taps and permutations, so that a cell read with another frame's bank is wrong at the
+// scoreboard. From frame bank_from on, no two consecutive frames share a set.
+localparam int BANK_FROM = 5;
+localparam int BANK_FRAMES = 14;
+localparam int BANK_ODD_FRAME = 8;
+
+dln_cfg bank_sets[$];
+int bank_from;
+int unsigned bank_cells[int];  // written for a frame after its own set
+int unsigned bank_carriers[int];
+int unsigned bank_tables[int];
+
+// the first cut of C, of those given, that keeps every data-symbol phase at one count
+function automatic void bank_narrow(dln_cfg c, int amounts[$]);
+  int full = c.c;
+  foreach (amounts[i]) begin
+    bit equal = 1;
+    c.c = full - amounts[i];
+    c.derive(env.rng);
+    foreach (c.cd_phase[r]) if (c.cd_phase[r] != c.cd_data) equal = 0;
+    if (equal) return;
+  end
+  $fatal(1, "model: no cut of the carriers leaves the data-symbol phases equal");
+endfunction
+
+function automatic void bank_setup(int from);
+  dln_cfg a = out_cfg();
+  dln_cfg b = out_cfg();
+  dln_cfg c = out_cfg();
+  dln_cfg list[$];
+  b.dx = 6;
+  b.dy = 2;
+  b.dp2 = 6;
+  b.qam16 = 0;
+  c.dp2 = 2;
+  list = '{a, b, c};
+  env.setup(list, 1);
+  bank_narrow(b, '{12, 24, 36, 48, 60});
+  bank_narrow(c, '{24, 36, 48, 60, 72});
+  bank_sets = list;
+  bank_from = from;
+  foreach (list[i]) $display("bank: set %0d %s PN 0x%04x FDI taps 0x%04x/0x%04x", i, list[i].describe(), list[i].pn_taps,
+                             list[i].taps_even, list[i].taps_odd);
+endfunction
+
+function automatic dln_cfg bank_set_of(int f);
+  return (f < bank_from) ? bank_sets[0] : bank_sets[(f - bank_from + 1) % 3];
+endfunction
+
+// frames 0 to count - 1 and a tail frame
+function automatic void bank_frames(int count);
+  env.tx.add_idle(700);
+  for (int f = 0; f <= count; f++) env.tx.add_frame(bank_set_of(f), -1, f == count);
+endfunction
+
+// Each frame's registers are written once the previous frame's last symbol is received: after the previous
+// frame's adoption and before the frame's own start is confirmed.
+task automatic bank_writer();
+  for (int f = (bank_from > 1) ? bank_from : 1; f < env.tx.frame_cfg.size(); f++) begin
+    int at = frame_end_rx(f - 1) + 20;
+    while (env.drv.sent < at) @(negedge clk);
+    env.fw.load_banked(env.tx.frame_cfg[f]);
+    if (bank_carriers.exists(f)) env.fw.wr(A_CARRIERS, bank_carriers[f]);
+    if (bank_tables.exists(f)) env.fw.wr(A_TABLES, bank_tables[f]);
+    if (bank_cells.exists(f)) env.fw.wr(A_CELLS, bank_cells[f]);
+  end
+endtask
+
+function automatic int bank_first_frame();
+  return (env.sb.first_seq >= 0) ? env.tx.syms[env.sb.first_seq].frame : 1 << 20;
+endfunction
+
+// COUNT MISMATCH
+// Frame BANK_ODD_FRAME is programmed with one cell fewer (extra > 0) or one more (extra < 0) than its symbols
+// carry, in CELLS.DATA and CELLS.P2. Each of its symbols is dropped whole, and every other frame is output.
+task automatic t_bank_count(int extra);
+  string what = (extra > 0) ? "bank_extra" : "bank_short";
+  int odd = BANK_ODD_FRAME;
+  int odd_syms = 0, odd_cells = 0, first;
+  int unsigned status, drop_sym, drop_cell, mismatch;
+  dln_cfg c;
+  bank_setup(BANK_FROM);
+  bank_frames(BANK_FRAMES);
+  c = env.tx.frame_cfg[odd];
+  bank_cells[odd] = ((c.cd_data - extra) & 32'h7FFF) | (((c.cd_p2 - extra) & 32'h7FFF) << 16);
+  foreach (env.tx.syms[i])
+    if (env.tx.syms[i].frame == odd) begin
+      env.tx.syms[i].cd_prog = env.tx.syms[i].cd - extra;
+      env.tx.syms[i].expect_drop = 1;
+      odd_syms++;
+      odd_cells += env.tx.syms[i].cd_prog;
+    end
+  // the output symbol after the dropped ones shares their symbol index
+  env.sb.match_by_content = 1;
+  env.allow_drops = 1;
+  env.mismatch_min = odd_syms;
+  env.mismatch_max = odd_syms;
+  $display("%s: frame %0d programmed with CELLS 0x%08x, its symbols carry %0d/%0d cells", what, odd, bank_cells[odd],
+           c.cd_data, c.cd_p2);
+  run_plan();
+  fork
+    bank_writer();
+  join_none
+  env.wait_done();
+
+  first = bank_first_frame();
+  tb_check(first <= BANK_FROM, $sformatf("%s: output starts at frame %0d, after the register changes", what, first));
+  tb_check(out_frames_whole(what, first, odd - 1) == 0, $sformatf("%s: symbols before frame %0d not output", what, odd));
+  tb_check(out_frames_whole(what, odd + 1, env.tx.frame_cfg.size() - 2) == 0,
+           $sformatf("%s: symbols after frame %0d not output", what, odd));
+  out_counters(status, drop_sym, drop_cell, mismatch);
+  $display("%s: CNT_MISMATCH %0d CNT_DROP_SYM %0d CNT_DROP_CELL %0d IRQ_STATUS 0x%03x", what, mismatch, drop_sym, drop_cell,
+           status);
+  tb_check(mismatch == odd_syms && status[IRQ_MISMATCH], $sformatf("%s: CNT_MISMATCH %0d MISMATCH %0d, expected %0d",
+                                                                   what, mismatch, status[IRQ_MISMATCH], odd_syms));
+  tb_check(drop_sym == odd_syms && drop_cell == odd_cells && status[IRQ_OUT_DROP], $sformatf(
+           "%s: CNT_DROP_SYM %0d CNT_DROP_CELL %0d OUT_DROP %0d, expected the %0d symbols of frame %0d with %0d programmed cells",
+           what, drop_sym, drop_cell, status[IRQ_OUT_DROP], odd_syms, odd, odd_cells));
+endtask
