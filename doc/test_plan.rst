@@ -436,6 +436,12 @@ Top-level tests
        and CNT_DROP_SYM count exactly six and CNT_DROP_CELL their programmed
        counts, and every other frame is output whole with the cells of its
        own set
+   * - ``top_bank_abort``
+     - The same plan with tready low for two frame periods from the P2
+       window of frame 8. CNT_DROP_SYM and CNT_DROP_CELL equal exactly the
+       symbols that the scoreboard misses and their programmed counts, no
+       cell of any frame is wrong, and every frame that starts after the
+       stall is output whole
 
 Reference receiver on the core's decisions
 ------------------------------------------

@@ -121,3 +121,53 @@ task automatic t_bank_count(int extra);
            "%s: CNT_DROP_SYM %0d CNT_DROP_CELL %0d OUT_DROP %0d, expected the %0d symbols of frame %0d with %0d programmed cells",
            what, drop_sym, drop_cell, status[IRQ_OUT_DROP], odd_syms, odd, odd_cells));
 endtask
+
+// STALL
+// tready low for two frame periods from the P2 window of frame BANK_ODD_FRAME, then high again. The readouts
+// that cannot finish are abandoned, and held symbols whose adoption waits are dropped at their next fill. Every
+// symbol not output must be counted as a drop, and every frame that starts after the stall is output whole.
+task automatic t_bank_abort();
+  int stall = BANK_ODD_FRAME;
+  int stall_cycles, stall_at, end_at, first, whole_to = -1, whole_from = -1;
+  int unsigned status, drop_sym, drop_cell, mismatch;
+  bank_setup(BANK_FROM);
+  bank_frames(BANK_FRAMES + 2);
+  stall_cycles = 2 * 7 * (env.tx.frame_start[1] - env.tx.frame_start[0]);
+  // whole frames may be dropped, so the symbol index alone cannot name the frame
+  env.sb.match_by_content = 1;
+  env.sb.max_lag_extra = stall_cycles / 7 + 1;
+  env.allow_drops = 1;
+  env.expect_drops = 1;
+  run_plan();
+  fork
+    bank_writer();
+  join_none
+
+  while (env.drv.sent < env.mon.frame_rx_start[stall] + 2048 + 1000) @(negedge clk);
+  tb_check(env.sb.symbols > 0, "bank_abort: no output before the stall");
+  stall_at = env.drv.sent;
+  env.sink.hold = 1;
+  repeat (stall_cycles) @(negedge clk);
+  env.sink.hold = 0;
+  end_at = env.drv.sent;
+  $display("bank_abort: tready low from input sample %0d to %0d", stall_at, end_at);
+  env.wait_done();
+
+  // frames received whole before the stall, with their output lag, and frames that start after it
+  foreach (env.tx.frame_cfg[f]) begin
+    if (frame_end_rx(f) + 2 * (env.base.n + env.base.g) + 1000 < stall_at) whole_to = f;
+    if (whole_from < 0 && env.mon.frame_rx_start[f] >= end_at) whole_from = f;
+  end
+  first = bank_first_frame();
+  tb_check(first <= BANK_FROM, $sformatf("bank_abort: output starts at frame %0d, after the register changes", first));
+  tb_check(out_frames_whole("bank_abort", first, whole_to) == 0, "bank_abort: symbols before the stall not output");
+  tb_check(whole_from > 0 && out_frames_whole("bank_abort", whole_from, env.tx.frame_cfg.size() - 2) == 0,
+           "bank_abort: symbols of the frames after the stall not output");
+  out_counters(status, drop_sym, drop_cell, mismatch);
+  $display("bank_abort: frames %0d to %0d whole before the stall, from %0d after it; %0d symbols of %0d cells not output; CNT_DROP_SYM %0d CNT_DROP_CELL %0d CNT_MISMATCH %0d IRQ_STATUS 0x%03x",
+           first, whole_to, whole_from, env.sb.missing_syms, env.sb.missing_cells, drop_sym, drop_cell, mismatch, status);
+  tb_check(env.sb.opt_syms == 0 && drop_sym == env.sb.missing_syms && drop_cell == env.sb.missing_cells, $sformatf(
+           "bank_abort: CNT_DROP_SYM %0d CNT_DROP_CELL %0d, expected the %0d symbols of %0d cells not output", drop_sym,
+           drop_cell, env.sb.missing_syms, env.sb.missing_cells));
+  tb_check(mismatch == 0, $sformatf("bank_abort: CNT_MISMATCH %0d", mismatch));
+endtask
