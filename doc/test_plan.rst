@@ -442,6 +442,14 @@ Top-level tests
        symbols that the scoreboard misses and their programmed counts, no
        cell of any frame is wrong, and every frame that starts after the
        stall is output whole
+   * - ``top_bank_swreset``, ``top_bank_enable``
+     - The same sets changed for every frame from frame 1 on. A software
+       reset (or ENABLE cleared for 200 cycles) 37 samples after the start
+       of a frame and a tenth of a frame further on each time, ten times, in
+       the frame after the first output frame of each tracking. Every symbol
+       of each tracking received before the reset, less two symbol periods
+       and 1,000 samples of output lag, is output whole, and nothing counts
+       as a drop or a loss of lock
 
 Reference receiver on the core's decisions
 ------------------------------------------

@@ -171,3 +171,98 @@ task automatic t_bank_abort();
            drop_cell, env.sb.missing_syms, env.sb.missing_cells));
   tb_check(mismatch == 0, $sformatf("bank_abort: CNT_MISMATCH %0d", mismatch));
 endtask
+
+// RESETS AT TEN POINTS OF A FRAME
+// A software reset (or ENABLE cleared for 200 cycles) at a tenth of a frame further on each time, in the frame
+// after the one that starts the output of each tracking, with the registers changed for every frame from frame
+// 1 on. Every symbol of each tracking received up to the lag of its output before the next reset is output
+// whole, and nothing counts as a drop.
+localparam int BANK_RESETS = 10;
+
+task automatic t_bank_reset(bit disable_core);
+  string what = disable_core ? "bank_enable" : "bank_swreset";
+  int reset_sent[$], out_from[$];
+  int frame_len, frame, at, first, lag, missed = 0;
+  int unsigned status, drop_sym, drop_cell, mismatch, v;
+  bank_setup(1);
+  bank_frames(8 + 8 * BANK_RESETS);
+  frame_len = env.tx.frame_start[1] - env.tx.frame_start[0];
+  lag = 2 * (env.base.n + env.base.g) + 1000;
+  // a software reset or ENABLE cleared in TRACK is not a loss of lock
+  env.lock_lost_max = 0;
+  env.sb.match_by_content = 1;
+  run_plan();
+  fork
+    bank_writer();
+  join_none
+
+  while (env.sb.symbols == 0 && env.drv.sent < env.drv.si.size()) @(negedge clk);
+  if (env.sb.symbols > 0) out_from.push_back(env.tx.syms[env.sb.last_seq].frame);
+  for (int k = 0; k < BANK_RESETS && out_from.size() == k + 1; k++) begin
+    int symbols;
+    frame = out_from[k] + 1;
+    if (frame + 8 >= env.tx.frame_cfg.size()) begin
+      tb_error($sformatf("%s: the input ends before reset %0d", what, k));
+      break;
+    end
+    at = env.mon.frame_rx_start[frame] + k * frame_len / BANK_RESETS + 37;
+    while (env.drv.sent < at) @(negedge clk);
+    $display("%s: reset %0d at input sample %0d, %0d after the start of frame %0d (cycle %0d)", what, k, env.drv.sent,
+             env.drv.sent - env.mon.frame_rx_start[frame], frame, tif.cycle);
+    reset_sent.push_back(env.drv.sent);
+
+    env.write_first(A_CTRL, disable_core ? 32'h0 : 32'h3, v, first);
+    env.sb.restart(0, 0);
+    env.mon.track_break(first);
+    env.sym_out_slack += ((BUILD_LOG2 > 13) ? 1024 : 512) / env.base.cd_p2 + 1;
+    tb_check(v[2:0] == (disable_core ? ST_IDLE : ST_SEARCH) && v[4] == 0 && v[17:15] == 0, $sformatf(
+             "%s: first access after the reset: STATE 0x%08x", what, v));
+    env.mon.prev_state = disable_core ? ST_IDLE : ST_SEARCH;
+    env.mon.prev_known = 0;
+    if (disable_core) begin
+      env.mon.index_valid = 0;
+      repeat (200) @(negedge clk);
+      env.write_first(A_CTRL, 32'h1, v, first);
+      tb_check(v[2:0] == ST_SEARCH, $sformatf("%s: STATE 0x%08x in the first cycle after ENABLE was set", what, v));
+      env.mon.track_break(first);
+    end
+    env.mon.acq_word = 0;
+    env.mon.index_base = first;
+    env.mon.fe_restart();
+    env.mon.index_valid = 1;
+
+    symbols = env.sb.symbols;
+    while (env.sb.symbols == symbols && env.drv.sent < env.drv.si.size()) @(negedge clk);
+    if (env.sb.symbols == symbols) begin
+      tb_error($sformatf("%s: no output after reset %0d", what, k));
+      break;
+    end
+    out_from.push_back(env.tx.syms[env.sb.last_seq].frame);
+    $display("%s: output again from frame %0d l %0d", what, out_from[$], env.tx.syms[env.sb.last_seq].l);
+  end
+  env.wait_done();
+
+  // every symbol of each tracking that its output lag leaves before the next reset
+  foreach (out_from[k]) begin
+    int m = 0;
+    foreach (env.tx.syms[i]) begin
+      dln_sym s = env.tx.syms[i];
+      if (s.frame < out_from[k] || s.tail || s.end_rx > env.drv.sent) continue;
+      if (k < reset_sent.size() && s.end_rx + lag > reset_sent[k]) continue;
+      if (k + 1 < out_from.size() && s.frame >= out_from[k+1]) continue;
+      n_checks++;
+      if (env.sb.done_sent.exists(i)) continue;
+      m++;
+      if (m <= 6) tb_error($sformatf("%s: tracking %0d, symbol frame %0d l %0d not output", what, k, s.frame, s.l));
+    end
+    $display("%s: tracking %0d from frame %0d, %0d symbols not output", what, k, out_from[k], m);
+    missed += m;
+  end
+  tb_check(reset_sent.size() == BANK_RESETS && out_from.size() == BANK_RESETS + 1, $sformatf(
+           "%s: %0d of %0d resets done, %0d trackings output", what, reset_sent.size(), BANK_RESETS, out_from.size()));
+  tb_check(missed == 0, $sformatf("%s: %0d symbols of the trackings not output", what, missed));
+  out_counters(status, drop_sym, drop_cell, mismatch);
+  tb_check(drop_sym == 0 && drop_cell == 0 && !status[IRQ_OUT_DROP] && mismatch == 0, $sformatf(
+           "%s: CNT_DROP_SYM %0d CNT_DROP_CELL %0d CNT_MISMATCH %0d IRQ_STATUS 0x%03x, expected no drop", what, drop_sym,
+           drop_cell, mismatch, status));
+endtask
