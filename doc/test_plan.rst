@@ -450,6 +450,11 @@ Top-level tests
        of each tracking received before the reset, less two symbol periods
        and 1,000 samples of output lag, is output whole, and nothing counts
        as a drop or a loss of lock
+   * - ``top_bank_miss``
+     - The plan of ``top_bank_extra`` without the mismatch, and silence in
+       place of the preamble of frame 5, the first frame start in TRACK and
+       the first with a set of its own. Tracking holds, CNT_PRE_MISS counts
+       one, and every frame from the first output on is output whole
 
 Reference receiver on the core's decisions
 ------------------------------------------

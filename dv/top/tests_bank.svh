@@ -266,3 +266,44 @@ task automatic t_bank_reset(bit disable_core);
            "%s: CNT_DROP_SYM %0d CNT_DROP_CELL %0d CNT_MISMATCH %0d IRQ_STATUS 0x%03x, expected no drop", what, drop_sym,
            drop_cell, mismatch, status));
 endtask
+
+// MISSING PREAMBLE
+// Frame 5, the first with a register set of its own and the first frame start in TRACK, is sent with silence
+// in place of its preamble. Its start is confirmed at the end of its window with CNT_PRE_MISS, it adopts its
+// registers, tracking holds, and every frame from the first output on is output whole.
+task automatic t_bank_miss();
+  int miss = BANK_FROM;
+  int first, frames_lo, frames_hi, miss_lo, miss_hi;
+  int unsigned status, drop_sym, drop_cell, mismatch, pre_miss, lock_lost;
+  bank_setup(BANK_FROM);
+  bank_frames(BANK_FRAMES);
+  for (int n = env.tx.frame_start[miss]; n < env.tx.frame_start[miss] + 2048; n++) begin
+    env.tx.s_re[n] = 0.0;
+    env.tx.s_im[n] = 0.0;
+  end
+  env.pre_absent[miss] = 1;
+  run_plan();
+  fork
+    bank_writer();
+  join_none
+  env.wait_done();
+
+  env.expected_frames(frames_lo, frames_hi, miss_lo, miss_hi);
+  tb_check(miss_lo == 1, $sformatf("bank_miss: frame %0d was not surely in TRACK (%0d to %0d misses)", miss, miss_lo,
+                                   miss_hi));
+  tb_check(env.mon.in_track && env.mon.track_out_lo.size() == 0, "bank_miss: tracking did not hold to the end");
+  first = bank_first_frame();
+  tb_check(first <= miss, $sformatf("bank_miss: output starts at frame %0d, after frame %0d", first, miss));
+  tb_check(out_frames_whole("bank_miss", first, env.tx.frame_cfg.size() - 2) == 0, "bank_miss: symbols not output");
+  out_counters(status, drop_sym, drop_cell, mismatch);
+  env.apb.read(A_CNT_PRE_MISS, pre_miss);
+  env.apb.read(A_CNT_LOCK_LOST, lock_lost);
+  $display("bank_miss: output from frame %0d, CNT_PRE_MISS %0d CNT_LOCK_LOST %0d CNT_DROP_SYM %0d IRQ_STATUS 0x%03x",
+           first, pre_miss, lock_lost, drop_sym, status);
+  tb_check(pre_miss == 1 && lock_lost == 0 && !status[IRQ_LOCK_LOST], $sformatf(
+           "bank_miss: CNT_PRE_MISS %0d CNT_LOCK_LOST %0d LOCK_LOST %0d, expected 1, 0, 0", pre_miss, lock_lost,
+           status[IRQ_LOCK_LOST]));
+  tb_check(drop_sym == 0 && drop_cell == 0 && !status[IRQ_OUT_DROP] && mismatch == 0, $sformatf(
+           "bank_miss: CNT_DROP_SYM %0d CNT_DROP_CELL %0d CNT_MISMATCH %0d IRQ_STATUS 0x%03x, expected no drop",
+           drop_sym, drop_cell, mismatch, status));
+endtask
