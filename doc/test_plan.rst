@@ -455,6 +455,12 @@ Top-level tests
        place of the preamble of frame 5, the first frame start in TRACK and
        the first with a set of its own. Tracking holds, CNT_PRE_MISS counts
        one, and every frame from the first output on is output whole
+   * - ``top_bank_cut``
+     - The same plan with frames 8 and 9 programmed with two carriers (both
+       pilots), TABLES to match and no cell of either kind. Their twelve
+       symbols are refused with CFG_ERR bit 0 and no cell, nothing counts as
+       a drop or mismatch, and the frames before and after them are output
+       whole
 
 Reference receiver on the core's decisions
 ------------------------------------------

@@ -938,6 +938,7 @@ module tb;
           if (chosen("bank_swreset")) t_bank_reset(0);
           if (chosen("bank_enable")) t_bank_reset(1);
           if (chosen("bank_miss")) t_bank_miss();
+          if (chosen("bank_cut")) t_bank_cut();
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);

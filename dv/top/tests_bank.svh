@@ -307,3 +307,51 @@ task automatic t_bank_miss();
            "bank_miss: CNT_DROP_SYM %0d CNT_DROP_CELL %0d CNT_MISMATCH %0d IRQ_STATUS 0x%03x, expected no drop",
            drop_sym, drop_cell, mismatch, status));
 endtask
+
+// NO DATA CELL
+// Frames BANK_ODD_FRAME and the one after are programmed with two carriers, both pilots, and no cell of either
+// kind. Every symbol of the two frames is refused before its readout with CFG_ERR bit 0, no cell and no drop,
+// and the frames before and after them are output whole.
+task automatic t_bank_cut();
+  int cut = BANK_ODD_FRAME;
+  int cut_syms = 0, first, cp = 0, tr = 0;
+  int unsigned status, drop_sym, drop_cell, mismatch, cfg_err;
+  bank_setup(BANK_FROM);
+  bank_frames(BANK_FRAMES);
+  foreach (env.tab.cp_k[j]) if (env.tab.cp_k[j] < 2) cp++;
+  foreach (env.tab.tr_k[j]) if (env.tab.tr_k[j] < 2) tr++;
+  for (int f = cut; f < cut + 2; f++) begin
+    bank_carriers[f] = ((env.base.n - 2) / 2) | (2 << 16);
+    bank_tables[f] = cp | (tr << 16);
+    bank_cells[f] = 0;
+  end
+  foreach (env.tx.syms[i])
+    if (env.tx.syms[i].frame == cut || env.tx.syms[i].frame == cut + 1) begin
+      env.tx.syms[i].forbid = 1;
+      cut_syms++;
+    end
+  // the output starts again at the P2 symbol of the frame after the two
+  env.sb.restart_frame.push_back(cut + 2);
+  env.sb.accounting = 0;
+  env.cfg_err_allow = 32'h01;
+  run_plan();
+  fork
+    bank_writer();
+  join_none
+  env.wait_done();
+
+  first = bank_first_frame();
+  tb_check(first <= BANK_FROM, $sformatf("bank_cut: output starts at frame %0d, after the register changes", first));
+  tb_check(out_frames_whole("bank_cut", first, cut - 1) == 0, "bank_cut: symbols before the two frames not output");
+  tb_check(out_frames_whole("bank_cut", cut + 2, env.tx.frame_cfg.size() - 2) == 0,
+           "bank_cut: symbols after the two frames not output");
+  out_counters(status, drop_sym, drop_cell, mismatch);
+  env.apb.read(A_CFG_ERR, cfg_err);
+  $display("bank_cut: %0d symbols refused; CFG_ERR 0x%02x CNT_MISMATCH %0d CNT_DROP_SYM %0d CNT_DROP_CELL %0d IRQ_STATUS 0x%03x",
+           cut_syms, cfg_err, mismatch, drop_sym, drop_cell, status);
+  tb_check(cfg_err == 32'h01 && status[IRQ_CFG_ERR], $sformatf(
+           "bank_cut: CFG_ERR 0x%02x CFG_ERR interrupt %0d, expected bit 0 (cells)", cfg_err, status[IRQ_CFG_ERR]));
+  tb_check(drop_sym == 0 && drop_cell == 0 && !status[IRQ_OUT_DROP] && mismatch == 0 && !status[IRQ_MISMATCH], $sformatf(
+           "bank_cut: CNT_DROP_SYM %0d CNT_DROP_CELL %0d CNT_MISMATCH %0d IRQ_STATUS 0x%03x, expected no drop or mismatch",
+           drop_sym, drop_cell, mismatch, status));
+endtask
