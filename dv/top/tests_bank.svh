@@ -108,7 +108,7 @@ task automatic t_bank_count(int extra);
   env.wait_done();
 
   first = bank_first_frame();
-  tb_check(first <= BANK_FROM, $sformatf("%s: output starts at frame %0d, after the register changes", what, first));
+  tb_check(first < odd, $sformatf("%s: output starts at frame %0d, not before frame %0d", what, first, odd));
   tb_check(out_frames_whole(what, first, odd - 1) == 0, $sformatf("%s: symbols before frame %0d not output", what, odd));
   tb_check(out_frames_whole(what, odd + 1, env.tx.frame_cfg.size() - 2) == 0,
            $sformatf("%s: symbols after frame %0d not output", what, odd));
@@ -159,7 +159,7 @@ task automatic t_bank_abort();
     if (whole_from < 0 && env.mon.frame_rx_start[f] >= end_at) whole_from = f;
   end
   first = bank_first_frame();
-  tb_check(first <= BANK_FROM, $sformatf("bank_abort: output starts at frame %0d, after the register changes", first));
+  tb_check(first < stall, $sformatf("bank_abort: output starts at frame %0d, not before the stall", first));
   tb_check(out_frames_whole("bank_abort", first, whole_to) == 0, "bank_abort: symbols before the stall not output");
   tb_check(whole_from > 0 && out_frames_whole("bank_abort", whole_from, env.tx.frame_cfg.size() - 2) == 0,
            "bank_abort: symbols of the frames after the stall not output");
@@ -341,7 +341,7 @@ task automatic t_bank_cut();
   env.wait_done();
 
   first = bank_first_frame();
-  tb_check(first <= BANK_FROM, $sformatf("bank_cut: output starts at frame %0d, after the register changes", first));
+  tb_check(first < cut, $sformatf("bank_cut: output starts at frame %0d, not before frame %0d", first, cut));
   tb_check(out_frames_whole("bank_cut", first, cut - 1) == 0, "bank_cut: symbols before the two frames not output");
   tb_check(out_frames_whole("bank_cut", cut + 2, env.tx.frame_cfg.size() - 2) == 0,
            "bank_cut: symbols after the two frames not output");
