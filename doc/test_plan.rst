@@ -442,7 +442,7 @@ Top-level tests
        symbols that the scoreboard misses and their programmed counts, no
        cell of any frame is wrong, and every frame that starts after the
        stall is output whole
-   * - ``top_bank_swreset``, ``top_bank_enable``
+   * - ``top_bank_swreset``, ``top_bank_swreset_s2``, ``top_bank_enable``
      - The same sets changed for every frame from frame 1 on. A software
        reset (or ENABLE cleared for 200 cycles) 37 samples after the start
        of a frame and a tenth of a frame further on each time, ten times, in
@@ -450,7 +450,7 @@ Top-level tests
        of each tracking received before the reset, less two symbol periods
        and 1,000 samples of output lag, is output whole, and nothing counts
        as a drop or a loss of lock
-   * - ``top_bank_miss``
+   * - ``top_bank_miss``, ``top_bank_miss_s6``
      - The plan of ``top_bank_extra`` without the mismatch, and silence in
        place of the preamble of frame 5, the first frame start in TRACK and
        the first with a set of its own. Tracking holds, CNT_PRE_MISS counts
