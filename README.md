@@ -283,6 +283,20 @@ Other failures in `make test`:
   does not carry the resampler's time through the acquisition between the
   two trackings, so the bench may be the cause.
 
+- `top_bank_swreset_s2` (1K, GI 1/32, the banked registers changed every
+  frame, seed 2), both simulators: the integer search in the first
+  acquisition reads frame 4's first window before that frame's decode has
+  adopted its registers, so with frame 3's K0, and tracking starts 6
+  carriers off (the K0 change). The specification adopts in acquisition
+  only at a decode and does not hold the search symbols, so it allows this;
+  whether CARRIERS may change between frames in acquisition is for the
+  architecture lead. `top_bank_enable` fails the same way with seed 2.
+- `top_bank_miss_s6` (frame 5 sent with silence in place of its preamble),
+  both simulators: a preamble is detected 1,876 samples into the silence
+  and decodes weak. As a preamble off its expected start it keeps frame 5's
+  first two symbols from the output (one counted as a drop), which the
+  specification's rules give, but nothing there excludes a detection at
+  the end of a silence in tracking.
 - `top_prelen_97` and `top_prelen_913` (1K, PRE_LEN split Lc 97 and 913,
   PRE_THR at reset, 30 dB flat), both simulators: some preambles of each
   run are never detected or decoded, because the detector's branch test,
