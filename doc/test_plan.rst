@@ -431,6 +431,41 @@ Top-level tests
        (``_inplace``) and drained (``_indep``, FDI.INDEPENDENT set), at
        GI 1/128 (``_g8``) and 1/32 (``_g32``). Every symbol is output whole,
        with no drop (DR-66)
+   * - ``top_bank_extra``, ``top_bank_short``
+     - 1K, GI 1/32, six symbols a frame, flat, 30 dB, tready high. Three
+       register sets that differ in C and K0, pilot pattern, Dp2, PN,
+       boosts, CSI shift and interleaver taps and permutations are written
+       from frame 5 on, a different one for every frame, after the previous
+       frame's last symbol. Frame 8 has CELLS one below (one above) the
+       counts its symbols carry. Its six symbols are dropped, CNT_MISMATCH
+       and CNT_DROP_SYM count exactly six and CNT_DROP_CELL their programmed
+       counts, and every other frame is output whole with the cells of its
+       own set
+   * - ``top_bank_abort``
+     - The same plan with tready low for two frame periods from the P2
+       window of frame 8. CNT_DROP_SYM and CNT_DROP_CELL equal exactly the
+       symbols that the scoreboard misses and their programmed counts, no
+       cell of any frame is wrong, and every frame that starts after the
+       stall is output whole
+   * - ``top_bank_swreset``, ``top_bank_swreset_s2``, ``top_bank_enable``
+     - The same sets changed for every frame from frame 1 on. A software
+       reset (or ENABLE cleared for 200 cycles) 37 samples after the start
+       of a frame and a tenth of a frame further on each time, ten times, in
+       the frame after the first output frame of each tracking. Every symbol
+       of each tracking received before the reset, less two symbol periods
+       and 1,000 samples of output lag, is output whole, and nothing counts
+       as a drop or a loss of lock
+   * - ``top_bank_miss``, ``top_bank_miss_s6``
+     - The plan of ``top_bank_extra`` without the mismatch, and silence in
+       place of the preamble of frame 5, the first frame start in TRACK and
+       the first with a set of its own. Tracking holds, CNT_PRE_MISS counts
+       one, and every frame from the first output on is output whole
+   * - ``top_bank_cut``
+     - The same plan with frames 8 and 9 programmed with two carriers (both
+       pilots), TABLES to match and no cell of either kind. Their twelve
+       symbols are refused with CFG_ERR bit 0 and no cell, nothing counts as
+       a drop or mismatch, and the frames before and after them are output
+       whole
 
 Reference receiver on the core's decisions
 ------------------------------------------
