@@ -17,6 +17,8 @@ options in CASES; tb_pre runs it so at start-up into the build folder.
 
 With --lc the preamble is split as Lc and 1024 - Lc instead of the PRE_LEN reset value,
 and --silence puts that many samples of silence, without noise, before everything else.
+With --guard the data are 1K symbols, each led by a cyclic prefix of that many samples, so
+that the correlator's branches see the prefix as OFDM symbols show it.
 
 With --bursts each gap also holds a short excursion of the metric: for 2 x BURST_LEN
 samples both branches see correlated products, the first half in phase and the second
@@ -41,6 +43,9 @@ SPLITS = [64, 97, 155, 159, 208, 209, 277, 306, 433, 524, 652, 659, 913, 960]
 for _lc in SPLITS:
     CASES[f"pre_split_{_lc}"] = (f"--count 3 --snr 30 --lc {_lc} --lead 4500 --gap-min 12000 "
                                  f"--gap-max 14000 --seed {_lc}")
+for _lc in (97, 913):
+    CASES[f"pre_frames_{_lc}"] = (f"--count 12 --snr 30 --lc {_lc} --lead 4608 --gap-min 5760 "
+                                  f"--gap-max 5761 --guard 128 --seed {_lc + 2}")
 for _lc in (64, 542, 960):
     CASES[f"pre_silence_data_{_lc}"] = (f"--count 0 --snr 30 --lc {_lc} --silence 12000 "
                                         f"--lead 20000 --seed {_lc + 1}")
@@ -86,6 +91,13 @@ def data(rng, length):
     return RMS * (rng.standard_normal(length) + 1j * rng.standard_normal(length)) / np.sqrt(2)
 
 
+def symbols(rng, length, guard):
+    """Data as 1K symbols, each led by a copy of its last guard samples."""
+    count = -(-length // (N + guard))
+    blocks = [data(rng, N) for _ in range(count)]
+    return np.concatenate([np.concatenate([b[N - guard:], b]) for b in blocks])[:length]
+
+
 def write(path, text):
     # Both simulators may run the bench at once, so a reader sees the old file or the new one, never half of one.
     part = f"{path}.{os.getpid()}"
@@ -111,6 +123,8 @@ def main(argv=None):
     parser.add_argument("--lead", type=int, default=3000, help="samples before the first preamble")
     parser.add_argument("--silence", type=int, default=0,
                         help="samples of silence without noise before the lead")
+    parser.add_argument("--guard", type=int, default=0,
+                        help="data as 1K symbols with a cyclic prefix of this length")
     parser.add_argument("--bursts", action="store_true",
                         help="a short metric excursion in every gap after a preamble")
     args = parser.parse_args(argv)
@@ -123,7 +137,11 @@ def main(argv=None):
 
     rng = np.random.default_rng(args.seed)
     gap_gain = 0.0 if args.silent_gaps else 1.0
-    pieces = [gap_gain * data(rng, args.lead)]
+
+    def filler(length):
+        return symbols(rng, length, args.guard) if args.guard else data(rng, length)
+
+    pieces = [gap_gain * filler(args.lead)]
     position = args.silence + args.lead
     events = []
     bursts = []
@@ -136,7 +154,7 @@ def main(argv=None):
         events.append((position, int(round(frac * 2**22)), integer, args.echo_delay))
         gap = int(rng.integers(args.gap_min, args.gap_max))
         bursts.append(position + len(pre) + BURST_AFTER)
-        pieces.append(gap_gain * data(rng, gap))
+        pieces.append(gap_gain * filler(gap))
         position += len(pre) + gap
     signal = np.concatenate(pieces)
     if args.bursts:

@@ -14,6 +14,7 @@ module tb_pre;
   localparam real RATE_MIN = 0.99;
   localparam int SPLITS[14] = '{64, 97, 155, 159, 208, 209, 277, 306, 433, 524, 652, 659, 913, 960};
   localparam int SILENCE_SPLITS[3] = '{64, 542, 960};
+  localparam int FRAME_SPLITS[2] = '{97, 913};
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -522,6 +523,24 @@ module tb_pre;
                detected, ev_hits.size(), captures);
         errors++;
       end
+    end
+
+    // The two most uneven splits with a preamble every 1K frame of five symbols at GI 1/8 (7,808
+    // samples apart): every preamble is reported once and captured.
+    foreach (FRAME_SPLITS[k]) begin
+      set_split(FRAME_SPLITS[k]);
+      captures = 0;
+      misses   = 0;
+      run_file($sformatf("%spre_frames_%0d", case_dir, FRAME_SPLITS[k]), 1'b0, -1);
+      detected = 0;
+      foreach (ev_hits[e]) begin
+        if (ev_hits[e] == 1) detected++;
+        else $error("frames Lc %0d: preamble %0d at %0d reported %0d times", FRAME_SPLITS[k], e,
+                    ev_start[e], ev_hits[e]);
+      end
+      $display("frames Lc %0d, Lb %0d: %0d of %0d preambles reported once, %0d captures",
+               FRAME_SPLITS[k], 1024 - FRAME_SPLITS[k], detected, ev_hits.size(), captures);
+      if (detected != ev_hits.size() || captures != ev_hits.size() || misses != 0) errors++;
     end
 
     // Data after silence, with no preamble, while the threshold is still the floor. The
