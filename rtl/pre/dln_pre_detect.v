@@ -241,9 +241,9 @@ module dln_pre_detect #(
   };
   // While the metric stays over the threshold, the branches need no more than twice their
   // share at the step where it crossed. The forgotten mean climbs with the longer branch's
-  // ramp until the threshold nearly meets the metric's peak, and the shorter branch, which
-  // only ramps in its last samples, would then miss its share by the spread of its own
-  // segment's power. Data after silence stays far below twice the floor's share.
+  // ramp, even at the slow rate below, and the shorter branch, which only ramps in its last
+  // samples, would then miss its share by the spread of its own segment's power. Data after
+  // silence stays far below twice the floor's share.
   reg det_over_q;
   reg [SHARE_W-1:0] det_held_b_q;
   reg [SHARE_W-1:0] det_held_c_q;
@@ -276,17 +276,68 @@ module dln_pre_detect #(
   wire det_armed_next = det_filled && (det_count_done || (det_level >= cfg_shift)
                                        || (det_level >= ARM_LEVEL));
 
+  // SLOW FORGETTING
+  // The mean forgets at half rate for max(Lc, Lb) steps when the metric rises over the
+  // threshold after at least 1,024 steps at or below it, with the mean above the floor. At
+  // the full rate the mean of a 960-sample ramp passes a third of its peak, so the threshold
+  // would meet the metric before the shorter branch has ramped. After silence or noise under
+  // the floor the preamble's own arrival lifts the metric, and the mean must follow that at
+  // the set rate to keep the branch shares' protection. The counters take the previous
+  // step's compare, to stay off the compare path.
+  localparam integer QUIET_STEPS_I = 1024;
+  localparam [LEN_W-1:0] QUIET_STEPS = QUIET_STEPS_I[LEN_W-1:0];
+  reg              det_step_over_q;  // metric over the threshold at the last step
+  reg  [LEN_W-1:0] det_quiet_q;  // steps at or below the threshold, up to 1,024
+  reg  [LEN_W-1:0] det_slow_q;  // slow steps left
+  wire             det_quiet_done = (det_quiet_q == QUIET_STEPS);
+  wire [LEN_W-1:0] det_len_max = (len_b > len_c) ? len_b : len_c;
+  reg              det_mean_high_q;  // mean above the floor
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_step_over_q <= 1'b0;
+      det_mean_high_q <= 1'b0;
+      det_quiet_q     <= {LEN_W{1'b0}};
+      det_slow_q      <= {LEN_W{1'b0}};
+    end else if (restart) begin
+      det_step_over_q <= 1'b0;
+      det_mean_high_q <= 1'b0;
+      det_quiet_q     <= {LEN_W{1'b0}};
+      det_slow_q      <= {LEN_W{1'b0}};
+    end else if (det_queue_pop) begin
+      det_mean_high_q <= (det_avg_int > {{(METRIC_W - 16) {1'b0}}, cfg_floor});
+      det_step_over_q <= det_metric_over;
+      if (det_step_over_q) begin
+        det_quiet_q <= {LEN_W{1'b0}};
+      end else if (!det_quiet_done) begin
+        det_quiet_q <= det_quiet_q + 1'b1;
+      end
+      if (det_step_over_q && det_quiet_done && det_mean_high_q) begin
+        det_slow_q <= det_len_max;
+      end else if (det_slow_q != 0) begin
+        det_slow_q <= det_slow_q - 1'b1;
+      end
+    end
+  end
+
   // Shift and arming follow the count one cycle late, to keep the level search out of the
   // average's path. Steps are at least six cycles apart, so a step always sees them settled.
-  reg [4:0] det_shift;
-  reg det_armed;
+  wire [5:0] det_shift_half = {1'b0, det_shift_next} + 6'd1;
+  reg  [4:0] det_shift;
+  reg        det_armed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_shift <= 5'd0;
       det_armed <= 1'b0;
     end else begin
-      det_shift <= det_shift_next;
+      if (det_slow_q == 0) begin
+        det_shift <= det_shift_next;
+      end else if (det_shift_half[5]) begin
+        det_shift <= 5'd31;
+      end else begin
+        det_shift <= det_shift_half[4:0];
+      end
       det_armed <= det_armed_next;
     end
   end
