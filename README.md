@@ -220,8 +220,8 @@ sby tasks pass);
 dln_sync, dln_fft, dln_chest and dln_trk (all pass, `doc/layout.rst`); and
 `make test` in both simulators on the tree before the two uneven-split
 entries were added to the known-failure list (273 runs pass, 28 listed
-failures, and `top_prelen_97` and `top_prelen_913` in both simulators, now
-listed). A `.ci/run` on a clean clone was started and stopped before its
+failures, and `top_prelen_97` and `top_prelen_913` in both simulators,
+which the current preamble detector passes). A `.ci/run` on a clean clone was started and stopped before its
 tests ended. Not run on this tree: `.ci/run` whole, `make coverage`,
 `make mutants-equiv`, `make test-long`, `make pnr`,
 `make pnr-small-units`, `make gates` and the unit layouts of dln_pre,
@@ -282,14 +282,6 @@ Other failures in `make test`:
   words (bound 40 dB), and 5 symbols miss the per-symbol bound. The replay
   does not carry the resampler's time through the acquisition between the
   two trackings, so the bench may be the cause.
-
-- `top_prelen_97` and `top_prelen_913` (1K, PRE_LEN split Lc 97 and 913,
-  PRE_THR at reset, 30 dB flat), both simulators: some preambles of each
-  run are never detected or decoded, because the detector's branch test,
-  scaled to each branch's length, still misses preambles of these uneven
-  splits (Preamble, PRE_THR). With Lc 97 the first acquisition adopts a
-  guard and symbol count that no frame has and tracking is lost once, so no
-  cell is output. The other twelve splits of the same sweep pass.
 
 In `make test-long`:
 
