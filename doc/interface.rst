@@ -2195,16 +2195,12 @@ ends. A symbol ends on every path out of the symbol path:
 - its configuration is refused, also for no carrier or no programmed cell;
 - it is discarded unread.
 
-A symbol ends once, also where two of these meet. A symbol that the
-de-interleaver refuses for its interleaver settings, and whose readout is then
-aborted, ends with the abort. A symbol whose buffer the swap takes in the
-cycle in which pilot marking checks its configuration is dropped, not
-refused, so it counts as a drop and sets no CFG_ERR bit. A symbol with an
-extra data cell that is then dropped, abandoned or taken back ends at that
-cell if the de-interleaver receives it, and with the drop or take-back
-otherwise. Channel estimation holds each data cell back until the next one
-arrives and discards the held cell at an abort, so the de-interleaver receives
-an extra cell of an aborted readout only when two were read.
+A symbol ends once, also where two of these meet (a refusal or an extra data
+cell followed by a drop, abandonment or take-back), and it ends the use of the
+bank it carries and of no other. An adoption into a bank therefore waits for
+exactly the symbols that carry that bank. A symbol whose buffer is needed
+before its readout has begun is dropped (Errors), also when its configuration
+would be refused, and then sets no CFG_ERR bit.
 
 A window that will never be read counts in no bank: the windows of the
 integer search, a warm window completed before its frame's verdict and
@@ -2326,6 +2322,11 @@ ends there. Each symbol is checked against the cell count of its own kind. A
 symbol whose carriers hold no data cell although its cell count is 1 or more
 (two carriers, both edge pilots, for example) is a count mismatch. It still
 ends at the de-interleaver, which counts its drop.
+
+A symbol with a count mismatch whose readout is also not finished when its
+buffer is needed counts as one drop of that kind (above). Whether it also
+counts as a mismatch is free, so MISMATCH and CNT_MISMATCH may or may not
+step.
 
 Requests that meet
 ------------------
