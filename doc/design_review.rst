@@ -1215,3 +1215,32 @@ RTL. The tests named last fail on the RTL before the mend and pass after it.
        flag that the reset clears.
      - ``unit_sync`` (a one-cycle software reset and one held for six
        cycles, each one cycle after the losing decode)
+   * - DR-72
+     - Found by the top-level bank tests, which change the register sets
+       every frame under count mismatches, stalls and resets, and each
+       fault shown on a unit bench. A configuration refusal by pmap in the
+       cycle of a swap was reported in the bank of the next symbol, whose
+       descriptor the swap had just brought, and the swap's drop then ended
+       the symbol a second time. A symbol dropped at its swap with exactly
+       one extra data cell ended nowhere, because chest discards its held
+       cell at an abort, so fdi saw only the programmed count while pmap left
+       the end to fdi. An abandoned symbol whose extra cells were followed
+       by pmap's abort was never ended by fdi. Each leaves a bank's use count
+       wrong, so a later adoption into that bank waits for good or copies
+       new values while a symbol still reads the bank.
+     - major
+     - A refusal ends the use of the symbol's own bank. A refusal that meets
+       the swap's abort is not reported, since the drop ends the symbol, and
+       pmap's release of the work buffer in that cycle is held back. pmap ends a dropped symbol
+       unless two extra data cells were pushed. fdi counts each symbol's
+       cells at its input, and ends an abandoned symbol, counting its drop
+       unless it was taken back, at its first extra cell or else at its last
+       beat. New checkers: ``a_refusal_single`` and ``a_abort_ends`` in pmap,
+       ``a_end_with_beat``, ``a_end_once`` and ``a_extra_ends`` in fdi. The
+       specification's Shadow banks and Errors sections state the outcome.
+     - ``unit_pmap`` (a refusal with the swap's abort in its check cycle
+       and one cycle later, and a swap after exactly one extra data cell);
+       ``unit_fdi`` (an abandoned symbol with extra cells then aborted, in
+       both modes and taken back), each failing before the fix;
+       ``top_bank_extra``, ``_short``, ``_abort``, ``_swreset``,
+       ``_enable``, ``_miss`` and ``_cut``
