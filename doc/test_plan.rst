@@ -171,7 +171,13 @@ Unit tests
        changes from symbol to symbol (DR-31). A symbol with fewer carriers
        than the one before (the band narrowed by 24 and by 64 carriers, and
        two edge pilots with one cell programmed) is not found late at the
-       start of a fill, and the two-carrier one is a count mismatch
+       start of a fill, and the two-carrier one is a count mismatch. A symbol
+       refused for its pilot spacing while the swap brings a symbol of the
+       other bank, with the swap's abort in the check cycle (a drop with no
+       refusal) and one cycle later (a refusal with nothing left to drop),
+       and a symbol dropped at its swap after exactly one extra data cell
+       (a drop of its programmed cells), each ending the use of its own bank
+       once (DR-72)
    * - ``unit_chest``
      - Equalized cells and CSI against a real-arithmetic model on a flat and
        a two-tap channel, grid hold, exponent changes, aborts; the time
@@ -240,8 +246,12 @@ Unit tests
        or before the first, which end their bank's use only with pmap's drop,
        one with an extra cell, which ends it at that cell, and one whose own
        readout is found late while it is discarded, which ends it once
-       (DR-52); ``ch_ready`` low in every cycle that ``rst_n``
-       is low
+       (DR-52); a symbol with extra data cells whose readout pmap then aborts,
+       written under a stalled output and dropped with the next one by a
+       late readout before fdi reaches its extra cell, in both modes. It
+       ends once, at that cell, and counts one drop of its programmed cells,
+       or none when taken back, and the symbols before and after it come out
+       whole (DR-72); ``ch_ready`` low in every cycle that ``rst_n`` is low
    * - ``unit_csr``, ``csr_small``
      - Every register, byte strobes, W1C against events, counters, tables
        through a delayed port, banks and their use counts (a symbol made
