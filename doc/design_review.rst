@@ -1087,8 +1087,11 @@ path. Both continue the ids of the tables above.
 Faults found at the top level after layout
 ------------------------------------------
 
-Each of these was shown at the ports by a directed case and mended in the
-RTL. The tests named last fail on the RTL before the mend and pass after it.
+DR-62 to DR-70 were shown at the ports by a directed case and mended in the
+RTL. DR-71 and DR-72 were found by reading the units for the same hazards
+and shown on the unit benches. The unit and top-level tests named last fail
+on the RTL before the mend and pass after it, except where a row says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1216,9 +1219,8 @@ RTL. The tests named last fail on the RTL before the mend and pass after it.
      - ``unit_sync`` (a one-cycle software reset and one held for six
        cycles, each one cycle after the losing decode)
    * - DR-72
-     - Found by the top-level bank tests, which change the register sets
-       every frame under count mismatches, stalls and resets, and each
-       fault shown on a unit bench. A configuration refusal by pmap in the
+     - Found by tracing every path out of pmap and fdi to one end of its
+       bank use. A configuration refusal by pmap in the
        cycle of a swap was reported in the bank of the next symbol, whose
        descriptor the swap had just brought, and the swap's drop then ended
        the symbol a second time. A symbol dropped at its swap with exactly
@@ -1243,4 +1245,6 @@ RTL. The tests named last fail on the RTL before the mend and pass after it.
        ``unit_fdi`` (an abandoned symbol with extra cells then aborted, in
        both modes and taken back), each failing before the fix;
        ``top_bank_extra``, ``_short``, ``_abort``, ``_swreset``,
-       ``_enable``, ``_miss`` and ``_cut``
+       ``_enable``, ``_miss`` and ``_cut`` check bank use at the ports
+       with the register sets changed every frame, and pass before and
+       after it
