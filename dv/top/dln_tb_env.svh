@@ -424,6 +424,12 @@ class dln_sb;
   int restart_frame[$];
   // several received symbols that the output may be share a symbol index (one symbol per frame with
   // drops): each output symbol is buffered whole and matched to the candidate its cells are nearest
+  // Windows of a silent gap in TRACK match no symbol sent, and a frame start without a preamble still outputs
+  // them. Such a symbol is taken whole when its first cell is output while the input count is within one of
+  // these ranges and no window of the core covered a symbol sent with its index, and only its fields are
+  // checked.
+  int silent_from[$], silent_to[$];
+  int silent_syms, silent_left, silent_idx;
   bit match_by_content;
   bit [31:0] held_data[$];
   bit [13:0] held_user[$];
@@ -447,6 +453,8 @@ class dln_sb;
     csi_worst = 0.0;
     csi_worst_at = "";
     max_lag_symbols = 8;
+    silent_syms = 0;
+    silent_left = 0;
     max_lag_extra = 0;
     first_failure = "";
   endfunction
@@ -544,6 +552,24 @@ class dln_sb;
     beat_one(data, user, last);
   endfunction
 
+  function bit silent_output();
+    foreach (silent_from[i]) if (drv.sent >= silent_from[i] && drv.sent <= silent_to[i]) return 1;
+    return 0;
+  endfunction
+
+  // While a gap's windows may be output, a symbol sent before the gap is taken only where it continues the
+  // output, or starts it at a P2 symbol that a window of the core covered. A symbol sent after the gap is
+  // always taken, so that one output against the rules is reported as such.
+  function bit continues_before_gap(dln_sym s);
+    bit sent_before = 0;
+    if (s == null) return 0;
+    foreach (silent_from[i]) if (drv.sent >= silent_from[i] && drv.sent <= silent_to[i] && s.start_tx < silent_from[i])
+      sent_before = 1;
+    if (!sent_before) return 1;
+    if (!resync) return s.seq == last_seq + 1;
+    return s.l == 0 && (!dln_decisions::present || s.dec_valid);
+  endfunction
+
   // an output symbol is in progress, its held beats included
   function bit out_in_sym();
     return in_sym || held_data.size() > 0;
@@ -596,6 +622,19 @@ class dln_sb;
       resync = 1;
     end
 
+    if (silent_left > 0) begin
+      silent_left--;
+      if (first || idx != silent_idx || last != (silent_left == 0)) begin
+        field_errors++;
+        tb_error($sformatf("silent symbol index %0d: beat with tuser 0x%04x tlast %0d, %0d beats to go", silent_idx,
+                           user, last, silent_left), "field");
+        note_failure($sformatf("silent symbol index %0d: tuser 0x%04x tlast %0d with %0d beats to go", silent_idx,
+                               user, last, silent_left));
+        silent_left = 0;
+      end
+      if (!first) return;
+    end
+
     if (first) begin
       if (in_sym) begin
         tb_error($sformatf("symbol seq %0d frame %0d l %0d cut short at cell %0d of %0d", cur.seq, cur.frame,
@@ -606,6 +645,21 @@ class dln_sb;
       restart_at = resync ? -1 : restart_between(idx);
       if (restart_at >= 0) resync = 1;
       cur = find(idx);
+      if (silent_output() && !continues_before_gap(cur)) begin
+        dln_cfg c = tx.frame_cfg[0];
+        cur = null;
+        silent_syms++;
+        silent_idx = idx;
+        silent_left = c.programmed_cells(idx < c.np2) - 1;
+        in_sym = 0;
+        $display("silent symbol index %0d output from input sample %0d, first cell (%0d, %0d) CSI %0d", idx, drv.sent,
+                 $signed(data[11:0]), $signed(data[23:12]), data[31:24]);
+        if (p2f != (idx < c.np2) || (last != (silent_left == 0))) begin
+          field_errors++;
+          tb_error($sformatf("silent symbol index %0d: first beat with P2 %0d tlast %0d", idx, p2f, last), "field");
+        end
+        return;
+      end
       if (cur == null) begin
         tb_error($sformatf("first cell of symbol index %0d (P2 %0d) at input sample %0d matches no received symbol",
                            idx, p2f, drv.sent), "field");
@@ -979,6 +1033,7 @@ class dln_monitor;
   int pre_error[$];  // each decoded preamble's index less the nearest preamble sent
   int pre_pos[$];  // input sample of each decoded preamble's start
   int burst_start[$];  // input samples of preamble-like bursts that a test adds to the channel
+  int state_seq[$];  // every STATE.STATE value seen, in order, each change once
   virtual dln_tb_if vif;
   // entries into and exits from TRACK, each between the input samples of two polls
   int track_in_lo[$], track_in_hi[$], track_out_lo[$], track_out_hi[$];
@@ -1063,6 +1118,7 @@ class dln_monitor;
     poll_sent = drv.sent;
     if (st != prev_state) begin
       history = {history, $sformatf(" %0d@%0d", st, vif.cycle)};
+      state_seq.push_back(st);
       if ((prev_state == ST_OFFSET || prev_state == ST_TRACK) && st == ST_GUARD && sb != null)
         sb.lock_lost = 1;
       ok = 0;
@@ -1354,6 +1410,9 @@ class dln_env;
   // CNT_SYM_OUT counted them is left open
   int sym_out_slack;
   bit pre_absent[int];  // frames sent without their preamble
+  int phantom_start[$];  // frame starts that the core expects in a silent gap, input samples
+  int pre_miss_extra;  // frame starts whose preamble may go undetected at a low SNR, on top of CNT_PRE_MISS's range
+  int silent_lo[$], silent_hi[$];  // stretches of the transmitted stream sent as zeros, noise included
   real mer_margin;
   bit check_words;
   bit check_out_start;  // the output starts where the warm frames after the first TRACK end, unless drops are allowed
@@ -1390,6 +1449,7 @@ class dln_env;
     weak_max = 0;
     busy_min = 0;
     busy_max = 0;
+    pre_miss_extra = 0;
     stats_from = 0;
     sym_out_slack = 0;
     mer_margin = 1.5;
@@ -1491,6 +1551,22 @@ class dln_env;
       if (n < d_re.size()) begin
         drv.si[n] = quantize(d_re[n] + wr);
         drv.sq[n] = quantize(d_im[n] + wi);
+      end
+    end
+
+    // silence at the input, not the channel's noise
+    foreach (silent_lo[i]) begin
+      int lo = int'($ceil(silent_lo[i] * (1.0 + ppm * 1e-6))) + maxdelay;
+      int hi = int'($floor(silent_hi[i] * (1.0 + ppm * 1e-6)));
+      for (int n = lo; n < hi; n++) begin
+        if (n < drv.si.size()) begin
+          drv.si[n] = 0;
+          drv.sq[n] = 0;
+        end
+        if (n < ref_re.size()) begin
+          ref_re[n] = 0.0;
+          ref_im[n] = 0.0;
+        end
       end
     end
 
@@ -1777,19 +1853,29 @@ class dln_env;
                               tx.syms[last].l));
   endfunction
 
-  // Frame starts in TRACK, and those of frames sent without a preamble. The core's frame-start event
-  // for a preamble sent at input sample p lies between p and the end of its window, at most
-  // FRAME_EVENT_SPAN later, so a start that close to an entry into or exit from TRACK may count or not.
+  // Frame starts in TRACK, and those of frames sent without a preamble or expected inside a silent gap. The
+  // core's frame-start event for a preamble sent at input sample p lies between p and the end of its window,
+  // at most FRAME_EVENT_SPAN later, so a start that close to an entry into or exit from TRACK may count or not.
   localparam int FRAME_EVENT_SPAN = 6000;
 
   function void expected_frames(output int lo, output int hi, output int miss_lo, output int miss_hi);
     int span = (base.fft_log2 > 13) ? 2 * FRAME_EVENT_SPAN : FRAME_EVENT_SPAN;
+    int starts[$];
+    bit absent[$];
     lo = 0;
     hi = 0;
     miss_lo = 0;
     miss_hi = 0;
     foreach (mon.frame_rx_start[f]) begin
-      int p = mon.frame_rx_start[f];
+      starts.push_back(mon.frame_rx_start[f]);
+      absent.push_back(pre_absent.exists(f));
+    end
+    foreach (phantom_start[i]) begin
+      starts.push_back(phantom_start[i]);
+      absent.push_back(1);
+    end
+    foreach (starts[f]) begin
+      int p = starts[f];
       bit surely = 0, maybe = 0;
       if (p < stats_from || p >= drv.sent) continue;
       foreach (mon.track_in_lo[i]) begin
@@ -1800,15 +1886,16 @@ class dln_env;
       end
       if (surely || maybe) begin
         hi++;
-        if (pre_absent.exists(f)) miss_hi++;
+        if (absent[f]) miss_hi++;
       end
       if (surely) begin
         lo++;
-        if (pre_absent.exists(f)) miss_lo++;
+        if (absent[f]) miss_lo++;
       end
     end
     // the start expected after the last frame falls at the end of the input
     if (mon.in_track) hi++;
+    miss_hi += pre_miss_extra;
   endfunction
 
   function bit seen_guard(int glen);
