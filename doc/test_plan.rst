@@ -385,6 +385,15 @@ Top-level tests
        433, 524, 542, 652, 659, 913 and 960 and Lb the rest of 1,024, PRE_THR at reset, 4,500 samples or more of noise, then 1K
        frames (2K with Lc 277) at 30 dB: every preamble sent is decoded at
        its start, and the output is checked as in ``top_e2e_1k``
+   * - ``top_split_2k_64``, ``top_split_2k_960``
+     - 2K frames at 30 dB with PRE_LEN's Lc at the two ends of its range, 64
+       and 960, Lb the rest of 1,024. Every preamble whose decode is due
+       before the input ends is decoded strong within 32 samples of its
+       start, with the S1, S2, size and integer offset sent (PRE_INDEX,
+       SIG_RESULT and SIG_OFFSET read after every change of PRE_INDEX).
+       STATE goes from SEARCH through GUARD, FRAME, SYNC and OFFSET to TRACK
+       once and stays there, the counters end as in ``top_e2e_1k``, and
+       every cell is compared
    * - ``top_frame_count``
      - 1K, GI 1/32, six symbols a frame, the input stopping 64 samples after
        the last frame. CNT_FRAMES, read every 300 cycles, steps once per

@@ -797,6 +797,7 @@ module tb;
 `include "tests_release.svh"
 
 `include "tests_faults_in.svh"
+`include "tests_split.svh"
 `include "tests_faults_out.svh"
 
   // MAIN
@@ -925,6 +926,8 @@ module tb;
           if (chosen("burst_random")) t_burst_random();
           if (chosen("prelen_1k")) t_prelen(10);
           if (chosen("prelen_2k")) t_prelen(11);
+          if (chosen("split_1k")) t_split(10);
+          if (chosen("split_2k")) t_split(11);
           if (chosen("frame_count")) t_frame_count();
           if (chosen("state_loss")) t_state_loss();
           if (chosen("held_swreset")) t_held_reset(0);
