@@ -394,6 +394,10 @@ Top-level tests
        STATE goes from SEARCH through GUARD, FRAME, SYNC and OFFSET to TRACK
        once and stays there, the counters end as in ``top_e2e_1k``, and
        every cell is compared
+   * - ``top_split_silence_97``, ``top_split_silence_913``
+     - The same checks on 1K frames with Lc 97 and 913, the input all zeros
+       from before ENABLE until 20,000 samples after it. Once armed, a
+       preamble is detected whatever precedes it, silence included
    * - ``top_frame_count``
      - 1K, GI 1/32, six symbols a frame, the input stopping 64 samples after
        the last frame. CNT_FRAMES, read every 300 cycles, steps once per
