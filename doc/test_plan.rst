@@ -398,6 +398,17 @@ Top-level tests
      - The same checks on 1K frames with Lc 97 and 913, the input all zeros
        from before ENABLE until 20,000 samples after it. Once armed, a
        preamble is detected whatever precedes it, silence included
+   * - ``top_split_gap_97``, ``top_split_gap_913``, ``top_split_gap_542``
+     - 1K frames with Lc 97 and 913, and 542 as the control, and 30,000
+       samples of zeros between frames 4 and 5 (frames count from 0), the
+       core in TRACK when the gap starts. The core confirms the frame starts
+       that it expects in the gap without a preamble (CNT_PRE_MISS) and may
+       output their windows. These, and a window behind the preamble after
+       the gap that escapes its take-back, match no symbol sent, so each is
+       taken whole and only its fields are checked. The preamble of frame 5
+       is a timing miss (LOCK_CAUSE 1, one loss of lock), no symbol of
+       frame 5 is output, and the core acquires again from GUARD to TRACK.
+       Every preamble is decoded and every other cell compared
    * - ``top_frame_count``
      - 1K, GI 1/32, six symbols a frame, the input stopping 64 samples after
        the last frame. CNT_FRAMES, read every 300 cycles, steps once per
