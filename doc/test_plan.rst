@@ -409,6 +409,13 @@ Top-level tests
        is a timing miss (LOCK_CAUSE 1, one loss of lock), no symbol of
        frame 5 is output, and the core acquires again from GUARD to TRACK.
        Every preamble is decoded and every other cell compared
+   * - ``top_split_10db_208``, ``top_split_10db_833``
+     - 200 1K frames at 10 dB SNR with Lc 208 and 833. At least 99 % of
+       the preambles due are decoded as in ``top_split_2k_64``. This extends
+       requirement 3(c), which the acquisition runs show at the reset split,
+       to uneven splits in tracking. Each preamble not decoded may add one to
+       CNT_WEAK, CNT_PRE_BUSY or CNT_PRE_MISS. The state sequence and the
+       cells are checked as above
    * - ``top_frame_count``
      - 1K, GI 1/32, six symbols a frame, the input stopping 64 samples after
        the last frame. CNT_FRAMES, read every 300 cycles, steps once per
