@@ -2,15 +2,20 @@
   localparam int GAP_FRAME = 5;  // a silent gap comes before this frame
   localparam int SPLIT_POLL = 256;  // cycles between PRE_INDEX reads
 
-  // every decode seen through PRE_INDEX, with SIG_RESULT and SIG_OFFSET read right after it
+  // Every decode seen through PRE_INDEX, with SIG_RESULT and SIG_OFFSET read right after it, and FREQ_WORD
+  // as read one poll earlier. The loops are off, so the word moves only at acquisition steps. While the word
+  // is within half a preamble carrier of 0 or of the channel's offset, the integer offset of a decode must be
+  // what the word leaves; a word off by whole carriers fails the words check, and the search range decides.
   int split_pos[$];
-  int unsigned split_result[$], split_offset[$];
+  int unsigned split_result[$], split_offset[$], split_word[$];
 
   task automatic split_watch();
-    int unsigned last = 0, idx, res, off;
+    int unsigned last = 0, idx, res, off, word = 0, word_before;
     forever begin
       repeat (SPLIT_POLL) @(negedge clk);
       if (env.done) break;
+      word_before = word;
+      env.apb.read(A_FREQ_WORD, word);
       env.apb.read(A_PRE_INDEX, idx);
       if (idx == last) continue;
       last = idx;
@@ -19,6 +24,7 @@
       split_pos.push_back(int'(idx) + env.mon.index_base + int'(env.mon.fe_lag));
       split_result.push_back(res);
       split_offset.push_back(off);
+      split_word.push_back(word_before);
     end
   endtask
 
@@ -100,12 +106,18 @@
       due++;
       foreach (split_pos[i]) begin
         int unsigned res = split_result[i], off = split_offset[i];
+        logic signed [6:0] integer_offset = off[6:0];
+        real word = $signed(split_word[i]) / 4194304.0;
+        real residual = (c.cfo_int + c.cfo_frac_milli / 1000.0) * 1024.0 / c.n - word;
+        int expected_offset = int'(residual);
+        bit offset_known = rabs(word) < 0.5 || rabs(residual) < 0.5;
         if (split_pos[i] < p - 32 || split_pos[i] > p + 32) continue;
-        got = $sformatf("decode at input sample %0d, S1 %0d S2 %0d d1 %0d d2 %0d, strong %0d, size valid %0d log2 %0d, offset %0d",
+        got = $sformatf("decode at input sample %0d, S1 %0d S2 %0d d1 %0d d2 %0d, strong %0d, size valid %0d log2 %0d, offset %0d%s",
                         split_pos[i], res[2:0], res[7:4], res[14:8], res[24:16], off[20], off[21], off[19:16],
-                        $signed(off[6:0]));
+                        integer_offset, offset_known ? $sformatf(" (%0d expected)", expected_offset) :
+                        " (not checked, FREQ_WORD off by whole carriers)");
         if (off[20] && off[21] && off[19:16] == c.fft_log2 && res[2:0] == c.s1_index && res[7:4] == c.s2_index &&
-            off[6:0] == 0)
+            (!offset_known || integer_offset == expected_offset))
           good = 1;
       end
       if (good) decoded++;
