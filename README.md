@@ -290,6 +290,14 @@ Other failures in `make test`:
   splits (Preamble, PRE_THR). With Lc 97 the first acquisition adopts a
   guard and symbol count that no frame has and tracking is lost once, so no
   cell is output. The other twelve splits of the same sweep pass.
+- `top_split_2k_64`, `top_split_silence_97`, `top_split_silence_913`,
+  `top_split_gap_97` and `top_split_gap_913` (PRE_LEN splits at 2K and
+  after silence), both simulators: the same detector misses some preambles
+  of these uneven splits (Lc 64 at 2K, 97 and 913 at 1K), with the same
+  consequences as above. Silence before the first preamble changes nothing,
+  and the gap itself is handled at the reset split (`top_split_gap_542`).
+  In `top_split_gap_913` the wrong acquisition after the gap also trips the
+  sig decode-time checker, which stops the Verilator run before its report.
 
 In `make test-long`:
 
