@@ -389,8 +389,9 @@ Top-level tests
      - 2K frames at 30 dB with PRE_LEN's Lc at the two ends of its range, 64
        and 960, Lb the rest of 1,024. Every preamble whose decode is due
        before the input ends is decoded strong within 32 samples of its
-       start, with the S1, S2, size and integer offset sent (PRE_INDEX,
-       SIG_RESULT and SIG_OFFSET read after every change of PRE_INDEX).
+       start, with the S1, S2 and size sent and the integer offset that
+       the frequency word leaves (PRE_INDEX, SIG_RESULT and SIG_OFFSET read
+       after every change of PRE_INDEX, FREQ_WORD a poll before it).
        STATE goes from SEARCH through GUARD, FRAME, SYNC and OFFSET to TRACK
        once and stays there, the counters end as in ``top_e2e_1k``, and
        every cell is compared
