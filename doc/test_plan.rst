@@ -400,6 +400,38 @@ Top-level tests
        433, 524, 542, 652, 659, 913 and 960 and Lb the rest of 1,024, PRE_THR at reset, 4,500 samples or more of noise, then 1K
        frames (2K with Lc 277) at 30 dB: every preamble sent is decoded at
        its start, and the output is checked as in ``top_e2e_1k``
+   * - ``top_split_2k_64``, ``top_split_2k_960``
+     - 2K frames at 30 dB with PRE_LEN's Lc at the two ends of its range, 64
+       and 960, Lb the rest of 1,024. Every preamble whose decode is due
+       before the input ends is decoded strong within 32 samples of its
+       start, with the S1, S2 and size sent and the integer offset that
+       the frequency word leaves (PRE_INDEX, SIG_RESULT and SIG_OFFSET read
+       after every change of PRE_INDEX, FREQ_WORD a poll before it).
+       STATE goes from SEARCH through GUARD, FRAME, SYNC and OFFSET to TRACK
+       once and stays there, the counters end as in ``top_e2e_1k``, and
+       every cell is compared
+   * - ``top_split_silence_97``, ``top_split_silence_913``
+     - The same checks on 1K frames with Lc 97 and 913, the input all zeros
+       from before ENABLE until 20,000 samples after it. Once armed, a
+       preamble is detected whatever precedes it, silence included
+   * - ``top_split_gap_97``, ``top_split_gap_913``, ``top_split_gap_542``
+     - 1K frames with Lc 97 and 913, and 542 as the control, and 30,000
+       samples of zeros between frames 4 and 5 (frames count from 0), the
+       core in TRACK when the gap starts. The core confirms the frame starts
+       that it expects in the gap without a preamble (CNT_PRE_MISS) and may
+       output their windows. These, and a window behind the preamble after
+       the gap that escapes its take-back, match no symbol sent, so each is
+       taken whole and only its fields are checked. The preamble of frame 5
+       is a timing miss (LOCK_CAUSE 1, one loss of lock), no symbol of
+       frame 5 is output, and the core acquires again from GUARD to TRACK.
+       Every preamble is decoded and every other cell compared
+   * - ``top_split_10db_208``, ``top_split_10db_833``
+     - 200 1K frames at 10 dB SNR with Lc 208 and 833. At least 99 % of
+       the preambles due are decoded as in ``top_split_2k_64``. This extends
+       requirement 3(c), which the acquisition runs show at the reset split,
+       to uneven splits in tracking. Each preamble not decoded may add one to
+       CNT_WEAK, CNT_PRE_BUSY or CNT_PRE_MISS. The state sequence and the
+       cells are checked as above
    * - ``top_frame_count``
      - 1K, GI 1/32, six symbols a frame, the input stopping 64 samples after
        the last frame. CNT_FRAMES, read every 300 cycles, steps once per
