@@ -1174,8 +1174,17 @@ otherwise.
        (a serial shift-add product, no multiplier), and while the metric
        stays above the threshold with twice the threshold of its crossing.
        The shortest rise kept is counted from the metric's own crossing.
-     - ``unit_pre`` (14 splits from Lc 64 to 960, and silence before data);
-       ``top_prelen_64`` to ``top_prelen_960`` and ``top_prelen_2k_277``
+       With that alone, Lc 97 and 913 still missed about one preamble in
+       three, because the forgotten mean climbed with the longer branch's
+       ramp and the threshold passed the metric before the shorter branch
+       had ramped. The mean therefore forgets at half rate for max(Lc, Lb)
+       samples when the metric rises above the threshold after 1,024
+       samples at or below it with the mean above the floor.
+     - ``unit_pre`` (14 splits from Lc 64 to 960, 1K frames with a cyclic
+       prefix at Lc 97 and 913, and silence before data);
+       ``top_prelen_64`` to ``top_prelen_960``, ``top_prelen_2k_277``,
+       and ``top_split_*`` (2K, silence before the first preamble, and a
+       silent gap in tracking)
    * - DR-68
      - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
        timing grid entered a frame, about 40 samples after the expected

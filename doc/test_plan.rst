@@ -62,8 +62,9 @@ Unit tests
        contents, busy captures, a plateau echo with one detection, resets in
        mid-capture, a preamble after a wrap of the sample index, short
        bursts over the threshold between preambles that report nothing,
-       every preamble of fourteen splits from Lc 64 to 960 at 30 dB, and
-       data after silence that reports nothing at three splits
+       every preamble of fourteen splits from Lc 64 to 960 at 30 dB, twelve
+       preambles of 1K frames with a cyclic prefix at Lc 97 and 913 (DR-67),
+       and data after silence that reports nothing at three splits
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
        weak decodes and ties, the decode bound of the specification from the
