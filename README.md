@@ -34,7 +34,8 @@ Each item runs in `make test` (see the known issues for what fails):
   sample that sync names in the middle of the gap between two windows
   (dln_fe).
 - Preamble correlator, adaptive threshold with each branch held to its share
-  by its length, gradient peak search with plateau
+  by its length and a mean that forgets at half rate over a preamble's ramp
+  after a quiet stretch, gradient peak search with plateau
   hold-off, coarse fractional offset and part-A capture (dln_pre).
 - Preamble transform on the shared FFT, integer offset search over plus or
   minus 32 preamble carriers and a narrow range once a decode is accepted,
@@ -235,7 +236,9 @@ it fails in, the checks it may fail and its reason and first miss. `make
 test` fails if such a run fails any other check, times out or crashes. No
 listed test hangs. Only `top_round_32k` (the measurement mode outside its
 range, loops off) outputs wrong cells against the reference receiver that
-follows the core's windows and words, and it holds back release 1.0.
+follows the core's windows and words. `top_bank_swreset_s2` outputs cells
+that agree with that receiver but not with the data sent, because its first
+tracking runs 6 carriers off. Both hold back release 1.0.
 
 Per-symbol MER on the echo profiles (`make test`). The reference receiver
 takes each window's position and the offset words from the core, and
