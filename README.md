@@ -415,11 +415,6 @@ Weaknesses found by tests, probes, reviews or reasoning:
   larger 1K and 2K advance of DR-53.
 - The table of symbols in flight has 7 slots from a count of six symbols
   that can hold one at once; the top-level runs reached at most 3.
-- A symbol with an extra data cell whose readout is aborted while fdi
-  discards symbols after a late readout ends its bank use nowhere, so an
-  adoption into that bank would wait until a software reset. The same was
-  already true of such a symbol dropped at the swap (found by reading, not
-  tested).
 - The CSI bound cites the resampler's 40 dB and the transform's 42 dB unit
   thresholds as error budgets, and the reference receiver's per-class check
   leaves out cells whose relative noise is above 0.05 (in the notches).
@@ -428,6 +423,16 @@ Weaknesses found by tests, probes, reviews or reasoning:
   inside dln_sig, which cannot see the engine, skips the 16K and 32K bounds.
   The narrow decodes in 32K tracking land 68 cycles under their bound of
   5,500 cycles (seed 1 only).
+- The specification's decode bound disagrees with itself from 1K to 8K: the
+  prose counts from the later of the capture and the end of a symbol
+  transform running at it, while the table of bounds and the checker count
+  from the capture. A preamble that lands during a 1K symbol transform (one
+  off its expected start, after a missed preamble) can then not be decoded
+  within 5,500 cycles of its capture, since its transform waits for the
+  engine. It was seen once, before the slow-forgetting mend of the
+  detector, as a checker failure (5,608 cycles from the capture, 5,430
+  from the end of the running transform). Which reading stands is for the
+  architecture lead.
 - 32 checker properties are disabled on the sampled software reset, so
   they leave out the cycle it acts in, where the two simulators read a
   plain clause differently. `a_abandon_no_write` in the fdi checker was
