@@ -115,15 +115,10 @@ Results
 
 Every unit of the large build was laid out and proved with ``make
 pnr-unit`` (4 cores, on a machine shared with other jobs), each on its first
-attempt with the same config and SDC. dln_fe, dln_sig, dln_gi, dln_sync,
-dln_fft, dln_chest and dln_trk were run on RTL equal to this tree's, and
-their figures below are from those runs. dln_pre, dln_pmap, dln_fdi and
-dln_csr were run on earlier trees, and their RTL has changed since: their
-rows are from those runs and have not been repeated on this RTL (a run of
-dln_fdi was started and stopped unfinished). Each proof ran in two steps,
-the routed netlist against the synthesis netlist register by register and
-the synthesis netlist against the RTL with rst_n held low for 4 cycles, and
-both ended with exit 0 in every run of the table.
+attempt with the same config and SDC, on RTL equal to this tree's. Each
+proof ran in two steps, the routed netlist against the synthesis netlist
+register by register and the synthesis netlist against the RTL with rst_n
+held low for 4 cycles, and both ended with exit 0 in every run of the table.
 
 .. list-table::
    :header-rows: 1
@@ -145,11 +140,11 @@ both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_pre
-     - 33,892
+     - 38,065
      - 14
-     - 1.33
-     - 2.792 / 7.394
-     - 0.259 / 0.141
+     - 1.36
+     - 1.890 / 6.890
+     - 0.354 / 0.132
      - 0, 0
      - proved
    * - dln_sig
@@ -169,11 +164,11 @@ both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_sync
-     - 18,160
+     - 18,084
      - 0
      - 0.64
-     - 1.938 / 6.823
-     - 0.255 / 0.172
+     - 1.669 / 6.712
+     - 0.343 / 0.179
      - 0, 0
      - proved
    * - dln_fft
@@ -185,11 +180,11 @@ both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_pmap
-     - 21,767
+     - 21,920
      - 3
      - 0.93
-     - 3.156 / 4.913
-     - 0.177 / 0.180
+     - 2.554 / 4.864
+     - 0.171 / 0.149
      - 0, 0
      - proved
    * - dln_chest
@@ -209,25 +204,24 @@ both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_fdi
-     - 13,295
+     - 23,050
      - 17
-     - 2.72
-     - 3.270 / 4.466
-     - 0.688 / 0.119
+     - 2.75
+     - 2.794 / 4.293
+     - 0.520 / 0.129
      - 0, 0
      - proved
    * - dln_csr
-     - 16,998
+     - 17,300
      - 0
-     - 0.61
-     - 3.067 / 4.618
-     - 0.310 / 0.194
+     - 0.62
+     - 3.461 / 7.459
+     - 0.332 / 0.192
      - 0, 0
      - proved
 
-On the earlier runs a unit took from 1 min 39 s (dln_csr) to 7 min 19 s
-(dln_fft) to lay out, synthesis of a unit under 20 s, and both proofs of a
-unit under 70 s.
+Each unit's run, from synthesis to both proofs, took a few minutes (about
+3 for dln_csr).
 
 A single proof of dln_chest from the RTL to the routed netlist gives no
 answer (8,478 points open after an hour with no reset named, 268 after 40
@@ -238,9 +232,8 @@ resized and rebuilt. Split at the synthesis netlist, both steps take about
 a minute.
 
 The small build was laid out with its units kept (``make
-pnr-small-units``) on an earlier tree, whose RTL differs from this tree's in
-every unit but dln_trk, on its first attempt, in 10 min 30 s of layout with
-4 cores:
+pnr-small-units``) on RTL equal to this tree's, on its first attempt, in
+12 min 36 s for synthesis, layout and the proofs with 4 cores:
 
 .. list-table::
    :header-rows: 1
@@ -253,18 +246,15 @@ every unit but dln_trk, on its first attempt, in 10 min 30 s of layout with
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
    * - small build, units kept
-     - 393,474
+     - 413,805
      - 62
-     - 3.97
-     - 0.181 / 6.194
-     - 0.587 / 0.122
+     - 4.02
+     - 2.170 / 7.043
+     - 0.098 / 0.092
      - 0, 0
 
-Its setup slack at the slow corner is 0.181 ns. The worst path runs from the
-APB address input (``paddr[4]``, with the SDC's input delay) through the
-register decode into sync's rate divider (``u_rate.rate_left_q``). The
-current RTL sends every write into a unit from csr's registers, so that path
-ends in csr, and the layout has not been repeated with it.
+The worst setup path at the slow corner lies inside the FFT's twiddle
+CORDIC, from one rotation stage to the next.
 
 Every proof of the same run ended with exit 0:
 
@@ -272,33 +262,33 @@ Every proof of the same run ended with exit 0:
    :header-rows: 1
 
    * - Module
-     - Synthesis netlist against RTL (time in the checker)
+     - Proof
    * - dln_fe
-     - proved (4 min 17 s)
+     - proved
    * - dln_pre
-     - proved (52 s)
+     - proved
    * - dln_sig
-     - proved (8 s)
+     - proved
    * - dln_gi
-     - proved (25 s)
+     - proved
    * - dln_sync
-     - proved (7 s)
+     - proved
    * - dln_fft
-     - proved (2 min 36 s)
+     - proved
    * - dln_pmap
-     - proved (1 min 15 s)
+     - proved
    * - dln_chest
-     - proved (40 s)
+     - proved
    * - dln_trk
-     - proved (60 s)
+     - proved
    * - dln_fdi
-     - proved (4 s)
+     - proved
    * - dln_csr
-     - proved (7 s)
+     - proved
    * - dln_top, units as black boxes
-     - proved (1 s)
+     - proved
    * - whole routed netlist against the synthesis netlist, register by register
-     - proved (16 s)
+     - proved
 
 Each unit is synthesized alone with its own stages, which guide its proof,
 and the top with every unit a black box. With every unit built in place
@@ -316,13 +306,12 @@ module ports does not stop this, and the checker refuses to compare an
 undriven output (seven of the twelve modules). This is why the second step
 is made on the whole netlist, where it is quick.
 
-``make gates`` was run on the same earlier tree. The reset check passed, with every
-control output known in and after reset, and ``top_e2e_1k`` passed on the
-small build's synthesis netlist with 25,573 checks, no error, 686,813
-cycles and an MER of 28.82 dB against 29.02 dB, the same figures as the
-RTL.
+``make gates`` was run on RTL equal to this tree's. The reset check
+passed, with every control output known in and after reset, and
+``top_e2e_1k`` passed on the small build's synthesis netlist with 25,579
+checks, no error, 686,813 cycles and an MER of 28.82 dB against 29.02 dB,
+the same figures as the RTL.
 
-Not run: every target above on the current RTL, the flat small build
-(``make pnr``) on any tree, KLayout's DRC
+Not run: the flat small build (``make pnr``) on any tree, KLayout's DRC
 and LVS on the merged GDS, and a gate-level run of the routed netlist with
 delays.
