@@ -160,8 +160,8 @@ the tree this README ships with; other figures say when they were taken.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.24 ns to spare, 312,655 cells (estimate before layout; worst path in gi's CORDIC); the latest path from an APB input ends in csr (`paddr[3]`, 3.36 ns to spare); on this tree's RTL | `make synth` |
-| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.27 ns to spare, 327,593 cells (estimate before layout; worst path in pre's threshold average); the latest path from an APB input ends in csr (`paddr[14]`, 3.83 ns to spare); on this tree's RTL | `make synth` |
+| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.48 ns to spare, 315,187 cells (estimate before layout; worst path in sync's arrival block); the latest path from an APB input ends in csr (`paddr[3]`, 3.85 ns to spare); on this tree's RTL | `make synth` |
+| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.56 ns to spare, 328,836 cells (estimate before layout; worst path in pre's vector CORDIC); the latest path from an APB input ends in csr (`paddr[15]`, 4.15 ns to spare); on this tree's RTL | `make synth` |
 | Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.92 / 28.94 dB against 29.02 / 29.11 / 29.15 dB; this tree, by `.ci/run` | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.96 against 29.13 dB; 28.63 against 28.80 dB; this tree, by `.ci/run` | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.94 against 19.27 dB; 21.29 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
@@ -191,11 +191,11 @@ the tree this README ships with; other figures say when they were taken.
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,273, branches 97.8 % of 1,637, 43 of 43 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` on this tree, `make mutants-equiv` on the previous tree | `make mutants`, `make mutants-equiv` |
-| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +0.181 / +6.194 ns, hold +0.587 / +0.122 ns; 393,474 cells, 62 macros, die 3.97 mm; on an earlier tree whose RTL differs in every unit but dln_trk (not rerun) | `make pnr-small-units` |
-| Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC; dln_fe, dln_sig, dln_gi, dln_sync, dln_fft, dln_chest and dln_trk on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast); dln_pre, dln_pmap, dln_fdi and dln_csr on earlier trees, their RTL changed since (not rerun) | `make pnr-unit`, `make pnr-units` |
-| Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL), on the trees named in the row above; the small build on an earlier tree whose RTL differs in every unit but dln_trk (not rerun): the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes, all proved | `make pnr-unit`, `make pnr-small-units` |
-| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on an earlier tree whose RTL differs in every unit but dln_trk (not rerun), 25,573 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
-| Small build's synthesized netlist started from X | every control output known in and after reset | passed on an earlier tree whose RTL differs in every unit but dln_trk (not rerun) | `make gates` (reset check) |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.170 / +7.043 ns, hold +0.098 / +0.092 ns; 413,805 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
+| Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC, on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast) | `make pnr-unit` |
+| Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes; all proved on this tree's RTL | `make pnr-unit`, `make pnr-small-units` |
+| Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on this tree's RTL, 25,579 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
+| Small build's synthesized netlist started from X | every control output known in and after reset | passed on this tree's RTL | `make gates` (reset check) |
 
 The 3(b) runs back the window off by 32 samples into the guard, as firmware
 would on a channel with echoes, on top of the fixed advance of the window.
