@@ -1912,9 +1912,9 @@ Register map
        divided by 128). The threshold is the larger of the floor and the
        factor times the forgotten mean of the metric. When the metric rises
        above the threshold after at least 1,024 samples at or below it, and
-       the mean including that sample is above the floor, the mean forgets at
-       half rate (the shift plus one, at most 31) for the max(Lc, Lb) samples
-       that start two samples later. A preamble starts
+       the mean that set that sample's threshold is above the floor, the mean
+       forgets at half rate (the shift plus one, at most 31) for the
+       max(Lc, Lb) samples that start two samples later. A preamble starts
        when the metric exceeds the threshold and each branch magnitude over
        16, scaled by 1,024 over that branch's length (Lb or Lc), exceeds it
        too. While the metric stays above the threshold, a branch also passes
@@ -2201,10 +2201,9 @@ ends. A symbol ends on every path out of the symbol path:
 
 A symbol ends once, also where two of these meet (a refusal or an extra data
 cell followed by a drop, abandonment or take-back), and it ends the use of the
-bank it carries and of no other. An adoption into a bank therefore waits for
-exactly the symbols that carry that bank. A symbol whose buffer is needed
-before its readout has begun is dropped (Errors), also when its configuration
-would be refused, and then sets no CFG_ERR bit.
+bank it carries and of no other. A symbol whose buffer is needed before its
+configuration has been checked is dropped (Errors), even if the check would
+refuse it, and then sets no CFG_ERR bit.
 
 A window that will never be read counts in no bank: the windows of the
 integer search, a warm window completed before its frame's verdict and
@@ -2328,9 +2327,8 @@ symbol whose carriers hold no data cell although its cell count is 1 or more
 ends at the de-interleaver, which counts its drop.
 
 A symbol with a count mismatch whose readout is also not finished when its
-buffer is needed counts as one drop of that kind (above). Whether it also
-counts as a mismatch is free, so MISMATCH and CNT_MISMATCH may or may not
-step.
+buffer is needed counts as one drop of a readout not finished (above).
+Whether MISMATCH and CNT_MISMATCH also step for it is free.
 
 Requests that meet
 ------------------
