@@ -1084,14 +1084,14 @@ path. Both continue the ids of the tables above.
        data in the large build, ``paddr[15]`` into the table write data in
        the small one)
 
-Faults found at the top level after layout
-------------------------------------------
+Faults found after layout
+-------------------------
 
 DR-62 to DR-70 were shown at the ports by a directed case and mended in the
-RTL. DR-71 and DR-72 were found by reading the units for the same hazards
-and shown on the unit benches. The unit and top-level tests named last fail
-on the RTL before the mend and pass after it, except where a row says
-otherwise.
+RTL. DR-71 and DR-72 were found by tracing the units' reset paths and every
+path that ends a symbol's bank use, and were shown on the unit benches. The
+unit and top-level tests named last fail on the RTL before the mend and pass
+after it, except where a row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1174,8 +1174,8 @@ otherwise.
        (a serial shift-add product, no multiplier), and while the metric
        stays above the threshold with twice the threshold of its crossing.
        The shortest rise kept is counted from the metric's own crossing.
-       With that alone, Lc 97 and 913 still missed about one preamble in
-       three, because the forgotten mean climbed with the longer branch's
+       With that alone, Lc 97 and 913 still missed two or three preambles
+       in nine, because the forgotten mean climbed with the longer branch's
        ramp and the threshold passed the metric before the shorter branch
        had ramped. The mean therefore forgets at half rate for max(Lc, Lb)
        samples when the metric rises above the threshold after 1,024
@@ -1183,8 +1183,12 @@ otherwise.
      - ``unit_pre`` (14 splits from Lc 64 to 960, 1K frames with a cyclic
        prefix at Lc 97 and 913, and silence before data);
        ``top_prelen_64`` to ``top_prelen_960``, ``top_prelen_2k_277``,
-       and ``top_split_*`` (2K, silence before the first preamble, and a
-       silent gap in tracking)
+       and ``top_split_*`` (2K, silence before the first preamble, a
+       silent gap in tracking, and 10 dB). Before the slow forgetting,
+       ``top_prelen_97``, ``top_prelen_913``, ``top_split_2k_64``,
+       ``top_split_silence_97``, ``top_split_silence_913``,
+       ``top_split_gap_97`` and ``top_split_gap_913`` fail, and the other
+       top-level tests named here pass
    * - DR-68
      - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
        timing grid entered a frame, about 40 samples after the expected
@@ -1228,32 +1232,31 @@ otherwise.
      - ``unit_sync`` (a one-cycle software reset and one held for six
        cycles, each one cycle after the losing decode)
    * - DR-72
-     - Found by tracing every path out of pmap and fdi to one end of its
-       bank use. A configuration refusal by pmap in the
-       cycle of a swap was reported in the bank of the next symbol, whose
-       descriptor the swap had just brought, and the swap's drop then ended
-       the symbol a second time. A symbol dropped at its swap with exactly
-       one extra data cell ended nowhere, because chest discards its held
-       cell at an abort, so fdi saw only the programmed count while pmap left
-       the end to fdi. An abandoned symbol whose extra cells were followed
-       by pmap's abort was never ended by fdi. Each leaves a bank's use count
-       wrong, so a later adoption into that bank waits for good or copies
-       new values while a symbol still reads the bank.
+     - A configuration refusal by pmap in the cycle of a swap was reported in
+       the bank of the next symbol, whose descriptor the swap had just
+       brought, and the swap's drop then ended the symbol a second time. A
+       symbol dropped at its swap with exactly one extra data cell ended
+       nowhere, because chest discards its held cell at an abort, so fdi saw
+       only the programmed count while pmap left the end to fdi. An abandoned
+       symbol whose extra cells were followed by pmap's abort was never ended
+       by fdi. Each leaves a bank's use count wrong, so a later adoption into
+       that bank waits for good or copies new values while a symbol still
+       reads the bank.
      - major
      - A refusal ends the use of the symbol's own bank. A refusal that meets
        the swap's abort is not reported, since the drop ends the symbol, and
-       pmap's release of the work buffer in that cycle is held back. pmap ends a dropped symbol
-       unless two extra data cells were pushed. fdi counts each symbol's
-       cells at its input, and ends an abandoned symbol, counting its drop
-       unless it was taken back, at its first extra cell or else at its last
-       beat. New checkers: ``a_refusal_single`` and ``a_abort_ends`` in pmap,
-       ``a_end_with_beat``, ``a_end_once`` and ``a_extra_ends`` in fdi. The
-       specification's Shadow banks and Errors sections state the outcome.
-     - ``unit_pmap`` (a refusal with the swap's abort in its check cycle
-       and one cycle later, and a swap after exactly one extra data cell);
+       pmap's release of the work buffer in that cycle is held back. pmap ends
+       a dropped symbol unless at least two extra data cells were pushed. fdi
+       counts each symbol's cells at its input, and ends an abandoned symbol,
+       counting its drop unless it was taken back, at its first extra cell or
+       else at its last beat. New checkers: ``a_refusal_single`` and
+       ``a_abort_ends`` in pmap, ``a_end_with_beat``, ``a_end_once`` and
+       ``a_extra_ends`` in fdi. The specification's Shadow banks and Errors
+       sections state the outcome.
+     - ``unit_pmap`` (a refusal with the swap's abort in its check cycle and
+       one cycle later, and a swap after exactly one extra data cell);
        ``unit_fdi`` (an abandoned symbol with extra cells then aborted, in
        both modes and taken back), each failing before the fix;
-       ``top_bank_extra``, ``_short``, ``_abort``, ``_swreset``,
-       ``_enable``, ``_miss`` and ``_cut`` check bank use at the ports
-       with the register sets changed every frame, and pass before and
-       after it
+       ``top_bank_extra``, ``_short``, ``_abort``, ``_swreset``, ``_enable``,
+       ``_miss`` and ``_cut`` check bank use at the ports with the register
+       sets changed every frame, and pass before and after it
