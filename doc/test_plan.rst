@@ -128,10 +128,10 @@ Unit tests
        which it is confirmed, and every frame released without the search
        is counted exactly once (DR-68). In ``reset_loss`` a strong decode
        of an unmapped size reaches the unit in TRACK one cycle before a
-       software reset, and in ``reset_loss_enable`` before ENABLE is cleared
-       for 6 cycles, so its loss of lock falls in the cycle of the reset:
-       LOCK_LOST must not be raised and LOCK_CAUSE must read as before the
-       reset. Each scenario
+       one-cycle software reset, and in ``reset_loss_enable`` one cycle
+       before a reset held for 6 cycles, as ENABLE cleared holds it. Its loss
+       of lock falls in the cycle of the reset, so LOCK_LOST must stay clear
+       and LOCK_CAUSE must read as before the reset (DR-71). Each scenario
        starts with a software reset while the unit still works on the last
        scenario's stream, ``timing_miss`` with ``rst_n`` instead, and the
        stream starts again at once
