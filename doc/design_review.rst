@@ -1179,7 +1179,10 @@ after it, except where a row says otherwise.
        ramp and the threshold passed the metric before the shorter branch
        had ramped. The mean therefore forgets at half rate for max(Lc, Lb)
        samples when the metric rises above the threshold after 1,024
-       samples at or below it with the mean above the floor.
+       samples at or below it with the mean above the floor and the longer
+       branch over its share. Without the last condition, data after a
+       frame sent without its preamble started the slow window on one
+       branch and was detected as a preamble (``top_hold_overlap``).
      - ``unit_pre`` (14 splits from Lc 64 to 960, 1K frames with a cyclic
        prefix at Lc 97 and 913, and silence before data);
        ``top_prelen_64`` to ``top_prelen_960``, ``top_prelen_2k_277``,
@@ -1188,7 +1191,9 @@ after it, except where a row says otherwise.
        ``top_prelen_97``, ``top_prelen_913``, ``top_split_2k_64``,
        ``top_split_silence_97``, ``top_split_silence_913``,
        ``top_split_gap_97`` and ``top_split_gap_913`` fail, and the other
-       top-level tests named here pass
+       top-level tests named here pass; ``top_hold_overlap`` checks that
+       the slow forgetting makes no false detection in a frame without its
+       preamble
    * - DR-68
      - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
        timing grid entered a frame, about 40 samples after the expected
