@@ -423,6 +423,11 @@ Weaknesses found by tests, probes, reviews or reasoning:
   inside dln_sig, which cannot see the engine, skips the 16K and 32K bounds.
   The narrow decodes in 32K tracking land 68 cycles under their bound of
   5,500 cycles (seed 1 only).
+- The preamble threshold's slow forgetting starts only with the longer
+  branch over its share, which keeps data after a frame sent without its
+  preamble from being detected at the reset split (`top_hold_overlap`).
+  With an uneven split whose longer branch is B (Lc 97, say), such data
+  reaches B first and could still start it; no test covers that case.
 - The specification's decode bound disagrees with itself from 1K to 8K: the
   prose counts from the later of the capture and the end of a symbol
   transform running at it, while the table of bounds and the checker count
