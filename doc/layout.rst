@@ -140,11 +140,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_pre
-     - 38,065
+     - 38,252
      - 14
-     - 1.36
-     - 1.890 / 6.890
-     - 0.354 / 0.132
+     - 1.37
+     - 1.899 / 6.867
+     - 0.401 / 0.137
      - 0, 0
      - proved
    * - dln_sig
