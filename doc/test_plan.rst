@@ -1417,7 +1417,10 @@ The acquisition, table and hold runs, all in ``make test`` except
        its first symbol is still held when the fill of its second completes.
        The test expects exactly the symbols that the specification drops
        (here the first), counted as drops, every other symbol output, one
-       CNT_PRE_MISS and no loss of lock
+       CNT_PRE_MISS and no loss of lock. ``top_hold_overlap_97`` and
+       ``top_hold_overlap_913`` repeat it with PRE_LEN written to Lc 97 and
+       913 while the core is disabled, with the same expectations, because
+       the miss deadline does not depend on the split
 
 Integer carrier offset
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -522,6 +522,7 @@
   // set so that k's window ends before the next frame's begins but k's start is confirmed (by the missing
   // preamble's deadline) only after the next frame has started. The symbols of k still held when the fill
   // of their next symbol completes are dropped and counted, the others are output, and the lock holds.
+  // +PRE_LC=n writes PRE_LEN with Lc = n while the core is disabled, and the transmitter uses the same split.
   task automatic t_hold_overlap();
     localparam int MISS_DEADLINE = 2048 + 640;  // preamble length and detection latency
     localparam int MARGIN = 256;
@@ -532,9 +533,14 @@
     int frame_len, tolerance, expect_at, verdict_at, next_end, frames_lo, frames_hi, miss_lo, miss_hi;
     int expect_dropped = 0;
     int dropped[int];
+    int lc = 542;
+    void'($value$plusargs("PRE_LC=%d", lc));
+    if (lc < 64 || lc > 960) $fatal(1, "PRE_LC %0d leaves a part shorter than 64 samples", lc);
     c.gi_frac = 32;
     c.nsym = 2;
     env.setup(list, 1);
+    env.fw.pre_lc = lc;
+    env.tx.pre_lc = lc;
     env.tx.add_idle(700);
     add_frames(c, total);
     env.tx.add_frame(c, -1, 1);
