@@ -293,6 +293,15 @@ Other failures in `make test`:
   only at a decode and does not hold the search symbols, so it allows this;
   whether CARRIERS may change between frames in acquisition is for the
   architecture lead. `top_bank_enable` fails the same way with seed 2.
+- `top_hold_overlap_97` (1K, GI 1/128, PRE_LEN Lc 97, a frame sent with
+  2,048 samples of zeros in place of its preamble), both simulators: the
+  detector reports a preamble 55 samples before the first symbol's guard
+  (PRE_INDEX 59940), where none was sent. It falls outside the tracking
+  window, decodes weak and takes back the frame's first symbol, which is
+  then missing without being counted as a drop. The lock holds and no cell
+  is wrong. The same test passes at Lc 542 and 913. The slow forgetting's
+  trigger (Weaknesses) is the suspected cause, not confirmed; without that
+  mend the detector does not lock at this split at all.
 - `top_bank_miss_s6` (frame 5 sent with silence in place of its preamble),
   both simulators: a preamble is detected 1,876 samples into the silence
   and decodes weak. As a preamble off its expected start it keeps frame 5's
@@ -427,7 +436,7 @@ Weaknesses found by tests, probes, reviews or reasoning:
   branch over its share, which keeps data after a frame sent without its
   preamble from being detected at the reset split (`top_hold_overlap`).
   With an uneven split whose longer branch is B (Lc 97, say), such data
-  reaches B first and could still start it; no test covers that case.
+  reaches B first and can still start it (`top_hold_overlap_97`, listed).
 - The specification's decode bound disagrees with itself from 1K to 8K: the
   prose counts from the later of the capture and the end of a symbol
   transform running at it, while the table of bounds and the checker count
