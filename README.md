@@ -436,7 +436,8 @@ Weaknesses found by tests, probes, reviews or reasoning:
   branch over its share, which keeps data after a frame sent without its
   preamble from being detected at the reset split (`top_hold_overlap`).
   With an uneven split whose longer branch is B (Lc 97, say), such data
-  reaches B first and can still start it (`top_hold_overlap_97`, listed).
+  reaches B first and may still start it (suspected in
+  `top_hold_overlap_97`, listed).
 - The specification's decode bound disagrees with itself from 1K to 8K: the
   prose counts from the later of the capture and the end of a symbol
   transform running at it, while the table of bounds and the checker count
