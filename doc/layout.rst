@@ -233,7 +233,8 @@ a minute.
 
 The small build was laid out with its units kept (``make
 pnr-small-units``) on RTL equal to this tree's, on its first attempt, in
-12 min 36 s for synthesis, layout and the proofs with 4 cores:
+18 min 27 s for synthesis, layout and the proofs with 4 cores on a loaded
+machine:
 
 .. list-table::
    :header-rows: 1
@@ -246,15 +247,16 @@ pnr-small-units``) on RTL equal to this tree's, on its first attempt, in
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
    * - small build, units kept
-     - 413,805
+     - 414,355
      - 62
      - 4.02
-     - 2.170 / 7.043
-     - 0.098 / 0.092
+     - 1.947 / 7.101
+     - 0.508 / 0.060
      - 0, 0
 
-The worst setup path at the slow corner lies inside the FFT's twiddle
-CORDIC, from one rotation stage to the next.
+The worst setup path at the slow corner runs inside the FFT engine, from
+its block-floating-point shift register into the butterfly's output
+register.
 
 Every proof of the same run ended with exit 0:
 

@@ -166,7 +166,7 @@ the tree this README ships with; other figures say when they were taken.
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.96 against 29.13 dB; 28.63 against 28.80 dB; this tree, by `.ci/run` | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.94 against 19.27 dB; 21.29 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.99 against 16.21 dB; 19.57 against 19.67 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.74 / 21.73 / 18.54 dB against 28.91 / 21.90 / 18.75 dB; 28.75 / 19.81 / 23.05 dB against 28.93 / 20.00 / 23.18 dB; this tree, by `.ci/run`; on the two profiles single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.74 / 21.64 / 18.65 dB against 28.91 / 21.87 / 18.88 dB; 28.76 / 19.78 / 23.13 dB against 28.95 / 19.92 / 23.28 dB; this tree, by `.ci/run`; on the two profiles single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_loops_8k_*`) |
 | Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on this tree (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
 | Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.43 against 20.56 dB (FREQ_WORD at lock about 0 carrier, 0.006 before DR-47), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
 | Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.24 / 11.79 / 29.60 / 28.95 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
@@ -175,7 +175,7 @@ the tree this README ships with; other figures say when they were taken.
 | Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB; this tree, by `.ci/run` | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
-| 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,228 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
+| 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,229 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
 | 32K at GI 1/128, last input sample to `tlast` in the drained mode, and in the in-place mode less the one symbol period by which the exchange that writes the next symbol outputs it | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges; not rerun since | `make test-long` (`top_rate_32k_*`) |
 | DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); this tree, simulator | `make test-long` (`top_loop_dr6_32k`) |
 | DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_case_dr13_32k`) |
@@ -189,9 +189,9 @@ the tree this README ships with; other figures say when they were taken.
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,273, branches 97.8 % of 1,637, 43 of 43 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,473, branches 97.7 % of 1,697, 43 of 43 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` on this tree, `make mutants-equiv` on the previous tree | `make mutants`, `make mutants-equiv` |
-| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.170 / +7.043 ns, hold +0.098 / +0.092 ns; 413,805 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +1.947 / +7.101 ns, hold +0.508 / +0.060 ns; 414,355 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC, on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast) | `make pnr-unit` |
 | Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes; all proved on this tree's RTL | `make pnr-unit`, `make pnr-small-units` |
 | Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on this tree's RTL, 25,579 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
