@@ -190,7 +190,7 @@ the tree this README ships with; other figures say when they were taken.
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,473, branches 97.7 % of 1,697, 43 of 43 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
-| Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` on this tree, `make mutants-equiv` on the previous tree | `make mutants`, `make mutants-equiv` |
+| Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` and `make mutants-equiv` on this tree | `make mutants`, `make mutants-equiv` |
 | Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +1.947 / +7.101 ns, hold +0.508 / +0.060 ns; 414,355 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC, on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast) | `make pnr-unit` |
 | Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes; all proved on this tree's RTL | `make pnr-unit`, `make pnr-small-units` |
@@ -214,20 +214,18 @@ because the profiles' notches set the MER that even the true channel allows
 at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 `doc/layout.rst`.
 
-Run on this tree's RTL: `make synth`; `make mutants` (every row ends as its
-table says: 22 killed, 8 proved equivalent or waived); `make formal` (six
-sby tasks pass);
-`make pnr-unit` with both equivalence steps for dln_fe, dln_sig, dln_gi,
-dln_sync, dln_fft, dln_chest and dln_trk (all pass, `doc/layout.rst`); and
-`make test` in both simulators on the tree before the two uneven-split
-entries were added to the known-failure list (273 runs pass, 28 listed
-failures, and `top_prelen_97` and `top_prelen_913` in both simulators,
-which the current preamble detector passes). A `.ci/run` on a clean clone was started and stopped before its
-tests ended. Not run on this tree: `.ci/run` whole, `make coverage`,
-`make mutants-equiv`, `make test-long`, `make pnr`,
-`make pnr-small-units`, `make gates` and the unit layouts of dln_pre,
-dln_pmap, dln_fdi and dln_csr. The MER, coverage and mutant-proof figures
-marked "this tree, by `.ci/run`" above are from the previous tree.
+Run on this tree's RTL: `make synth`; `make pnr-unit` with both
+equivalence steps for every unit of the large build (dln_fe, dln_sig,
+dln_gi, dln_fft, dln_chest and dln_trk on earlier trees whose RTL of those
+units equals this one's); `make pnr-small-units` with its thirteen proofs;
+`make gates`; `make mutants-equiv`; and `.ci/run` on a clean clone with an
+empty HOME (lint, elab, `make test` with 309 runs passing and 32 listed
+failures, coverage, formal, and `make mutants` with 22 rows killed and 8
+proved equivalent or waived). The three `top_hold_overlap` runs were added
+after that `.ci/run` and were run alone in both simulators (the one at Lc
+97 fails as listed). Not run on this tree: `make test-long` (the figures
+above say which tree each long run is from) and the flat small build
+(`make pnr`).
 
 ## Known issues
 
