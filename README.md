@@ -221,9 +221,9 @@ units equals this one's); `make pnr-small-units` with its thirteen proofs;
 `make gates`; `make mutants-equiv`; and `.ci/run` on a clean clone with an
 empty HOME (lint, elab, `make test` with 309 runs passing and 32 listed
 failures, coverage, formal, and `make mutants` with 22 rows killed and 8
-proved equivalent or waived). The three `top_hold_overlap` runs were added
-after that `.ci/run` and were run alone in both simulators (the one at Lc
-97 fails as listed). Not run on this tree: `make test-long` (the figures
+proved equivalent or waived). `top_hold_overlap_97` and `_913` were added
+after that `.ci/run` and were run alone in both simulators with
+`top_hold_overlap` (the one at Lc 97 fails as listed). Not run on this tree: `make test-long` (the figures
 above say which tree each long run is from) and the flat small build
 (`make pnr`).
 
