@@ -167,19 +167,19 @@ the tree this README ships with; other figures say when they were taken.
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.94 against 19.27 dB; 21.29 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.99 against 16.21 dB; 19.57 against 19.67 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
 | Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.74 / 21.64 / 18.65 dB against 28.91 / 21.87 / 18.88 dB; 28.76 / 19.78 / 23.13 dB against 28.95 / 19.92 / 23.28 dB; this tree, by `.ci/run`; on the two profiles single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_loops_8k_*`) |
-| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on the previous tree, before this tree's bank-use, preamble-threshold and LOCK_CAUSE mends (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
-| Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.43 against 20.56 dB (FREQ_WORD at lock about 0 carrier, 0.006 before DR-47), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
+| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on this tree (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
+| Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.60 against 20.56 dB on this tree (simulator); one symbol misses the per-symbol bound in the notches (known issues); the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
 | Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.24 / 11.79 / 29.60 / 28.95 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
 | Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.33 dB under; Dx 12 Dy 4 linear hold 0 long echo misses on single symbols (known issues); the two Dx 24 runs not rerun since the loop-gain rounding; on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_turn_32k_*`) |
 | SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.19 / 21.55 dB against 22.40 / 21.44 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00013 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
 | Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB; this tree, by `.ci/run` | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
-| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250) | `make test` (`top_acq_flat_1`, `_2`) |
+| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250); 500 of 500 in one run of 500 on this tree | `make test` (`top_acq_flat_1`, `_2`), `make test-long` (`top_acq_flat_500`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,229 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| 32K at GI 1/128, last input sample to `tlast` in the drained mode, and in the in-place mode less the one symbol period by which the exchange that writes the next symbol outputs it | within one symbol period | 169,437 and 123,939 cycles (73.3 and 53.6 %), MER 29.08 against 29.30 and 29.31 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges; not rerun since | `make test-long` (`top_rate_32k_*`) |
-| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); on the previous tree, before this tree's bank-use, preamble-threshold and LOCK_CAUSE mends, simulator | `make test-long` (`top_loop_dr6_32k`) |
+| 32K at GI 1/128, last input sample to `tlast` in the drained mode, and in the in-place mode less the one symbol period by which the exchange that writes the next symbol outputs it | within one symbol period | in-place 123,938 cycles (53.6 %), MER 29.07 against 29.31 dB, on this tree (simulator); drained 169,437 cycles (73.3 %), MER 29.08 against 29.30 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges, not rerun since | `make test-long` (`top_rate_32k_*`) |
+| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); this tree, simulator | `make test-long` (`top_loop_dr6_32k`) |
 | DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_case_dr13_32k`) |
-| 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.78 against 21.13 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK; single symbols miss the per-symbol bound in the notches (known issues); on the previous tree, before this tree's bank-use, preamble-threshold and LOCK_CAUSE mends, simulator | `make test-long` (`top_round_loops_32k`) |
+| 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.82 against 21.13 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK; single symbols miss the per-symbol bound in the notches (known issues); this tree, simulator | `make test-long` (`top_round_loops_32k`) |
 | DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; +45 and -50 ppm miss the per-symbol bound (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
 | Guard fraction at the front end's level, 32K long echo, guard 2,432 | within the frequency loop's pull-in | 0.00003 carrier (0.00014 before the best-match window of DR-47) | `make test` (`unit_gi`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
@@ -223,9 +223,12 @@ empty HOME (lint, elab, `make test` with 309 runs passing and 32 listed
 failures, coverage, formal, and `make mutants` with 22 rows killed and 8
 proved equivalent or waived). `top_hold_overlap_97` and `_913` were added
 after that `.ci/run` and were run alone in both simulators with
-`top_hold_overlap` (the one at Lc 97 fails as listed). Not run on this tree: `make test-long` (the figures
-above say which tree each long run is from) and the flat small build
-(`make pnr`).
+`top_hold_overlap` (the one at Lc 97 fails as listed). Six runs of `make test-long` were
+made on this tree in the simulator (`top_mer_loops_32k_flat_s1`,
+`top_loop_dr6_32k`, `top_round_loops_32k`, `top_mer_32k_long_s1`,
+`top_rate_32k_inplace` and `top_acq_flat_500`, named in the figures above).
+Not run on this tree: the rest of `make test-long` (the figures above say
+which tree each long run is from) and the flat small build (`make pnr`).
 
 ## Known issues
 
@@ -260,8 +263,8 @@ field. The tests: `top_random` (seed 1),
 filter, `top_guard_8k_long`, `top_plateau_8k`, `top_backoff_write_8k`,
 `top_backoff_write_2k` (both simulators) and
 `top_turn_8k_dx24_dy2_cubic_hold_b0_long`; in `make test-long`
-`top_case_dr24_16k_p45`, `top_case_dr24_16k_m50` and
-`top_turn_32k_dx12_dy4_linear_hold_b0_long`.
+`top_case_dr24_16k_p45`, `top_case_dr24_16k_m50`,
+`top_turn_32k_dx12_dy4_linear_hold_b0_long` and `top_mer_32k_long_s1`.
 
 Other failures in `make test`:
 
