@@ -223,19 +223,21 @@ empty HOME (lint, elab, `make test` with 309 runs passing and 32 listed
 failures, coverage, formal, and `make mutants` with 22 rows killed and 8
 proved equivalent or waived). `top_hold_overlap_97` and `_913` were added
 after that `.ci/run` and were run alone in both simulators with
-`top_hold_overlap` (the one at Lc 97 fails as listed). Six runs of `make test-long` were
-made on this tree in the simulator (`top_mer_loops_32k_flat_s1`,
-`top_loop_dr6_32k`, `top_round_loops_32k`, `top_mer_32k_long_s1`,
-`top_rate_32k_inplace` and `top_acq_flat_500`, named in the figures above).
-Not run on this tree: the rest of `make test-long` (the figures above say
-which tree each long run is from) and the flat small build (`make pnr`).
+`top_hold_overlap` (the one at Lc 97 fails as listed). `make test-long` was
+run on this tree in the simulator only: of its 82 runs 39 pass and 41 fail
+on listed checks (8 listed before and 33 newly listed), and two
+(`top_case_dr24_32k_m50` and `top_turn_32k_dx12_dy4_cubic_filter_b0_flat`)
+were stopped unfinished, so they count as not run; the figures above that name this tree come from it, and the others
+say which tree they are from. Not run on this tree: `make test-long` in
+Verilator and the flat small build (`make pnr`).
 
 ## Known issues
 
 Failing tests, each listed in `dv/known_failing.list` with the simulators
 it fails in, the checks it may fail and its reason and first miss. `make
 test` fails if such a run fails any other check, times out or crashes. No
-listed test hangs. Only `top_round_32k` (the measurement mode outside its
+listed run of `make test` hangs, while four of `make test-long` end on the
+watchdog (below). Only `top_round_32k` (the measurement mode outside its
 range, loops off) outputs wrong cells against the reference receiver that
 follows the core's windows and words. `top_bank_swreset_s2` outputs cells
 that agree with that receiver but not with the data sent, because its first
@@ -328,6 +330,21 @@ In `make test-long`:
 - `top_loop_dr6_32k` (32K extended, GI 1/128, +45 ppm, loops on, flat):
   one P2 symbol 0.54 dB under the reference receiver on its window, with no
   notch cell and the words settled; source not found.
+- The eight `top_chest_32k_long_*` runs (32K, GI 1/128, long echo, Dx 6,
+  every estimator combination), in the simulator: the four on a fixed
+  channel give no output after an entry into TRACK, and the four on a
+  slowly moving channel output 4 symbols and end on the watchdog, the last
+  symbol before the end not output. The same on the previous tree, so not
+  caused by this tree's mends; cause not investigated. These hold back
+  release 1.0.
+- 25 further runs of the list fail only the per-symbol bound, each with no
+  wrong cell or CSI value and the whole run within 0.5 dB (the 32K
+  twelve-tap and moving estimator runs, the 8K moving estimator runs, the
+  DR-24 runs at 32K, the guard-fraction runs at plus and minus 50 ppm,
+  `top_guard_32k_long`, three of the six `top_mer_loops_32k` runs,
+  `top_random_full_s1` and `_s9`, and
+  `top_turn_32k_dx24_dy2_linear_hold_b224_long`); each is listed with its
+  first miss, presumed the notch cells as above but not examined.
 
 Not built or not run:
 
@@ -342,9 +359,8 @@ Not built or not run:
   1K, because the frame's verdict always comes after its only window, so
   every warm window there is discarded unread; both DR-22 tests check the
   outcome only.
-- `make test-long` was run in part, in the simulator only (see Measured
-  results for which runs and on which tree); no Verilator run of the long
-  list was made. KLayout's DRC and LVS and a gate-level run of the routed
+- `make test-long` was run in the simulator only, two of its runs stopped
+  unfinished; no Verilator run of the long list was made. KLayout's DRC and LVS and a gate-level run of the routed
   netlist with delays were not run.
 - The top-level Verilator runs of the newest tests were made only by the
   final `.ci/run` (see Measured results); none of the random seeds of the
