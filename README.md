@@ -170,7 +170,7 @@ the tree this README ships with; other figures say when they were taken.
 | Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on this tree (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
 | Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.60 against 20.56 dB on this tree (simulator); one symbol misses the per-symbol bound in the notches (known issues); the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
 | Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.24 / 11.79 / 29.60 / 28.95 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
-| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.33 dB under; Dx 12 Dy 4 linear hold 0 long echo misses on single symbols (known issues); the two Dx 24 runs not rerun since the loop-gain rounding; on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_turn_32k_*`) |
+| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.34 dB under; Dx 12 Dy 4 linear hold 0 long echo and Dx 24 Dy 2 linear hold 224 long echo miss on single symbols (known issues); this tree, simulator | `make test-long` (`top_turn_32k_*`) |
 | SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.19 / 21.55 dB against 22.40 / 21.44 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00013 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
 | Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB; this tree, by `.ci/run` | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
@@ -224,10 +224,9 @@ failures, coverage, formal, and `make mutants` with 22 rows killed and 8
 proved equivalent or waived). `top_hold_overlap_97` and `_913` were added
 after that `.ci/run` and were run alone in both simulators with
 `top_hold_overlap` (the one at Lc 97 fails as listed). `make test-long` was
-run on this tree in the simulator only: of its 82 runs 39 pass and 41 fail
-on listed checks (8 listed before and 33 newly listed), and two
-(`top_case_dr24_32k_m50` and `top_turn_32k_dx12_dy4_cubic_filter_b0_flat`)
-were stopped unfinished, so they count as not run; the figures above that name this tree come from it, and the others
+run on this tree in the simulator only: of its 82 runs 40 pass and 41 fail
+on listed checks (8 listed before and 33 newly listed), and
+`top_case_dr24_32k_m50` was stopped unfinished, so it counts as not run; the figures above that name this tree come from it, and the others
 say which tree they are from. Not run on this tree: `make test-long` in
 Verilator and the flat small build (`make pnr`).
 
@@ -359,7 +358,7 @@ Not built or not run:
   1K, because the frame's verdict always comes after its only window, so
   every warm window there is discarded unread; both DR-22 tests check the
   outcome only.
-- `make test-long` was run in the simulator only, two of its runs stopped
+- `make test-long` was run in the simulator only, one of its runs stopped
   unfinished; no Verilator run of the long list was made. KLayout's DRC and LVS and a gate-level run of the routed
   netlist with delays were not run.
 - The top-level Verilator runs of the newest tests were made only by the
