@@ -347,7 +347,9 @@ STATE.STATE shows where acquisition is:
 
 The frame parameters are adopted only in this order: the FFT size from a strong
 decode, then the guard interval, then the symbol count at the preamble after
-the guard. Each symbol peak of a run of regular peaks votes for the nearest listed
+the guard. A preamble in FRAME that is busy or not detected leaves the count
+running, so the count adopted at the next decode spans both frames. The lock
+on it ends at the next preamble (a timing miss). Each symbol peak of a run of regular peaks votes for the nearest listed
 guard with the weight of the span its estimate covers (1, 2 or 4 symbol
 periods). The votes are counted from a preamble on, and the entry with the
 most weight is adopted at a later preamble once it weighs at least 2. A
@@ -1612,8 +1614,9 @@ Statistics
 CNT_SYM_OUT counts the output beats with ``m_axis_tlast`` high that are
 taken, one per symbol output whole. Warm symbols output nothing and are
 never counted. CNT_FRAMES counts the frame starts
-confirmed in TRACK (Preambles in tracking), and CNT_PRE_MISS those of them
-confirmed with no preamble detected.
+confirmed in TRACK (Preambles in tracking), also one whose window opened in
+OFFSET. CNT_PRE_MISS counts those of them confirmed with no preamble
+detected.
 
 Cell output
 -----------
