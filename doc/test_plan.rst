@@ -509,6 +509,23 @@ Top-level tests
        symbols are refused with CFG_ERR bit 0 and no cell, nothing counts as
        a drop or mismatch, and the frames before and after them are output
        whole
+   * - ``top_silence_pre_s1``, ``top_silence_pre_s5``,
+       ``top_silence_pre_112_s1``, ``top_silence_pre_112_s2``,
+       ``top_silence_pre_112_s29``, ``top_silence_pre_quiet_112_s6``,
+       ``top_silence_pre_97_s9``, ``top_silence_pre_913_s43``
+     - 1K, GI 1/128, six symbols a frame, flat, 30 dB, one register set,
+       and 2,048 zeros in place of the preamble of frame 5, the first frame
+       start in TRACK. PRE_LEN is written with the core disabled, at its
+       reset split or with Lc 112, 97 or 913 (``_112``, ``_97``, ``_913``).
+       In ``_quiet`` the input itself is zero over those samples, noise
+       included. No PRE_INDEX may lie more than 32 samples from a preamble
+       sent, so none is reported on the symbols after the silence. Frame
+       5's start is confirmed without a preamble (CNT_PRE_MISS one),
+       tracking holds, CNT_WEAK stays 0, nothing counts as a drop and
+       OUT_DROP stays clear, and every symbol of frame 5 and of the frames
+       after it is output whole. The seeds other than ``_s1`` and
+       ``_112_s2`` are draws on which a preamble was once reported 1,400 to
+       2,100 samples into the silence
 
 Reference receiver on the core's decisions
 ------------------------------------------
