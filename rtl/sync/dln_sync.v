@@ -382,6 +382,7 @@ module dln_sync #(
     end
   end
 
+  wire [15:0] pa_step;
   wire [15:0] move_place = gap_named ? gap_move : pa_move;
   wire [31:0] move_ext = grd_new_frame ? {{16{move_place[15]}}, move_place} : 32'd0;
   wire [31:0] end_ext = {{(32 - LEN_W) {1'b0}}, geo_end_q};
@@ -456,7 +457,8 @@ module dln_sync #(
       .new_frame     (grd_new_frame),
       .move_taken    (move_place),
       .miss          (pa_miss),
-      .move          (pa_move)
+      .move          (pa_move),
+      .step          (pa_step)
   );
 
   // RATE ANCHOR
@@ -546,8 +548,10 @@ module dln_sync #(
   end
 
   // FRAME RECORDS AND BANKS
+  // A frame's preamble is expected where the arrival measures it, with every
+  // decided move in, also the part that waits for a later frame start.
   wire        fr_start = grd_new_frame & trk_on_q & ~trk_lose;
-  wire [31:0] fr_expect = grd_win_q + end_ext + move_ext;
+  wire [31:0] fr_expect = grd_win_q + end_ext + {{16{pa_move[15]}}, pa_move};
   wire        fr_bank;
   wire [ 1:0] fr_open;
   wire [ 1:0] fr_discard;
@@ -565,6 +569,7 @@ module dln_sync #(
       .lose          (trk_lose),
       .frame_start   (fr_start),
       .frame_expect  (fr_expect),
+      .move_step     (pa_step),
       .tolerance     (cfg_track_tol),
       .size_log2     (geo_log2_q),
       .sample_index  (smp_index_q),

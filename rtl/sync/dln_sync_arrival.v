@@ -19,7 +19,8 @@ module dln_sync_arrival (
     input  wire        new_frame,       // the grid moves at this frame start
     input  wire [15:0] move_taken,      // by this much of the pending move
     output wire        miss,
-    output wire [15:0] move             // whole samples, signed
+    output wire [15:0] move,            // whole samples, signed
+    output wire [15:0] step             // decided last cycle, not yet made
 );
 
   localparam integer DIST_W = 18;
@@ -27,6 +28,9 @@ module dln_sync_arrival (
 
   // DISTANCE TO THE NEARER EXPECTED START
   // A preamble peak in the seed cycle is the fresher measurement and wins.
+  // The expected starts are taken with the moves still waiting for a frame
+  // start, which the grid does not hold yet. A move decided within the two
+  // cycles after the peak is taken off when the measurement is stored.
   reg               arr_valid1_q;
   reg               arr_seed1_q;
   reg  [      31:0] arr_cur_q;
@@ -35,10 +39,14 @@ module dln_sync_arrival (
   reg               arr_seed2_q;
   reg  [DIST_W-1:0] arr_err_q;
   reg  [DIST_W-2:0] arr_mag_q;
+  reg  [      15:0] arr_late_q;  // move decided in the peak cycle
   wire [DIST_W-1:0] err_next;
   wire [DIST_W-2:0] mag_next;
+  reg  [      15:0] arr_move_q;  // decided, not yet made at a frame start
+  reg  [      15:0] arr_step_q;  // decided in the previous cycle
   wire              arr_meas = pre_peak | seed;
   wire [      31:0] arr_meas_index = pre_peak ? pre_peak_index : seed_index;
+  wire [      31:0] arr_wait_ext = {{16{arr_move_q[15]}}, arr_move_q};
 
   dln_sync_nearest #(
       .DIST_W(DIST_W)
@@ -59,14 +67,14 @@ module dln_sync_arrival (
   // tracking.
   reg [ACC_W-1:0] arr_acc_q;
   reg [15:0] arr_frames_q;
-  reg [15:0] arr_move_q;
   reg arr_primed_q;  // a preamble in tracking has completed a block
 
   // DECODE CONFIRMATION
   // A peak is measured at once but joins a block only when its capture decodes
   // strong with the current size, so a false peak that took the capture moves
   // nothing. Only one capture is decoded at a time, so one measurement waits.
-  // Moves made while it waits shift its reference, and are taken off it.
+  // A move made at a frame start while it waits was already in its reference,
+  // and only a move decided meanwhile is taken off it.
   reg               pd_busy1_q;
   reg               pd_busy2_q;
   reg               pd_valid_q;
@@ -76,9 +84,9 @@ module dln_sync_arrival (
 
   wire [15:0] arr_limit = arr_seed2_q ? {8'd0, seed_tolerance} : tolerance;
   wire arr_over = arr_valid2_q & ({1'b0, arr_mag_q} > {{(DIST_W - 16) {1'b0}}, arr_limit});
-  wire [DIST_W-1:0] pd_move = new_frame ? {{(DIST_W - 16) {move_taken[15]}}, move_taken} :
-      {DIST_W{1'b0}};
-  wire [DIST_W-1:0] pd_err_now = pd_err_q - pd_move;
+  wire [DIST_W-1:0] step_ext = {{(DIST_W - 16) {arr_step_q[15]}}, arr_step_q};
+  wire [DIST_W-1:0] late_ext = {{(DIST_W - 16) {arr_late_q[15]}}, arr_late_q};
+  wire [DIST_W-1:0] pd_err_now = pd_err_q - step_ext;
   wire              pd_hit = pd_valid_q & decode & (decode_index == pd_index_q);
   wire              pd_take = pd_hit & decode_ok;
   wire              pd_store = arr_valid2_q & ~arr_seed2_q & ~pd_busy2_q;
@@ -110,9 +118,11 @@ module dln_sync_arrival (
       arr_seed2_q  <= 1'b0;
       arr_err_q    <= {DIST_W{1'b0}};
       arr_mag_q    <= {(DIST_W - 1) {1'b0}};
+      arr_late_q   <= 16'd0;
       arr_acc_q    <= {ACC_W{1'b0}};
       arr_frames_q <= 16'd0;
       arr_move_q   <= 16'd0;
+      arr_step_q   <= 16'd0;
       arr_primed_q <= 1'b0;
       pd_busy1_q   <= 1'b0;
       pd_busy2_q   <= 1'b0;
@@ -128,6 +138,7 @@ module dln_sync_arrival (
       arr_acc_q    <= {ACC_W{1'b0}};
       arr_frames_q <= 16'd0;
       arr_move_q   <= 16'd0;
+      arr_step_q   <= 16'd0;
       arr_primed_q <= 1'b0;
       pd_busy1_q   <= 1'b0;
       pd_busy2_q   <= 1'b0;
@@ -141,14 +152,15 @@ module dln_sync_arrival (
         pd_peak_q <= pre_peak_index;
       end
       if (arr_meas) begin
-        arr_cur_q  <= arr_meas_index - expect_cur;
-        arr_prev_q <= arr_meas_index - expect_prev;
+        arr_cur_q  <= arr_meas_index - expect_cur - arr_wait_ext;
+        arr_prev_q <= arr_meas_index - expect_prev - arr_wait_ext;
       end
       arr_valid2_q <= arr_valid1_q;
       arr_seed2_q  <= arr_seed1_q;
       if (arr_valid1_q) begin
-        arr_err_q <= err_next;
-        arr_mag_q <= mag_next;
+        arr_err_q  <= err_next;
+        arr_mag_q  <= mag_next;
+        arr_late_q <= arr_step_q;
       end
       if (block_done) begin
         arr_acc_q    <= {ACC_W{1'b0}};
@@ -159,12 +171,13 @@ module dln_sync_arrival (
         arr_frames_q <= frames_next;
       end
       arr_move_q <= move_base + move_step;
+      arr_step_q <= move_step;
 
       // measurement waiting for its decode
       if (pd_store) begin
         pd_valid_q <= ~arr_over;
         pd_index_q <= pd_peak_q;
-        pd_err_q   <= arr_err_q - pd_move;
+        pd_err_q   <= arr_err_q - late_ext - step_ext;
       end else begin
         if (pd_hit) begin
           pd_valid_q <= 1'b0;
@@ -176,5 +189,6 @@ module dln_sync_arrival (
 
   assign miss = arr_miss;
   assign move = arr_move_q;
+  assign step = arr_step_q;
 
 endmodule

@@ -8,7 +8,8 @@ module dln_sync_frame (
     input wire        counting,      // confirmations are counted
     input wire        lose,          // tracking ends this cycle
     input wire        frame_start,   // a frame starts in tracking
-    input wire [31:0] frame_expect,  // its expected preamble start
+    input wire [31:0] frame_expect,  // its expected preamble start, waiting moves included
+    input wire [15:0] move_step,     // timing move decided, still to be made
     input wire [15:0] tolerance,
     input wire [ 3:0] size_log2,
     input wire [31:0] sample_index,
@@ -43,6 +44,8 @@ module dln_sync_frame (
   localparam [31:0] DECODE_DUE_32K = 32'd11000;
 
   wire [31:0] tol_ext = {16'd0, tolerance};
+  wire [31:0] step_ext = {{16{move_step[15]}}, move_step};
+  wire step_any = |move_step;
   wire [31:0] decode_due = (size_log2 == 4'd15) ? DECODE_DUE_32K :
       (size_log2 == 4'd14) ? DECODE_DUE_16K : DECODE_DUE_SHORT;
 
@@ -55,9 +58,7 @@ module dln_sync_frame (
   reg [1:0] rec_adopted_q;
   reg [1:0] rec_discard_q;
   reg [31:0] rec_lo_q[0:1];  // window start
-  reg [31:0] rec_hi_q[0:1];  // window end
-  reg [31:0] rec_peak_due_q[0:1];
-  reg [31:0] rec_late_q[0:1];
+  reg [31:0] rec_hi_q[0:1];  // window end, which the deadlines count from
   reg [31:0] rec_index_q[0:1];  // start of the captured preamble
   reg acq_pending_q;
   reg adopt_q;
@@ -79,8 +80,8 @@ module dln_sync_frame (
     for (b = 0; b < 2; b = b + 1) begin
       in_window[b] = ($signed(pre_peak_index - rec_lo_q[b]) >= 0) &&
           ($signed(rec_hi_q[b] - pre_peak_index) >= 0);
-      peak_late[b] = $signed(sample_index - rec_peak_due_q[b]) >= 0;
-      decode_late[b] = $signed(sample_index - rec_late_q[b]) >= 0;
+      peak_late[b] = $signed(sample_index - rec_hi_q[b] - PEAK_DUE) >= 0;
+      decode_late[b] = $signed(sample_index - rec_hi_q[b] - decode_due) >= 0;
       decode_hit[b] = decode && (decode_index == rec_index_q[b]);
       adopt_ready[b] = rec_open_q[b] && rec_conf_q[b] && !rec_adopted_q[b] && !bank_busy[b];
     end
@@ -106,11 +107,9 @@ module dln_sync_frame (
       confirm_q     <= 1'b0;
       miss_q        <= 1'b0;
       for (b = 0; b < 2; b = b + 1) begin
-        rec_lo_q[b]       <= 32'd0;
-        rec_hi_q[b]       <= 32'd0;
-        rec_peak_due_q[b] <= 32'd0;
-        rec_late_q[b]     <= 32'd0;
-        rec_index_q[b]    <= 32'd0;
+        rec_lo_q[b]    <= 32'd0;
+        rec_hi_q[b]    <= 32'd0;
+        rec_index_q[b] <= 32'd0;
       end
     end else if (clear) begin
       cur_bank_q    <= 1'b0;
@@ -135,6 +134,18 @@ module dln_sync_frame (
         cur_bank_q    <= new_bank;
       end else if (acq_adopt) begin
         acq_pending_q <= 1'b1;
+      end
+
+      // A move decided while a frame is open shifts its window and deadlines
+      // as the arrival sees them, although the grid takes it only at a later
+      // frame start.
+      if (step_any) begin
+        for (b = 0; b < 2; b = b + 1) begin
+          if (rec_open_q[b]) begin
+            rec_lo_q[b] <= rec_lo_q[b] + step_ext;
+            rec_hi_q[b] <= rec_hi_q[b] + step_ext;
+          end
+        end
       end
 
       // confirmation, verdict and adoption
@@ -171,17 +182,15 @@ module dln_sync_frame (
 
       // a new frame takes the record of the bank its predecessor did not use
       if (frame_start) begin
-        cur_bank_q               <= new_bank;
-        rec_open_q[new_bank]     <= 1'b1;
-        rec_conf_q[new_bank]     <= 1'b0;
-        rec_peak_q[new_bank]     <= 1'b0;
-        rec_verdict_q[new_bank]  <= 1'b0;
-        rec_adopted_q[new_bank]  <= 1'b0;
-        rec_discard_q[new_bank]  <= 1'b0;
-        rec_lo_q[new_bank]       <= frame_expect - tol_ext;
-        rec_hi_q[new_bank]       <= frame_expect + tol_ext;
-        rec_peak_due_q[new_bank] <= frame_expect + tol_ext + PEAK_DUE;
-        rec_late_q[new_bank]     <= frame_expect + tol_ext + decode_due;
+        cur_bank_q              <= new_bank;
+        rec_open_q[new_bank]    <= 1'b1;
+        rec_conf_q[new_bank]    <= 1'b0;
+        rec_peak_q[new_bank]    <= 1'b0;
+        rec_verdict_q[new_bank] <= 1'b0;
+        rec_adopted_q[new_bank] <= 1'b0;
+        rec_discard_q[new_bank] <= 1'b0;
+        rec_lo_q[new_bank]      <= frame_expect - tol_ext;
+        rec_hi_q[new_bank]      <= frame_expect + tol_ext;
       end
 
       // held frames are discarded when tracking ends
