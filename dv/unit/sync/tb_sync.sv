@@ -54,6 +54,8 @@ module tb_sync;
     int      frames;
     int      jump_frame;
     int      jump;
+    int      jump2_frame;       // a second jump, after the first
+    int      jump2;
     int      weak_frame;
     ending_t ending;
     int      end_frame;
@@ -238,8 +240,13 @@ module tb_sync;
   // accepted preamble measured at lock and the first preamble measured in
   // tracking are blocks of their own before them.
   int expect_err[MAX_FRAMES];
+  int jump_err[MAX_FRAMES];  // window error from the jumps alone
   int arrival_sum = 0, arrival_count = 0;
   bit arrival_primed = 0;
+  // Every move decided so far counts in a measurement, also one that waits
+  // for a later frame start, and so does the grid's offset at lock.
+  int moves_decided = 0;
+  int grid_offset = 0;
   bit lock_seen = 0, lost_seen = 0, rate_seen = 0;
   longint lost_sample = -1;
   logic [2:0] state_trace[$];
@@ -309,7 +316,10 @@ module tb_sync;
         g  = 2 * sc.guard;
       end
       if (k == sc.jump_frame) nominal += sc.jump;
-      expect_err[k] = (sc.jump_frame >= 0 && k >= sc.jump_frame) ? -sc.jump : 0;
+      if (k == sc.jump2_frame) nominal += sc.jump2;
+      jump_err[k] = ((sc.jump_frame >= 0 && k >= sc.jump_frame) ? -sc.jump : 0) +
+          ((sc.jump2_frame >= 0 && k >= sc.jump2_frame) ? -sc.jump2 : 0);
+      expect_err[k] = jump_err[k];
       if (sc.ending == END_MISS && k == sc.end_frame) begin
         if (sc.early > 0) nominal -= sc.early;
         else nominal += sc.track_tol + 36;
@@ -371,21 +381,83 @@ module tb_sync;
   int     decodes_acq = 0;
   int     adopt_pulses = 0;
 
+  // A move decided at sample t is made at the first frame start whose gap is
+  // named after t, 64 samples before the end of the frame's last window.
+  function automatic int first_named_after(input longint t);
+    for (int j = 1; j < sc.frames; j++)
+      if (pre_start[j] + expect_err[j-1] - window_lead(frame_log2[j-1], frame_guard[j-1]) - 64 > t)
+        return j;
+    return sc.frames;
+  endfunction
+
+  task automatic make_move(input int move, input longint decided_at);
+    for (int j = first_named_after(decided_at); j < MAX_FRAMES; j++) expect_err[j] += move;
+    moves_decided += move;
+  endtask
+
+  // preamble k measured against its expected start with every move decided so far
   task automatic model_arrival(input int k);
     int shift, block, move;
     shift = arrival_primed ? sc.avg_shift : 0;
     block = 1 << shift;
-    arrival_sum += -expect_err[k];
+    arrival_sum += -(jump_err[k] + grid_offset + moves_decided);
     arrival_count++;
     if (arrival_count == block) begin
       move = (arrival_sum + block / 2) >>> shift;
       if (shift == 0) move = arrival_sum;
-      for (int j = k + 1; j < MAX_FRAMES; j++) expect_err[j] += move;
+      make_move(move, stream_index);
       arrival_sum    = 0;
       arrival_count  = 0;
       arrival_primed = 1;
     end
   endtask
+
+  // Grid offset at lock from symbol peaks gi_bias late, by the distance
+  // detector's rule: within twice SYNC.TOLERANCE the grid moves by half the
+  // distance truncated toward zero, and lock comes with the LOCK_COUNT-th such
+  // measurement in a row that is within SYNC.TOLERANCE itself.
+  function automatic int acq_offset();
+    int offset = 0, run = 0, distance, corr;
+    for (int i = 0; i < 1000; i++) begin
+      distance = sc.gi_bias - offset;
+      if ((distance < 0 ? -distance : distance) <= 2 * sc.sync_tol) begin
+        corr = (distance < 0) ? -((-distance) / 2) : distance / 2;
+        offset += corr;
+        if ((distance < 0 ? -distance : distance) <= sc.sync_tol && run + 1 >= sc.lock_count) return offset;
+        run++;
+      end else begin
+        offset += distance;
+        run = 0;
+      end
+    end
+    return offset;
+  endfunction
+
+  // At lock the preamble of the latest accepted decode is measured against the
+  // grid, a block of its own, dropped beyond SYNC.TOLERANCE.
+  task automatic model_seed();
+    longint seed_err;
+    grid_offset = acq_offset();
+    for (int j = 0; j < MAX_FRAMES; j++) expect_err[j] += grid_offset;
+    if (rate_latest < 0) return;
+    seed_err = rate_latest - (pre_start[nearest_frame(rate_latest)] + grid_offset);
+    if ((seed_err < 0 ? -seed_err : seed_err) <= sc.sync_tol) make_move(int'(seed_err), last_sample);
+  endtask
+
+  function automatic int jump_last();
+    return (sc.jump2_frame > sc.jump_frame) ? sc.jump2_frame : sc.jump_frame;
+  endfunction
+
+  // frames by which a decode after the next frame's gap is named delays the move
+  function automatic int move_lag();
+    int frame_len;
+    frame_len = PRE_LEN + sc.nsym * ((1 << sc.log2) + sc.guard);
+    return (PRE_LEN + PRE_LAT + sc.sig_lat > frame_len - window_lead(sc.log2, sc.guard) - 64) ? 1 : 0;
+  endfunction
+
+  function automatic int jump_span();
+    return ((sc.jump < 0) ? -sc.jump : sc.jump) + ((sc.jump2 < 0) ? -sc.jump2 : sc.jump2);
+  endfunction
 
   // preamble start as the detector reports it
   function automatic longint pre_reported(input int k);
@@ -597,7 +669,7 @@ module tb_sync;
           frame_k = open_frame[b];
           frame_released[frame_k] = 1;
           releases_checked++;
-          check(near(last_sample, release_at(frame_k), 4 + ((sc.jump < 0) ? -sc.jump : sc.jump)),
+          check(near(last_sample, release_at(frame_k), 4 + jump_span()),
                 $sformatf("%s: frame %0d released at sample %0d, expected %0d", sc.name, frame_k,
                           last_sample, release_at(frame_k)));
         end
@@ -627,7 +699,7 @@ module tb_sync;
           frame_adoptions[frame_k]++;
           frame_adopt_at[frame_k] = last_sample;
           frame_bank[frame_k] = sync_adopt_bank;
-          check(near(last_sample, adopt_at(frame_k), 4 + ((sc.jump < 0) ? -sc.jump : sc.jump)),
+          check(near(last_sample, adopt_at(frame_k), 4 + jump_span()),
                 $sformatf("%s: frame %0d adopted at sample %0d, expected %0d", sc.name, frame_k,
                           last_sample, adopt_at(frame_k)));
           if (frame_k > 0 && frame_adoptions[frame_k-1] > 0)
@@ -660,7 +732,7 @@ module tb_sync;
             frame_k = k;
         frame_counts[frame_k]++;
         check(sync_state == ST_TRACK, $sformatf("%s: frame start counted in state %0d", sc.name, sync_state));
-        check(near(last_sample, confirm_at(frame_k), 4 + ((sc.jump < 0) ? -sc.jump : sc.jump)), $sformatf(
+        check(near(last_sample, confirm_at(frame_k), 4 + jump_span()), $sformatf(
               "%s: frame %0d counted at sample %0d, confirmed at %0d", sc.name, frame_k, last_sample,
               confirm_at(frame_k)));
       end
@@ -747,6 +819,7 @@ module tb_sync;
         lock_seen = 1;
         lock_anchor = rate_anchor;
         lock_latest = rate_latest;
+        model_seed();
         if (!sc.search) out_armed = 1;
         // one peak may be taken to pull in an initial error beyond tolerance
         check(
@@ -925,7 +998,7 @@ module tb_sync;
     nsym = frame_nsym[win_frame];
     // window position against the true symbol start
     settled = (sc.jump == 0) || (win_frame < sc.jump_frame) ||
-              (win_frame > sc.jump_frame + (1 << sc.avg_shift));
+              (win_frame > jump_last() + (1 << sc.avg_shift) + move_lag());
     // without a front end in the loop a clock offset drifts the windows, and
     // windows after a size-changing preamble keep the old size until its decode
     if (sc.ppm != 0.0 || (sc.ending == END_SIZE && win_frame >= sc.end_frame) || behind_early) begin
@@ -936,7 +1009,7 @@ module tb_sync;
             "%s: window of frame %0d symbol %0d off by %0d", sc.name, win_frame, win_sym, win_err));
     end else begin
       check(
-          (win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + sc.gi_bias + 1 + (sc.jump < 0 ? -sc.jump : sc.jump),
+          (win_err < 0 ? -win_err : win_err) <= sc.gi_jitter + sc.gi_bias + 1 + jump_span(),
           $sformatf("%s: window during the move off by %0d", sc.name, win_err));
       if (win_frame == sc.jump_frame) jump_seen = jump_seen || (win_err == -sc.jump);
     end
@@ -1093,6 +1166,8 @@ module tb_sync;
     arrival_sum = 0;
     arrival_count = 0;
     arrival_primed = 0;
+    moves_decided = 0;
+    grid_offset = 0;
     lock_seen = 0;
     sync_peaks = 0;
     jump_seen = 0;
@@ -1290,6 +1365,8 @@ module tb_sync;
     s.frames           = 11;
     s.jump_frame       = -1;
     s.jump             = 0;
+    s.jump2_frame      = -1;
+    s.jump2            = 0;
     s.weak_frame       = -1;
     s.ending           = END_NONE;
     s.end_frame        = -1;
@@ -1670,6 +1747,55 @@ module tb_sync;
     // the same detection with no decode: the hold ends at its deadline
     s.name             = "far_false_silent_1k";
     s.far_false_silent = 1;
+    run_scenario(s);
+
+    // 1K, GI 1/128: symbol peaks 6 samples late leave the grid 5 samples late
+    // at lock, which comes just after a frame start. The seed's move waits for
+    // the next frame start while that frame's preamble is measured, so the
+    // preamble measures the timing with the waiting move in, and the windows
+    // move once.
+    s            = base("lock_after_start_1k");
+    s.log2       = 10;
+    s.guard      = 8;
+    s.nsym       = 5;
+    s.np2        = 2;
+    s.backoff    = 0;
+    s.search     = 0;
+    s.lock_count = 5;
+    s.gi_bias    = 6;
+    s.avg_shift  = 2;
+    s.frames     = 10;
+    run_scenario(s);
+
+    // the same with TRACK.TOLERANCE below the waiting move, which is no timing miss
+    s.name      = "lock_after_start_1k_tight";
+    s.track_tol = 4;
+    run_scenario(s);
+
+    // 1K, GI 1/128, one symbol a frame and decodes 1,200 samples after the peak:
+    // each move waits for the second frame start, and the next preamble is
+    // detected before it is made and decoded after it
+    s            = base("late_decode_1k");
+    s.log2       = 10;
+    s.guard      = 8;
+    s.nsym       = 1;
+    s.np2        = 1;
+    s.backoff    = 0;
+    s.search     = 0;
+    s.avg_shift  = 0;
+    s.sig_lat    = 1200;
+    s.frames     = 16;
+    s.jump_frame = 9;
+    s.jump       = 3;
+    run_scenario(s);
+
+    // A second jump of 3 in the next frame, with TRACK.TOLERANCE 4. That preamble
+    // lies 6 samples from the grid and 3 from the timing with the waiting move,
+    // so it is inside its window and measured.
+    s.name        = "late_decode_1k_jumps";
+    s.track_tol   = 4;
+    s.jump2_frame = 10;
+    s.jump2       = 3;
     run_scenario(s);
 
     // a loss of lock in the cycle of a software reset, or of ENABLE cleared,
