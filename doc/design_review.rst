@@ -1265,3 +1265,32 @@ after it, except where a row says otherwise.
        ``top_bank_extra``, ``_short``, ``_abort``, ``_swreset``, ``_enable``,
        ``_miss`` and ``_cut`` check bank use at the ports with the register
        sets changed every frame, and pass before and after it
+   * - DR-73
+     - 1K, GI 1/128, five symbols a frame, TRACK at its reset value, lock 58
+       samples after a frame start. The accepted decode's preamble measures
+       +3, a move that waits for the next frame start. The preamble of the
+       frame just begun starts 4 samples after the grid's expected start and
+       was measured against the grid without the waiting move, so its block
+       moved the windows by another +4, to 2 samples after the useful start,
+       and the first output frame's P2 cells came out at 25.7 and 15.6 dB
+       MER against 57.9 dB. With TRACK.TOLERANCE below the waiting move the
+       same preamble ended tracking as a timing miss, and a frame's preamble
+       window ignored a move decided after its start.
+     - major
+     - Each preamble is measured against the expected starts with every
+       move that has been decided but not yet made at a frame start, and
+       only a move decided between its detection and its decode is taken
+       off the stored error. The timing-miss check uses the same distance.
+       A frame's preamble window and deadlines start from the expected
+       start with the waiting moves in, and shift with each move decided
+       while the frame is open. The specification's Preambles in tracking
+       states the expected start and the error.
+     - ``unit_sync``: ``lock_after_start_1k`` (the seed's move of -5 waits
+       while the next preamble is measured, and the windows must move by -5
+       in all), ``lock_after_start_1k_tight`` (TRACK.TOLERANCE 4, no timing
+       miss) and ``late_decode_1k_jumps`` (one symbol a frame with late
+       decodes and two jumps of 3, the second preamble inside its window
+       only with the waiting move) fail before the fix, and
+       ``late_decode_1k`` (a waiting move made between the next preamble's
+       detection and its decode) passes before and after it; no top-level
+       test yet

@@ -860,11 +860,12 @@ Preambles in tracking
 ~~~~~~~~~~~~~~~~~~~~~
 
 In TRACK the symbol timing gives every frame an expected preamble start ``E``,
-the first sample after the useful part of the frame's last symbol. The preamble
-window of that frame is ``E - TRACK.TOLERANCE`` to ``E + TRACK.TOLERANCE``. A
-preamble is inside the window when its start (the value PRE_INDEX would show)
-is inside it. sync measures time in received samples, so every deadline below
-is a sample index.
+the first sample after the useful part of the frame's last symbol, moved by
+every arrival move that has been decided but not yet made at a frame start
+(below). The preamble window of that frame is ``E - TRACK.TOLERANCE`` to
+``E + TRACK.TOLERANCE``. A preamble is inside the window when its start (the
+value PRE_INDEX would show) is inside it. sync measures time in received
+samples, so every deadline below is a sample index.
 
 Tracking ends at the first of these events, and the state goes to GUARD:
 
@@ -909,11 +910,14 @@ that frame's symbols. One adoption is made per frame start.
 The preamble arrival keeps the symbol timing on the preambles. Only a
 preamble whose capture decodes strong with the current FFT size is measured.
 Its error is taken at its detection, against the nearer of the expected starts
-of the current and the previous frame, less every move that the symbol timing
-makes between the detection and the decode, and it joins a block at the
-decode. A preamble that finds the capture banks busy, decodes weak, or whose
-decode does not come is not measured, so a false detection that takes the
-capture never moves the windows. The errors are averaged in blocks. A block's
+of the current and the previous frame, less every move decided between the
+detection and the decode, and it joins a block at the decode. A move that
+waits for its frame start is therefore counted once. For example, if the
+preamble measured at lock gives +3 and the next preamble starts 4 samples
+after the useful part of the last symbol before it, while the +3 still waits,
+its error is +1. A preamble that finds the capture banks busy, decodes weak, or whose decode does
+not come is not measured, so a false detection that takes the capture never
+moves the windows. The errors are averaged in blocks. A block's
 mean, rounded to the nearest sample with halves rounded up, moves the symbol
 timing, and with it every window, by whole samples at the first frame start
 whose gap is named after the block's last decode (FFT window), before that

@@ -131,7 +131,18 @@ Unit tests
        one-cycle software reset, and in ``reset_loss_enable`` one cycle
        before a reset held for 6 cycles, as ENABLE cleared holds it. Its loss
        of lock falls in the cycle of the reset, so LOCK_LOST must stay clear
-       and LOCK_CAUSE must read as before the reset (DR-71). Each scenario
+       and LOCK_CAUSE must read as before the reset (DR-71). In
+       ``lock_after_start_1k`` symbol peaks 6 samples late leave the grid 5
+       samples late at lock, which comes just after a frame start, so the
+       seed's move waits for the next frame start while that frame's
+       preamble is measured. The bench takes the grid's offset from the
+       distance detector's halving rule, and the windows must move by -5 in
+       all. ``lock_after_start_1k_tight`` repeats it with TRACK.TOLERANCE 4,
+       which must end nothing. ``late_decode_1k`` and
+       ``late_decode_1k_jumps`` decode 1,200 samples after the peak with one
+       symbol a frame, so each move is made after the next preamble is
+       detected, and the second jump's preamble is inside its window only
+       with the waiting move (DR-73). Each scenario
        starts with a software reset while the unit still works on the last
        scenario's stream, ``timing_miss`` with ``rst_n`` instead, and the
        stream starts again at once
