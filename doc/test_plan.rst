@@ -1833,6 +1833,32 @@ seed 2, in the simulator only.
        symbol must be within 0.5 dB of the reference receiver, and the lock
        must hold
 
+Preamble arrival at lock
+------------------------
+
+These tests are in ``dv/top/tests_arrival.svh``. They start tracking just
+after a frame start, so that the first preamble measured after lock is
+detected while the move of the lock's own block still waits for the next
+frame start (Preambles in tracking). Each run checks from the state's polls
+(every 128 cycles) that TRACK began at most 300 input samples after a
+preamble's start and that this preamble was decoded, and fails otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_arrival_1k``, ``top_arrival_1k_late``
+     - 1K, GI 1/128 (``A`` of 2), five symbols a frame with two P2 symbols,
+       a flat channel at 30 dB without clock offset, a carrier offset of
+       0.19 carrier, the loops off and TRACK at its reset value.
+       SYNC.LOCK_COUNT and the search range (2 and 0, 5 and 24) make TRACK
+       begin about 210 samples after frame 4's start and about 250 samples
+       after frame 5's start with seed 1. Every cell and CSI is compared,
+       every output symbol must be within 0.5 dB of the reference receiver
+       on its window, and every output window's symbol timing must lie
+       within the FFT window bound
+
 Cover points
 ------------
 
