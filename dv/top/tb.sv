@@ -947,6 +947,10 @@ module tb;
           if (chosen("arrival_1k")) t_arrival(10, 4500, 0, 2);
           // seed 1: TRACK begins about 250 input samples after frame 5's preamble
           if (chosen("arrival_1k_late")) t_arrival(10, 4500, 24, 5);
+          // The lock count and search range at their usual values. Seed 49: every preamble is detected 1 sample
+          // late, the symbol timing at lock is 3 samples early against them, and TRACK begins about 4,530 input
+          // samples after frame 4's preamble.
+          if (chosen("arrival_1k_mid")) t_arrival(10, 4500, 8, 4, -1);
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);

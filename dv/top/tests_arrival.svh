@@ -1,12 +1,12 @@
-// Preamble arrival when tracking starts just after a frame start
+// Preamble arrival at the start of tracking
 
 localparam int ARRIVAL_SPAN = 300;  // input samples after a frame start within which TRACK must begin
 localparam int unsigned ARRIVAL_TRACK_RESET = 32'h0012_0040;  // TRACK at its reset value
 
-// The first entry into TRACK against the frame starts: it must lie between a preamble's start and ARRIVAL_SPAN
-// samples after it, and that preamble must decode, so that it is the first one measured after lock while the
-// lock's own move still waits for the next frame start.
-function automatic void arrival_check_case(string what);
+// The first entry into TRACK against the frame starts: it must lie between a preamble's start and 'span' samples
+// after it, and that preamble must decode, so that it is the first one measured after lock while the lock's own
+// move still waits for the next frame start.
+function automatic void arrival_check_case(string what, int span);
   int f = -1;
   int lo, hi, p;
   if (env.mon.track_in_lo.size() == 0) begin
@@ -22,12 +22,13 @@ function automatic void arrival_check_case(string what);
   lo = env.mon.track_in_lo[0] - p;
   hi = env.mon.track_in_hi[0] - p;
   $display("%s: TRACK began %0d to %0d input samples after frame %0d's preamble at %0d", what, lo, hi, f, p);
-  tb_check(hi <= ARRIVAL_SPAN, $sformatf(
+  tb_check(hi <= span, $sformatf(
            "%s test design: TRACK began %0d to %0d samples after frame %0d's start, the case needs at most %0d", what, lo,
-           hi, f, ARRIVAL_SPAN), "arrival");
-  tb_check(case_decoded_near(p, 8), $sformatf(
-           "%s test design: frame %0d's preamble at input sample %0d, the first after lock, was not decoded", what, f, p),
-           "arrival");
+           hi, f, span), "arrival");
+  tb_check(case_decoded_near(p, 8) && f + 1 < env.mon.frame_rx_start.size() &&
+           case_decoded_near(env.mon.frame_rx_start[f+1], 8), $sformatf(
+           "%s test design: the preambles of frames %0d and %0d, around the start of TRACK, were not both decoded", what,
+           f, f + 1), "arrival");
   tb_check(env.mon.track_start_sent.size() == 1 && env.mon.in_track, $sformatf(
            "%s: tracking started %0d times and %s at the end", what, env.mon.track_start_sent.size(),
            env.mon.in_track ? "held" : "had ended"), "arrival");
@@ -37,10 +38,11 @@ endfunction
 // loops off and TRACK at its reset value (blocks of four after the first two). The input keeps the noise of 30 dB
 // SNR, because without noise the per-symbol and whole-run MER bounds compare the core's fixed-point floor of about
 // 42 dB with a reference receiver at 58 dB. SYNC.LOCK_COUNT and the integer search range place the start of TRACK
-// just after a frame start, so that the first preamble measured after lock is detected while the lock's own move
-// still waits for the next frame start. The scoreboard's cell and CSI bounds, the per-symbol MER and the FFT window
-// bound decide.
-task automatic t_arrival(int lg, int lead, int range, int lock_count);
+// after a frame start, within 'span' samples, or anywhere before the next preamble when span is negative, so that
+// the first preamble measured after lock is detected while the lock's own move still waits for the next frame
+// start. Both moves then take effect together and must add up to that preamble's error alone. The scoreboard's
+// cell and CSI bounds, the per-symbol MER and the FFT window bound decide.
+task automatic t_arrival(int lg, int lead, int range, int lock_count, int span = ARRIVAL_SPAN);
   dln_cfg c = flat_cfg(lg);
   dln_cfg list[$] = '{c};
   string what = $sformatf("arrival %0dK", 1 << (lg - 10));
@@ -60,5 +62,5 @@ task automatic t_arrival(int lg, int lead, int range, int lock_count);
   run_plan();
   env.fw.wr(A_TRACK, ARRIVAL_TRACK_RESET);
   env.wait_done();
-  arrival_check_case(what);
+  arrival_check_case(what, (span < 0) ? c.l_frame - 2048 : span);
 endtask
