@@ -1836,12 +1836,15 @@ seed 2, in the simulator only.
 Preamble arrival at lock
 ------------------------
 
-These tests are in ``dv/top/tests_arrival.svh``. They start tracking just
-after a frame start, so that the first preamble measured after lock is
-detected while the move of the lock's own block still waits for the next
-frame start (Preambles in tracking). Each run checks from the state's polls
-(every 128 cycles) that TRACK began at most 300 input samples after a
-preamble's start and that this preamble was decoded, and fails otherwise.
+These tests are in ``dv/top/tests_arrival.svh``. They start tracking after a
+frame start and before the next preamble, so that the first preamble
+measured after lock is detected while the move of the lock's own block still
+waits for the next frame start (Preambles in tracking). The moves of both
+blocks then take effect together, and they must add up to the first
+preamble's error alone. Each run checks from the state's polls
+(every 128 cycles) when TRACK began against the preamble starts, and that
+the preambles before and after that point were decoded, and fails
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1857,7 +1860,16 @@ preamble's start and that this preamble was decoded, and fails otherwise.
        after frame 5's start with seed 1. Every cell and CSI is compared,
        every output symbol must be within 0.5 dB of the reference receiver
        on its window, and every output window's symbol timing must lie
-       within the FFT window bound
+       within the FFT window bound. TRACK must begin at most 300 input
+       samples after the preamble's start
+   * - ``top_arrival_1k_mid_s49``
+     - The same plan with SYNC.LOCK_COUNT at 4 and a search range of 8. With
+       seed 49 every preamble is detected 1 sample late, the symbol timing
+       at lock is 3 samples early against them, and TRACK begins about
+       4,530 samples after frame 4's start, before frame 5's preamble. The
+       lock's block and frame 5's preamble together must move the windows
+       by the lock's error alone (3 samples), so every output window must
+       keep within the FFT window bound
 
 Cover points
 ------------
