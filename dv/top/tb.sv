@@ -800,6 +800,7 @@ module tb;
 `include "tests_split.svh"
 `include "tests_faults_out.svh"
 `include "tests_bank.svh"
+`include "tests_jitter.svh"
 
   // MAIN
   bit test_known;
@@ -942,6 +943,7 @@ module tb;
           if (chosen("bank_enable")) t_bank_reset(1);
           if (chosen("bank_miss")) t_bank_miss();
           if (chosen("bank_cut")) t_bank_cut();
+          if (chosen("pre_jitter")) t_pre_jitter();
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);
