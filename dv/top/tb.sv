@@ -802,6 +802,7 @@ module tb;
 `include "tests_bank.svh"
 `include "tests_silence.svh"
 `include "tests_arrival.svh"
+`include "tests_jitter.svh"
 
   // MAIN
   bit test_known;
@@ -953,6 +954,7 @@ module tb;
           // late, the symbol timing at lock is 3 samples early against them, and TRACK begins about 4,530 input
           // samples after frame 4's preamble.
           if (chosen("arrival_1k_mid")) t_arrival(10, 4500, 8, 4, -1);
+          if (chosen("pre_jitter")) t_pre_jitter();
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);
