@@ -36,10 +36,19 @@ module dln_csr_sva (
   logic first_edge_q = 1'b0;
   always_ff @(posedge clk) first_edge_q <= 1'b1;
 
+  // The table requests take rst_n at a clock edge, so that no table RAM input moves before it,
+  // and are checked from the second edge in reset.
+  logic reset_edge_q = 1'b0;
+  always_ff @(posedge clk) reset_edge_q <= !rst_n;
+
   // RESET
   csr_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && first_edge_q |-> !pready && !pslverr && !irq && !tbl_pmap_req && !tbl_sig_req)
-  else $error("csr: response, irq or table request during reset");
+  assert property (@(posedge clk) !rst_n && first_edge_q |-> !pready && !pslverr && !irq)
+  else $error("csr: response or irq during reset");
+
+  csr_table_idle_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_edge_q |-> !tbl_pmap_req && !tbl_sig_req)
+  else $error("csr: table request after the first edge in reset");
 
   // APB RESPONSE
   csr_error_with_ready :

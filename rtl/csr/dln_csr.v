@@ -250,9 +250,6 @@ module dln_csr #(
       csr_prdata_q     <= 32'h0;
       csr_reg_access_q <= 1'b0;
       csr_started_q    <= 1'b0;
-      csr_pmap_req_q   <= 1'b0;
-      csr_sig_req_q    <= 1'b0;
-      csr_tbl_we_q     <= 1'b0;
     end else begin
       csr_pready_q  <= 1'b0;
       csr_pslverr_q <= 1'b0;
@@ -266,25 +263,36 @@ module dln_csr #(
           csr_pready_q  <= ~ctrl_start;
           csr_pslverr_q <= dec_err;
           csr_prdata_q  <= (pwrite || dec_err) ? 32'h0 : csr_read_value;
-        end else begin
-          csr_pmap_req_q <= dec_pmap;
-          csr_sig_req_q  <= dec_sig;
-          csr_tbl_we_q   <= pwrite;
         end
       end else if (csr_ctrl_wait_q) begin
         csr_pready_q <= 1'b1;
       end else if (tbl_done) begin
-        csr_pmap_req_q <= 1'b0;
-        csr_sig_req_q  <= 1'b0;
-        csr_pready_q   <= 1'b1;
-        csr_prdata_q   <= csr_tbl_we_q ? 32'h0 : tbl_rdata;
+        csr_pready_q <= 1'b1;
+        csr_prdata_q <= csr_tbl_we_q ? 32'h0 : tbl_rdata;
       end
     end
   end
 
-  // The table address and data have no reset, so that an rst_n falling in a
-  // table write clears only the request and the table RAMs never see an
-  // address or word part way to 0.
+  // TABLE REQUEST
+  // Reset at a clock edge: these reach the table RAMs' enables, which must not
+  // move between the fall of rst_n and the next edge.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      csr_pmap_req_q <= 1'b0;
+      csr_sig_req_q  <= 1'b0;
+      csr_tbl_we_q   <= 1'b0;
+    end else if (apb_start && !dec_now) begin
+      csr_pmap_req_q <= dec_pmap;
+      csr_sig_req_q  <= dec_sig;
+      csr_tbl_we_q   <= pwrite;
+    end else if (!csr_ctrl_wait_q && tbl_done) begin
+      csr_pmap_req_q <= 1'b0;
+      csr_sig_req_q  <= 1'b0;
+    end
+  end
+
+  // The table address and data have no reset and change only where a request
+  // is taken.
   always @(posedge clk) begin
     if (apb_start && !dec_now) begin
       csr_tbl_addr_q  <= apb_word;

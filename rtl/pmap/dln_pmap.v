@@ -134,9 +134,6 @@ module dln_pmap #(
   assign cp_list_grant = !search && cp_list_req && !tbl_cp_grant;
   assign tr_list_grant = tr_list_req && !tbl_tr_grant;
 
-  // The table address is selected unless the data path reads, so that an
-  // rst_n cutting a table write drops the write enable without moving the
-  // address under it.
   wire cp_path_read = cp_list_grant || (search && trk_cp_en);
 
   assign cp_ram_en = tbl_cp_grant || cp_path_read;
@@ -151,7 +148,9 @@ module dln_pmap #(
   assign tr_ram_wdata = {1'b0, tbl_wdata[14:0]};
 
   // table answer two cycles after the grant
-  always @(posedge clk or negedge rst_n) begin
+  // Reset at a clock edge: the grant that these flops decide reaches the CP and
+  // TR RAM inputs, which must not move between the fall of rst_n and the next edge.
+  always @(posedge clk) begin
     if (!rst_n) begin
       tbl_stage1_q    <= 1'b0;
       tbl_stage1_cp_q <= 1'b0;

@@ -27,28 +27,35 @@ module dln_pmap_list #(
 
   reg  [   ADDR_W:0] list_index_q;
   reg                list_inflight_q;
+  reg  [COUNT_W-1:0] list_held_q;  // entries in the FIFO and the read in flight
   wire [COUNT_W-1:0] list_count;
   wire               list_in_ready;
   wire               list_space;
+  wire               list_pop = head_valid && head_pop;
 
   // REQUEST
-  localparam [COUNT_W:0] DEPTH_COUNT = DEPTH[COUNT_W:0];
+  localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH[COUNT_W-1:0];
 
-  assign list_space = ({1'b0, list_count} + {{COUNT_W{1'b0}}, list_inflight_q}) < DEPTH_COUNT;
+  assign list_space = (list_held_q < DEPTH_COUNT);
   assign rd_req = !clr && (list_index_q < length) && list_space;
   assign rd_addr = list_index_q[ADDR_W-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Reset at a clock edge: the request and address reach the table RAM, whose
+  // inputs must not move between the fall of rst_n and the next edge.
+  always @(posedge clk) begin
+    if (!rst_n || clr) begin
       list_index_q    <= {(ADDR_W + 1) {1'b0}};
       list_inflight_q <= 1'b0;
-    end else if (clr) begin
-      list_index_q    <= {(ADDR_W + 1) {1'b0}};
-      list_inflight_q <= 1'b0;
+      list_held_q     <= {COUNT_W{1'b0}};
     end else begin
       list_inflight_q <= rd_grant;
       if (rd_grant) begin
         list_index_q <= list_index_q + 1'b1;
+      end
+      if (rd_grant && !list_pop) begin
+        list_held_q <= list_held_q + 1'b1;
+      end else if (list_pop && !rd_grant) begin
+        list_held_q <= list_held_q - 1'b1;
       end
     end
   end
@@ -72,7 +79,8 @@ module dln_pmap_list #(
       .count     (list_count)
   );
 
-  wire unused_in_ready = list_in_ready;  // prefetch never exceeds the depth
+  // prefetch never exceeds the depth, and the occupancy is counted above
+  wire unused_fifo = &{1'b0, list_in_ready, list_count};
 
   assign head_final = !head_valid && !list_inflight_q && (list_index_q >= length);
 

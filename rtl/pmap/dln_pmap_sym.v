@@ -382,6 +382,27 @@ module dln_pmap_sym #(
     end
   end
 
+  // LIST SETUP
+  // Reset at a clock edge: the lists' clear and lengths reach the CP and TR RAM
+  // inputs, which must not move between the fall of rst_n and the next edge.
+  wire list_load = (sym_state_q == ST_CHECK) && !check_any;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_clr  <= 1'b1;
+      cp_length <= 12'd0;
+      tr_length <= 10'd0;
+    end else if (sw_rst) begin
+      list_clr <= 1'b1;
+    end else begin
+      list_clr <= list_load;
+      if (list_load) begin
+        cp_length <= sym_cp_len_q;
+        tr_length <= sym_tr_en_q ? sym_tr_len_q : 10'd0;
+      end
+    end
+  end
+
   // SEQUENCER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,9 +439,6 @@ module dln_pmap_sym #(
       car_data_count_q <= 15'd0;
       car_pushed_q     <= 1'b0;
       pm_desc          <= {DLN_DESC_STREAM_W{1'b0}};
-      list_clr         <= 1'b1;
-      cp_length        <= 12'd0;
-      tr_length        <= 10'd0;
       done_q           <= 1'b0;
       count_err        <= 1'b0;
       cfg_err          <= 1'b0;
@@ -438,7 +456,6 @@ module dln_pmap_sym #(
     end else if (sw_rst) begin
       sym_state_q     <= ST_IDLE;
       pn_ok_q         <= 1'b0;
-      list_clr        <= 1'b1;
       done_q          <= 1'b0;
       count_err       <= 1'b0;
       cfg_err         <= 1'b0;
@@ -452,7 +469,6 @@ module dln_pmap_sym #(
       count_err  <= 1'b0;
       cfg_err    <= 1'b0;
       cfg_cause  <= 6'd0;
-      list_clr   <= 1'b0;
       abort_push <= 1'b0;
       if (!fft_work_valid) begin
         buffer_gone_q <= 1'b1;
@@ -534,9 +550,6 @@ module dln_pmap_sym #(
               sym_state_q                 <= ST_RELEASE;
             end
           end else begin
-            list_clr    <= 1'b1;
-            cp_length   <= sym_cp_len_q;
-            tr_length   <= sym_tr_en_q ? sym_tr_len_q : 10'd0;
             sym_state_q <= ST_PN;
             // The state only moves forward, and a symbol may be skipped, so it restarts
             // for an earlier symbol or for a generator that is not the one it holds.

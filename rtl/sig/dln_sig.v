@@ -249,7 +249,6 @@ module dln_sig #(
 
   wire ram_en = tbl_ram_grant || distance_issue;
   wire ram_we = tbl_ram_grant && tbl_we;
-  // the table address unless the search reads, so that a write cut by rst_n keeps it
   wire [SIG_ADDR_W-1:0] ram_addr = distance_issue ? distance_addr : tbl_addr[9:2];
   wire [SIG_W-1:0] ram_rdata;
 
@@ -310,7 +309,10 @@ module dln_sig #(
 
   integer j;
 
-  always @(posedge clk or negedge rst_n) begin
+  // Reset at a clock edge: the state and distance counter decide the signature
+  // RAM's read, whose inputs must not move between the fall of rst_n and the
+  // next edge.
+  always @(posedge clk) begin
     if (!rst_n) begin
       sig_state_q       <= ST_IDLE;
       cap_seen_q        <= 1'b0;
@@ -703,7 +705,10 @@ module dln_sig #(
   end
 
   // TABLE PORT
-  always @(posedge clk or negedge rst_n) begin
+  // Reset at a clock edge: the grant that these flops decide reaches the
+  // signature RAM and the carrier-map flops, whose inputs must not move between
+  // the fall of rst_n and the next edge.
+  always @(posedge clk) begin
     if (!rst_n) begin
       tbl_busy_q   <= 1'b0;
       tbl_ack_q    <= 1'b0;

@@ -249,7 +249,9 @@ module dln_trk_search #(
   wire unused_search = &{1'b0, load_cfg, pipe_ok_q[PIPE_LEN-1], pipe_ref_q[PIPE_LEN-1]};
 
   // CONTROL
-  always @(posedge clk or negedge rst_n) begin
+  // Reset at a clock edge: active, cp_en and cp_addr reach pmap's CP table RAM,
+  // whose inputs must not move between the fall of rst_n and the next edge.
+  always @(posedge clk) begin
     if (!rst_n) begin
       srch_state_q    <= ST_IDLE;
       srch_wait_low_q <= 1'b0;

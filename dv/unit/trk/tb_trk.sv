@@ -1290,6 +1290,7 @@ module tb_trk;
 
     // reset in mid-search: words and search state clear, the next search works
     begin
+      logic [12:0] port_at_fall;
       build_symbol(12, 343, 3409, 90, 5, 0.0);
       cfg_acq[32*DLN_A_TRK+:32] = 32'd32 | (32'd1 << 8);
       feed_log2 = 12;
@@ -1298,11 +1299,23 @@ module tb_trk;
       sync_state   = DLN_ST_OFFSET;
       feed_buffers = 1'b1;
       repeat (2500) @(negedge clk);
+      // The outputs that reach pmap's CP table RAM hold from the fall of rst_n to the next
+      // edge, so rst_n falls half a cycle before an edge while a table read is issued.
+      for (int t = 0; t < 100 && !(trk_search_active && trk_cp_en); t++) @(negedge clk);
+      if (!(trk_search_active && trk_cp_en)) fail("no table read of the search to cut");
+      port_at_fall = {trk_search_active, trk_cp_en, trk_cp_addr};
       rst_n = 1'b0;
       feed_buffers = 1'b0;
       sync_state = DLN_ST_SYNC;
       model_freq = '0;
       model_rate = '0;
+      #1;
+      if ({trk_search_active, trk_cp_en, trk_cp_addr} !== port_at_fall) begin
+        fail($sformatf("table port moved before the edge after rst_n fell: %h, was %h",
+                       {trk_search_active, trk_cp_en, trk_cp_addr}, port_at_fall));
+      end
+      if (trk_rd_en) fail("cell read active in reset");
+      @(posedge clk);
       #1;
       if (trk_search_active || trk_rd_en || trk_cp_en || trk_work_done) begin
         fail("search outputs active in reset");
