@@ -1,4 +1,5 @@
 -f rtl/dln_small.f
 +define+TB_FFT_MAX_LOG2=13
 dv/sva/dln_apb_checker.sv
+dv/sva/dln_table_ram_sva.sv
 dv/regs/tb_regs.sv

@@ -14,4 +14,5 @@ rtl/pmap/dln_pmap_sym.v
 rtl/pmap/dln_pmap.v
 dv/sva/dln_pmap_sva.sv
 dv/sva/dln_serial_product_sva.sv
+dv/sva/dln_table_ram_sva.sv
 dv/unit/pmap/tb_pmap.sv

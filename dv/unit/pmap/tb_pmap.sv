@@ -1306,6 +1306,109 @@ module tb_pmap;
     reinit_next = 1'b0;
   endtask
 
+  // TABLE WRITE CUT BY RST_N
+  // Tables are kept across rst_n. Firmware writes an entry past the list while a list read
+  // (or the search's read) is taken and the write waits, and rst_n falls 2 ns before the edge.
+  // The table port is driven as the control unit drives it, from flops that change at an edge.
+  int cp_full[DLN_CP_MAX];
+  int tr_full[DLN_TR_MAX];
+  int cuts_checked = 0;
+
+  task automatic fill_tables();
+    int rdata;
+    for (int i = 0; i < DLN_CP_MAX; i++) begin
+      cp_full[i] = (i < cp_list.size()) ? cp_table[i] : $urandom_range(16'hFFFF, 0);
+      tbl_access(1'b1, 1'b1, i, cp_full[i], rdata);
+    end
+    for (int i = 0; i < DLN_TR_MAX; i++) begin
+      tr_full[i] = (i < tr_list.size()) ? tr_table[i] : $urandom_range(15'h7FFF, 0);
+      tbl_access(1'b1, 1'b0, i, tr_full[i], rdata);
+    end
+  endtask
+
+  task automatic check_tables(input bit is_cp, input int index, input int data, input string what);
+    int rdata;
+    for (int i = 0; i < DLN_CP_MAX; i++) begin
+      tbl_access(1'b0, 1'b1, i, 0, rdata);
+      if (is_cp && i == index && (rdata == data || rdata == cp_full[i])) cp_full[i] = rdata;
+      else if (rdata != cp_full[i])
+        fail($sformatf("%s: CP entry %0d read %h, expected %h", what, i, rdata, cp_full[i]));
+    end
+    for (int i = 0; i < DLN_TR_MAX; i++) begin
+      tbl_access(1'b0, 1'b0, i, 0, rdata);
+      if (!is_cp && i == index && (rdata == data || rdata == tr_full[i])) tr_full[i] = rdata;
+      else if (rdata != tr_full[i])
+        fail($sformatf("%s: TR entry %0d read %h, expected %h", what, i, rdata, tr_full[i]));
+    end
+  endtask
+
+  // path 0: CP list read, 1: TR list read, 2: search read of the CP table
+  task automatic table_write_cut(input int path);
+    sym_cfg_t c;
+    beat_t beats[$];
+    string what = (path == 0) ? "CP list" : (path == 1) ? "TR list" : "search";
+    bit is_cp = (path != 1);
+    int index;
+    int data;
+    bit cut = 1'b0;
+    do new_group(500); while (cfg.cp_len == 0 || cfg.tr_len == 0);
+    c = cfg;
+    c.tr_en = 1'b1;
+    fill_tables();
+    index = is_cp ? $urandom_range(DLN_CP_MAX - 1, c.cp_len) : $urandom_range(DLN_TR_MAX - 1, c.tr_len);
+    data = is_cp ? $urandom_range(16'hFFFF, 0) : $urandom_range(15'h7FFF, 0);
+    if (data == (is_cp ? cp_full[index] : tr_full[index])) data = data ^ 1;
+    if (path == 2) begin
+      @(negedge clk);
+      trk_search_active = 1'b1;
+    end else begin
+      cell_tag = $urandom();
+      c.cells_data = model_symbol(c, 3, 1'b0, cell_tag, beats);
+    end
+    cfg_sym0 = pack_cfg(c);
+    @(negedge clk);
+    next_read_addr = c.k0;
+    fft_work_desc = '0;
+    fft_work_desc[DLN_DESC_SYM_LSB+:DLN_SYMIDX_W] = 12'd3;
+    fft_work_valid = 1'b1;
+    for (int t = 0; t < 5000 && !cut; t++) begin
+      @(posedge clk);
+      #1;
+      if (path == 2) begin
+        trk_cp_en   = 1'b1;
+        trk_cp_addr = 11'($urandom_range(c.cp_len - 1, 0));
+      end
+      if ((path == 0 && dut.cp_list_req) || (path == 1 && dut.tr_list_req) || path == 2) begin
+        tbl_busy  = 1'b1;
+        tbl_req   = 1'b1;
+        tbl_we    = 1'b1;
+        tbl_addr  = 16'((is_cp ? DLN_TBL_CP_BASE : DLN_TBL_TR_BASE) + 4 * index);
+        tbl_wdata = data;
+        #1;
+        cut = is_cp ? (dut.cp_path_read && !dut.tbl_cp_grant) : (dut.tr_list_grant && !dut.tbl_tr_grant);
+        if (!cut) fail($sformatf("%s: the data-path read did not take the table before the write", what));
+        #6 rst_n = 1'b0;
+      end
+    end
+    if (!cut) fail($sformatf("%s: no data-path read of the table to meet", what));
+
+    // the port falls at the edge, as the control unit's request does in reset
+    @(posedge clk);
+    #1;
+    tbl_req = 1'b0;
+    tbl_we = 1'b0;
+    trk_cp_en = 1'b0;
+    trk_search_active = 1'b0;
+    fft_work_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    seen_q.delete();
+    tbl_busy = 1'b0;
+    check_tables(is_cp, index, data, {what, " read met by a write cut by rst_n"});
+    reinit_next = 1'b0;
+    cuts_checked++;
+  endtask
+
   // LATE READOUT
   // The stream stalls in mid-symbol while the next window fills. pmap must
   // flag the symbol once, at the first fill sample where six cycles per
@@ -1622,6 +1725,11 @@ module tb_pmap;
     reset_mid_stream(1'b1);
     run_frame(2, 0, K_NORMAL);
 
+    // table writes cut by rst_n while a list or search read is taken
+    for (int path = 0; path < 3; path++) table_write_cut(path);
+    if (cuts_checked != 3) fail("table writes cut by rst_n not checked");
+    run_frame(2, 0, K_NORMAL);
+
     // readout turn at real sizes and offsets, 8K first with the first carrier at 688,
     // the offset changed from symbol to symbol
     begin
@@ -1669,6 +1777,7 @@ module tb_pmap;
         "symbols %0d, beats %0d, aborts %0d, rate checks %0d, table accesses %0d (worst %0d cycles)",
         symbols_checked, beats_checked, aborts_checked, rate_checks, tbl_accesses, tbl_worst);
     $display("cells turned %0d, largest error %0d LSB", turn_checked, turn_err_max);
+    $display("table writes cut by rst_n %0d, every entry read back after each", cuts_checked);
     if (symbols_checked < 40 || beats_checked < 5000 || aborts_checked < 2 || rate_checks < 6 ||
         turn_checked < 5000) begin
       fail("too little checked");

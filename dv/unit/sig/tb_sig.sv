@@ -383,6 +383,87 @@ module tb_sig;
         sig_strong, decode_cycles, sig_cycles);
   endtask
 
+  // TABLE WRITE CUT BY RST_N
+  // Tables are kept across rst_n. A write meets the distance pass, and rst_n falls 2 ns before
+  // the edge: path 0 while the pass takes the RAM and the write waits, path 1 once the write has
+  // waited its limit and the pass waits, path 2 a carrier-map write during the pass. The table
+  // port is driven as the control unit drives it, from flops that change at an edge.
+  integer cuts_checked = 0;
+
+  task automatic table_write_cut(input int path);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    logic [31:0] data;
+    logic [15:0] addr;
+    bit is_map = (path == 2);
+    int index = is_map ? $urandom_range(31, 0) : $urandom_range(255, 0);
+    bit cut = 1'b0;
+    expected = is_map ? pmap_shadow[index] : {8'd0, sig_shadow[index]};
+    data = is_map ? $urandom : {8'd0, 24'($urandom)};
+    if (data == expected) data = data ^ 32'd1;
+    addr = (is_map ? PMAP_BASE : SIG_BASE) + 16'(4 * index);
+
+    @(posedge clk);
+    sync_stop <= 1'b1;
+    @(posedge clk);
+    sync_stop <= 1'b0;
+    pre_cap_ready <= 1'b1;
+    pre_cap_index <= 32'd0;
+    while (!dut.distance_want) @(posedge clk);
+    for (int t = 0; t < 300 && !cut && dut.distance_want; t++) begin
+      @(posedge clk);
+      #1;
+      if (!tbl_req) begin
+        tbl_req   = 1'b1;
+        tbl_we    = 1'b1;
+        tbl_addr  = addr;
+        tbl_wdata = data;
+      end
+      #1;
+      case (path)
+        0: cut = dut.distance_issue && dut.tbl_pending && !dut.tbl_grant;
+        1: cut = dut.tbl_ram_grant && dut.distance_want;
+        default: cut = dut.tbl_grant && dut.tbl_is_map && dut.distance_want;
+      endcase
+      if (cut) #6 rst_n = 1'b0;
+    end
+    if (!cut) begin
+      $error("table write cut, path %0d: the write never met the distance pass", path);
+      errors++;
+    end
+
+    // the port falls at the edge, as the control unit's request does in reset
+    @(posedge clk);
+    #1;
+    tbl_req = 1'b0;
+    tbl_we = 1'b0;
+    pre_cap_ready = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // the written entry holds either word, and every other entry is kept
+    for (int k = 0; k < 256; k++) begin
+      table_access(1'b0, SIG_BASE + 16'(4 * k), 32'd0, rdata);
+      if (!is_map && k == index && rdata === data) continue;
+      if (rdata !== {8'd0, sig_shadow[k]}) begin
+        $error("table write cut, path %0d: signature word %0d read %h, expected %h", path, k, rdata,
+               sig_shadow[k]);
+        errors++;
+      end
+    end
+    for (int w = 0; w < 32; w++) begin
+      table_access(1'b0, PMAP_BASE + 16'(4 * w), 32'd0, rdata);
+      if (is_map && w == index && rdata === data) continue;
+      if (rdata !== pmap_shadow[w]) begin
+        $error("table write cut, path %0d: carrier-map word %0d read %h, expected %h", path, w, rdata,
+               pmap_shadow[w]);
+        errors++;
+      end
+    end
+    table_access(1'b1, addr, expected, rdata);
+    cuts_checked++;
+  endtask
+
   // NARROW RANGE
   // After an accepted decode (strong, mapped, outside tracking) the next
   // capture is searched over plus or minus SIG[30:26], at most 10, in one pass.
@@ -503,9 +584,18 @@ module tb_sig;
     table_check_read(PMAP_BASE + 16'h0010);
     run_case(case_names[0], 1'b1, 1'b0);
 
+    // table writes cut by rst_n while the distance pass reads, then the same case again
+    for (int path = 0; path < 3; path++) table_write_cut(path);
+    if (cuts_checked != 3) begin
+      $error("table writes cut by rst_n not checked");
+      errors++;
+    end
+    run_case(case_names[0], 1'b0, 1'b0);
+
     narrow_tests();
 
     $display("table accesses %0d, longest wait %0d cycles", table_accesses, tbl_wait_max);
+    $display("table writes cut by rst_n %0d, every entry read back after each", cuts_checked);
     $display("signature RAM accesses during distance passes: %0d granted, %0d waiting cycles",
              slots_taken, slots_waited);
     if (slots_taken < 10 || slots_waited < 10) begin
