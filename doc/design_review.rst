@@ -1089,7 +1089,8 @@ Faults found after layout
 
 DR-62 to DR-70 were shown at the ports by a directed case and mended in the
 RTL. DR-71 and DR-72 were found by tracing the units' reset paths and every
-path that ends a symbol's bank use, and were shown on the unit benches. The
+path that ends a symbol's bank use, and were shown on the unit benches.
+DR-73 was found by tracing every table RAM input back to its flops. The
 unit and top-level tests named last fail on the RTL before the mend and pass
 after it, except where a row says otherwise.
 
@@ -1265,3 +1266,30 @@ after it, except where a row says otherwise.
        ``top_bank_extra``, ``_short``, ``_abort``, ``_swreset``, ``_enable``,
        ``_miss`` and ``_cut`` check bank use at the ports with the register
        sets changed every frame, and pass before and after it
+   * - DR-73
+     - The core runs, and a CP or TR list read, the integer search's CP read
+       or sig's distance read meets a firmware write to an unused entry of
+       the same table. rst_n falls shortly before the clock edge that takes
+       the write. The table RAMs' enables and address selects still came
+       from csr's table request and from arbitration, list and search flops
+       that rst_n clears at once, so the write enable could fall or rise
+       while the address turned between the table's and the data path's.
+       Zero-delay simulation cannot show it.
+     - major
+     - Every flop whose output reaches a table RAM input takes rst_n at a
+       clock edge: csr's table request and write bit, the table arbitration
+       in pmap and sig, pmap's list prefetch with its clear and lengths,
+       trk's search control, and sig's state and distance counter. No table
+       RAM input moves between the fall of rst_n and the next edge. The
+       other RAMs hold nothing across rst_n. New checker
+       ``a_port_held_at_reset`` on the CP, TR and signature RAMs and the
+       carrier-map flops.
+     - ``unit_pmap`` (a CP list, TR list and search read each taken while
+       the write waits); ``unit_sig`` (the distance pass against a waiting
+       signature write, a signature write taken while the pass waits, and a
+       carrier-map write); each drops rst_n 2 ns before the edge and reads
+       back every entry. ``unit_trk`` (the search's table-port outputs held
+       from the fall of rst_n to the edge); ``regs_large`` and
+       ``regs_small`` (DR-70's cut writes under the checker). The checker
+       fails ``unit_pmap``, ``unit_sig`` and ``regs_large`` before the
+       mend, and the hold check fails ``unit_trk``

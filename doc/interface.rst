@@ -2360,10 +2360,9 @@ Resets
 ``rst_n`` clears every register, counter, table-free state and in-flight
 symbol. Table contents are undefined after power-up and kept across
 ``rst_n``. A table write that ``rst_n`` cuts either writes its own entry or
-writes nothing, and no other entry changes, provided no data-path read of
-that table is waiting (always so while the core is disabled). While
-``rst_n`` is low, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are
-low, and input samples are ignored. The release of ``rst_n``
+writes nothing, and no other entry changes. While ``rst_n`` is low,
+``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are low, and input
+samples are ignored. The release of ``rst_n``
 passes a two-stage synchronizer, so the core leaves reset at the second rising
 edge of ``clk`` after ``rst_n`` rises. An APB access may start in the cycle
 that begins with the first rising edge of ``clk`` after ``rst_n`` rises. If
