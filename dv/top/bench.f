@@ -17,5 +17,6 @@ dv/sva/dln_sig_engine_sva.sv
 dv/sva/dln_sync_sva.sv
 dv/sva/dln_slots_sva.sv
 dv/sva/dln_trk_sva.sv
+dv/sva/dln_table_ram_sva.sv
 dv/top/dln_tb_decisions.sv
 dv/top/tb.sv
