@@ -455,6 +455,70 @@ module dln_pre (
     end
   end
 
+  // PRODUCT MAGNITUDE SUMS
+  // Each branch also sums the magnitudes of its stored products, taken as the larger part
+  // plus half the smaller. The detector compares the running sum's magnitude with this sum,
+  // which tells a branch of aligned products from one of unrelated products at any level.
+  // The sums change five cycles after the running sums, so that they still hold the same
+  // sample when the CORDIC's magnitude of it comes out.
+  localparam integer MAG_W = SW + 1;
+  localparam integer PH_ENERGY_B = PH_SUM_B + 5;
+  localparam integer PH_ENERGY_C = PH_SUM_C + 5;
+
+  function [MAG_W-1:0] word_mag;
+    input [CW-1:0] word;
+    reg [SW-1:0] part_re;
+    reg [SW-1:0] part_im;
+    begin
+      part_re = word[SW-1] ? (~word[SW-1:0] + 1'b1) : word[SW-1:0];
+      part_im = word[CW-1] ? (~word[CW-1:SW] + 1'b1) : word[CW-1:SW];
+      word_mag = (part_re > part_im) ? ({1'b0, part_re} + {2'b00, part_im[SW-1:1]})
+                                     : ({1'b0, part_im} + {2'b00, part_re[SW-1:1]});
+    end
+  endfunction
+
+  function [ACC_W-1:0] widen_mag;
+    input [MAG_W-1:0] value;
+    begin
+      widen_mag = {{(ACC_W - MAG_W) {1'b0}}, value};
+    end
+  endfunction
+
+  reg [MAG_W-1:0] pre_new_mag_b_q;
+  reg [MAG_W-1:0] pre_old_mag_b_q;
+  reg [MAG_W-1:0] pre_new_mag_c_q;
+  reg [MAG_W-1:0] pre_old_mag_c_q;
+  reg [ACC_W-1:0] pre_eb_q;
+  reg [ACC_W-1:0] pre_ec_q;
+
+  always @(posedge clk) begin
+    if (pre_ph_q[PH_SUM_B]) begin
+      pre_new_mag_b_q <= word_mag(pre_ub_word);
+      pre_old_mag_b_q <= word_mag(pre_old_b_q);
+    end
+    if (pre_ph_q[PH_SUM_C]) begin
+      pre_new_mag_c_q <= word_mag(pre_uc_word);
+      pre_old_mag_c_q <= word_mag(pre_old_c_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_eb_q <= {ACC_W{1'b0}};
+      pre_ec_q <= {ACC_W{1'b0}};
+    end else if (pre_restart) begin
+      pre_eb_q <= {ACC_W{1'b0}};
+      pre_ec_q <= {ACC_W{1'b0}};
+    end else begin
+      if (pre_ph_q[PH_ENERGY_B]) begin
+        pre_eb_q <= pre_eb_q + widen_mag(pre_new_mag_b_q) - widen_mag(pre_old_mag_b_q);
+      end
+      if (pre_ph_q[PH_ENERGY_C]) begin
+        pre_ec_q <= pre_ec_q + widen_mag(pre_new_mag_c_q) - widen_mag(pre_old_mag_c_q);
+      end
+    end
+  end
+
   // DETECTOR
   localparam integer VEC_LAT = 8;
   localparam integer PH_VEC_B = PH_SUM_B + 1;
@@ -485,6 +549,8 @@ module dln_pre (
       .sum_b_im   (pre_sb_im_q),
       .sum_c_re   (pre_sc_re_q),
       .sum_c_im   (pre_sc_im_q),
+      .energy_b   (pre_eb_q),
+      .energy_c   (pre_ec_q),
       .result_b   (pre_ph_q[PH_VEC_B+VEC_LAT]),
       .result_c   (pre_ph_q[PH_VEC_C+VEC_LAT]),
       .step       (pre_ph_q[PH_STEP]),

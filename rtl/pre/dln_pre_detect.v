@@ -20,6 +20,8 @@ module dln_pre_detect #(
     input  wire signed [ACC_W-1:0] sum_b_im,
     input  wire signed [ACC_W-1:0] sum_c_re,
     input  wire signed [ACC_W-1:0] sum_c_im,
+    input  wire        [ACC_W-1:0] energy_b,
+    input  wire        [ACC_W-1:0] energy_c,
     input  wire                    result_b,
     input  wire                    result_c,
     input  wire                    step,
@@ -38,7 +40,7 @@ module dln_pre_detect #(
   localparam integer METRIC_SHIFT = 4;
   localparam integer VEC_ITER = 16;
   localparam integer VEC_PER_STAGE = 3;
-  localparam integer QUEUE_W = METRIC_W + 2 * ACC_W + ANGLE_W;
+  localparam integer QUEUE_W = METRIC_W + 2 * ACC_W + ANGLE_W + 1;
   localparam integer QUEUE_DEPTH = 8;
   localparam integer AVG_FRAC = 24;
   localparam integer AVG_W = METRIC_W + AVG_FRAC;
@@ -82,13 +84,24 @@ module dln_pre_detect #(
       .out_angle(det_vec_angle)
   );
 
+  // ALIGNED PRODUCTS
+  // A branch is aligned when its running sum's magnitude exceeds half the sum of its
+  // products' magnitudes. At a preamble's peak every product of both branches is
+  // correlated and they add in phase. Unrelated products (data, noise or silence) reach
+  // about 0.9 over the square root of their count, under 0.12 for the 64 products of the
+  // shortest branch. C starts to fill 1,024 samples after B, so when data follows silence
+  // B is already full of unrelated products whenever C holds any.
+  reg               det_aligned_b_q;
   reg [  ACC_W-1:0] det_mag_b_q;
   reg [ANGLE_W-1:0] det_angle_b_q;
+  wire              det_aligned_b = ({det_vec_mag, 1'b0} > {1'b0, energy_b});
+  wire              det_aligned_c = ({det_vec_mag, 1'b0} > {1'b0, energy_c});
 
   always @(posedge clk) begin
     if (result_b) begin
-      det_mag_b_q   <= det_vec_mag;
-      det_angle_b_q <= det_vec_angle;
+      det_aligned_b_q <= det_aligned_b;
+      det_mag_b_q     <= det_vec_mag;
+      det_angle_b_q   <= det_vec_angle;
     end
   end
 
@@ -122,7 +135,9 @@ module dln_pre_detect #(
       .clr       (restart),
       .in_valid  (det_queue_push),
       .in_ready  (det_queue_in_ready),
-      .in_data   ({det_angle_new, det_vec_mag, det_mag_b_q, det_metric_new}),
+      .in_data   ({
+        det_aligned_b_q && det_aligned_c, det_angle_new, det_vec_mag, det_mag_b_q, det_metric_new
+      }),
       .out_valid (det_queue_valid),
       .out_ready (det_queue_pop),
       .out_data  (det_queue_data),
@@ -134,7 +149,8 @@ module dln_pre_detect #(
   wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
   wire [ACC_W-1:0] det_mag_b = det_queue_data[METRIC_W+:ACC_W];
   wire [ACC_W-1:0] det_mag_c = det_queue_data[METRIC_W+ACC_W+:ACC_W];
-  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-1:METRIC_W+2*ACC_W];
+  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-2:METRIC_W+2*ACC_W];
+  wire det_aligned = det_queue_data[QUEUE_W-1];
 
   // THRESHOLD
   // average x factor / 16 on the unit's third multiplier, registered between steps
@@ -381,6 +397,7 @@ module dln_pre_detect #(
   reg [METRIC_W-1:0] det_block_max_q;
   reg [31:0] det_edge_index_q;
   reg det_from_edge_q;  // started at an edge, not by a stronger metric in the hold-off
+  reg det_max_aligned_q;  // both branches aligned at the maximum
   reg [31:0] det_cross_index_q;  // where the metric alone last crossed the threshold
 
   wire det_edge = det_above && !det_above_q;
@@ -398,6 +415,9 @@ module dln_pre_detect #(
   // metric, not from the edge, because the shorter branch of an uneven split reaches its
   // share only in its last few samples. A search restarted in the hold-off is kept, so
   // that a preamble behind an early report still counts as busy.
+  // A search whose maximum has either branch unaligned is dropped too, but keeps the
+  // crossing, so that a preamble whose search ended early in its ramp starts a new one at
+  // once. This is what keeps data after silence from being reported.
   wire [31:0] det_rise = det_max_index_q - det_edge_index_q;
   wire det_short = det_from_edge_q && (det_rise < {24'd0, cfg_timeout[9:2]});
 
@@ -413,6 +433,7 @@ module dln_pre_detect #(
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
       det_from_edge_q   <= 1'b0;
+      det_max_aligned_q <= 1'b0;
       det_over_q        <= 1'b0;
       det_cross_index_q <= 32'd0;
       det_held_b_q      <= {SHARE_W{1'b0}};
@@ -433,6 +454,7 @@ module dln_pre_detect #(
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
       det_from_edge_q   <= 1'b0;
+      det_max_aligned_q <= 1'b0;
       det_over_q        <= 1'b0;
       det_cross_index_q <= 32'd0;
       det_held_b_q      <= {SHARE_W{1'b0}};
@@ -466,19 +488,24 @@ module dln_pre_detect #(
               det_max_q        <= det_m;
               det_max_index_q  <= step_index;
               det_max_angle_q  <= det_angle;
+              det_max_aligned_q <= det_aligned;
               det_edge_index_q <= det_over_q ? det_cross_index_q : step_index;
               det_from_edge_q  <= !det_blocked;
             end
           end
           default: begin
             if (det_m > det_max_q) begin
-              det_max_q       <= det_m;
-              det_max_index_q <= step_index;
-              det_max_angle_q <= det_angle;
+              det_max_q         <= det_m;
+              det_max_index_q   <= step_index;
+              det_max_angle_q   <= det_angle;
+              det_max_aligned_q <= det_aligned;
             end else if ((det_fall || det_timeout) && det_short) begin
               det_state_q <= ST_IDLE;
               det_above_q <= 1'b0;
               det_over_q  <= 1'b0;
+            end else if ((det_fall || det_timeout) && !det_max_aligned_q) begin
+              det_state_q <= ST_IDLE;
+              det_above_q <= 1'b0;
             end else if (det_fall || det_timeout) begin
               det_state_q <= ST_IDLE;
               det_block_q <= 1'b1;
