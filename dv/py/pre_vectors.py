@@ -24,6 +24,10 @@ With --bursts each gap also holds a short excursion of the metric: for 2 x BURST
 samples both branches see correlated products, the first half in phase and the second
 half in antiphase, so the metric climbs for BURST_LEN samples and falls back at once.
 It is placed after the detector's hold-off from the preamble before it.
+
+With --blank K the first K preambles are sent as silence of the same length, as a frame
+sent with zeros in place of its preamble shows it, and are not listed as events. With
+--quiet-before Q the last Q samples before every preamble sent are silence.
 """
 import argparse
 import os
@@ -49,6 +53,12 @@ for _lc in (97, 913):
 for _lc in (64, 542, 960):
     CASES[f"pre_silence_data_{_lc}"] = (f"--count 0 --snr 30 --lc {_lc} --silence 12000 "
                                         f"--lead 20000 --seed {_lc + 1}")
+# frames of 1K symbols at GI 1/128 with the first preambles sent as silence, then two
+# preambles that follow a silence
+for _lc in (542, 112, 97, 913):
+    CASES[f"pre_blank_{_lc}"] = (f"--count 14 --blank 12 --quiet-before 2048 --snr 30 --lc {_lc} "
+                                 f"--lead 6192 --gap-min 4128 --gap-max 10320 --guard 8 "
+                                 f"--seed {_lc + 7}")
 
 N = 1024
 ACTIVE = 384
@@ -125,6 +135,10 @@ def main(argv=None):
                         help="samples of silence without noise before the lead")
     parser.add_argument("--guard", type=int, default=0,
                         help="data as 1K symbols with a cyclic prefix of this length")
+    parser.add_argument("--blank", type=int, default=0,
+                        help="the first preambles sent as silence, with no event")
+    parser.add_argument("--quiet-before", type=int, default=0,
+                        help="samples of silence before every preamble sent")
     parser.add_argument("--bursts", action="store_true",
                         help="a short metric excursion in every gap after a preamble")
     args = parser.parse_args(argv)
@@ -145,13 +159,18 @@ def main(argv=None):
     position = args.silence + args.lead
     events = []
     bursts = []
-    for _ in range(args.count):
+    for number in range(args.count):
         frac = rng.uniform(-0.5, 0.5)
         integer = int(rng.integers(-32, 33))
         pre = preamble(rng, args.lc)
         n = position + np.arange(len(pre))
-        pieces.append(pre * np.exp(2j * np.pi * (integer + frac) * n / N))
-        events.append((position, int(round(frac * 2**22)), integer, args.echo_delay))
+        if number < args.blank:
+            pieces.append(np.zeros(len(pre), dtype=complex))
+        else:
+            if args.quiet_before:
+                pieces[-1][-args.quiet_before:] = 0.0
+            pieces.append(pre * np.exp(2j * np.pi * (integer + frac) * n / N))
+            events.append((position, int(round(frac * 2**22)), integer, args.echo_delay))
         gap = int(rng.integers(args.gap_min, args.gap_max))
         bursts.append(position + len(pre) + BURST_AFTER)
         pieces.append(gap_gain * filler(gap))

@@ -15,6 +15,7 @@ module tb_pre;
   localparam int SPLITS[14] = '{64, 97, 155, 159, 208, 209, 277, 306, 433, 524, 652, 659, 913, 960};
   localparam int SILENCE_SPLITS[3] = '{64, 542, 960};
   localparam int FRAME_SPLITS[2] = '{97, 913};
+  localparam int BLANK_SPLITS[4] = '{542, 112, 97, 913};
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -553,6 +554,25 @@ module tb_pre;
       $display("data after silence, Lc %0d: %0d captures", SILENCE_SPLITS[k], captures);
       if (captures != 0) begin
         $error("data after silence, Lc %0d: %0d captures", SILENCE_SPLITS[k], captures);
+        errors++;
+      end
+    end
+
+    // Frames of symbols in which the first twelve preambles are sent as silence, after data
+    // that has set the mean, and then two preambles that each follow 2,048 samples of
+    // silence. Only the two preambles sent may be reported, and both must be captured.
+    foreach (BLANK_SPLITS[k]) begin
+      set_split(BLANK_SPLITS[k]);
+      captures = 0;
+      misses   = 0;
+      run_file($sformatf("%spre_blank_%0d", case_dir, BLANK_SPLITS[k]), 1'b0, -1);
+      detected = 0;
+      foreach (ev_hits[e]) if (ev_hits[e] == 1) detected++;
+      $display("silence for preambles, Lc %0d: %0d of %0d preambles reported once, %0d captures",
+               BLANK_SPLITS[k], detected, ev_hits.size(), captures);
+      if (detected != ev_hits.size() || captures != ev_hits.size() || misses != 0) begin
+        $error("silence for preambles, Lc %0d: %0d of %0d preambles reported once, %0d captures",
+               BLANK_SPLITS[k], detected, ev_hits.size(), captures);
         errors++;
       end
     end
