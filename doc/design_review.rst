@@ -1183,6 +1183,15 @@ after it, except where a row says otherwise.
        branch over its share. Without the last condition, data after a
        frame sent without its preamble started the slow window on one
        branch and was detected as a preamble (``top_hold_overlap``).
+       Still, in TRACK a frame sent with 2,048 samples of silence in place
+       of its preamble was detected about 1,800 samples into the symbols
+       after it in about one draw in four at Lc 542, and at Lc 97 and 112,
+       because the mean had forgotten the data during the silence. Each
+       branch therefore also sums its products' magnitudes, and a search
+       whose maximum has a branch magnitude at or below half that sum is
+       dropped without a peak. A preamble's peak has both branches full of
+       aligned products, while B is full of unrelated products whenever C
+       holds any after a silence.
      - ``unit_pre`` (14 splits from Lc 64 to 960, 1K frames with a cyclic
        prefix at Lc 97 and 913, and silence before data);
        ``top_prelen_64`` to ``top_prelen_960``, ``top_prelen_2k_277``,
@@ -1193,7 +1202,11 @@ after it, except where a row says otherwise.
        ``top_split_gap_97`` and ``top_split_gap_913`` fail, and the other
        top-level tests named here pass; ``top_hold_overlap`` checks that
        the slow forgetting makes no false detection in a frame without its
-       preamble
+       preamble. ``unit_pre`` sends twelve frames with silence in place of
+       the preamble at Lc 542, 112, 97 and 913, with one to three false
+       peaks at each split before the branch magnitude sums, and
+       ``top_bank_miss_s6`` and ``top_hold_overlap_97`` show the same case
+       at the top level
    * - DR-68
      - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
        timing grid entered a frame, about 40 samples after the expected

@@ -371,7 +371,13 @@ first exceeded the threshold (PRE_THR) is dropped without a peak, and a metric
 still above the threshold in the next sample starts a new one. The count starts
 at that crossing even when a branch passes its own test later. A preamble's metric climbs over
 most of ``Lc`` samples above the threshold, while a noise excursion on symbols
-peaks just past it. PRE_LEN must change only while the
+peaks just past it. A detection whose maximum does not have the products of
+both branches aligned (PRE_THR) is dropped without a peak as well, and the
+search that follows counts its rise from the same crossing. A preamble's correlated products are aligned at its peak.
+Products of unrelated samples are not, and the C branch takes in products
+1,024 samples after the B branch does, so symbols after a silence (such as a
+frame sent with silence in place of its preamble) give no detection at any
+split. PRE_LEN must change only while the
 core is disabled, and Lc and Lb must each be at least 64. The sample index of
 PRE_INDEX counts from 0 at the first input sample after a reset, a software
 reset or the setting of ENABLE.
@@ -1921,7 +1927,11 @@ Register map
        (Lb or Lc), exceeds it too. While the metric stays above the
        threshold, a branch also passes when it exceeds twice the threshold
        of the sample at which the metric rose above it (Acquisition and
-       tracking gives the shortest rise kept).
+       tracking gives the shortest rise kept). The preamble is reported
+       only if at its maximum each branch magnitude exceeds half the sum
+       of the magnitudes of that branch's products, each product's
+       magnitude taken as the larger of its two parts plus half the
+       smaller.
    * - 0x05C
      - SIG
      - RW
