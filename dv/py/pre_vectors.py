@@ -55,7 +55,7 @@ for _lc in (64, 542, 960):
                                         f"--lead 20000 --seed {_lc + 1}")
 # frames of 1K symbols at GI 1/128 with the first preambles sent as silence, then two
 # preambles that follow a silence
-for _lc in (542, 112, 97, 913):
+for _lc in (542, 112, 97, 913, 64):
     CASES[f"pre_blank_{_lc}"] = (f"--count 14 --blank 12 --quiet-before 2048 --snr 30 --lc {_lc} "
                                  f"--lead 6192 --gap-min 4128 --gap-max 10320 --guard 8 "
                                  f"--seed {_lc + 7}")

@@ -15,7 +15,7 @@ module tb_pre;
   localparam int SPLITS[14] = '{64, 97, 155, 159, 208, 209, 277, 306, 433, 524, 652, 659, 913, 960};
   localparam int SILENCE_SPLITS[3] = '{64, 542, 960};
   localparam int FRAME_SPLITS[2] = '{97, 913};
-  localparam int BLANK_SPLITS[4] = '{542, 112, 97, 913};
+  localparam int BLANK_SPLITS[5] = '{542, 112, 97, 913, 64};
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
