@@ -1191,7 +1191,10 @@ after it, except where a row says otherwise.
        whose maximum has a branch magnitude at or below half that sum is
        dropped without a peak. A preamble's peak has both branches full of
        aligned products, while B is full of unrelated products whenever C
-       holds any after a silence.
+       holds any after a silence. With that test in place the slow
+       forgetting no longer needs the mean above the floor, a condition
+       that missed preambles at Lc 64 after a silence in tracking, where
+       the mean had fallen below the floor.
      - ``unit_pre`` (14 splits from Lc 64 to 960, 1K frames with a cyclic
        prefix at Lc 97 and 913, and silence before data);
        ``top_prelen_64`` to ``top_prelen_960``, ``top_prelen_2k_277``,
@@ -1203,10 +1206,12 @@ after it, except where a row says otherwise.
        top-level tests named here pass; ``top_hold_overlap`` checks that
        the slow forgetting makes no false detection in a frame without its
        preamble. ``unit_pre`` sends twelve frames with silence in place of
-       the preamble at Lc 542, 112, 97 and 913, with one to three false
-       peaks at each split before the branch magnitude sums, and
-       ``top_bank_miss_s6`` and ``top_hold_overlap_97`` show the same case
-       at the top level
+       the preamble at Lc 542, 112, 97, 913 and 64, each followed by two
+       preambles after silence. Before the branch magnitude sums it gives
+       one to three false peaks at each of the first four splits, and with
+       the mean above the floor still required it misses both preambles at
+       Lc 64. ``top_bank_miss_s6`` and ``top_hold_overlap_97`` show the
+       false detection at the top level
    * - DR-68
      - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
        timing grid entered a frame, about 40 samples after the expected

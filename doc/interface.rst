@@ -1917,10 +1917,9 @@ Register map
        16, each branch a running sum of products of two front-end samples
        divided by 128). The threshold is the larger of the floor and the
        factor times the forgotten mean of the metric. When the metric rises
-       above the threshold after at least 1,024 samples at or below it, the
-       mean that set that sample's threshold is above the floor, and the
-       longer branch (C when Lc equals Lb) passes the branch test below at
-       that sample, the mean forgets at half rate (the shift plus one, at
+       above the threshold after at least 1,024 samples at or below it and
+       the longer branch (C when Lc equals Lb) passes the branch test below
+       at that sample, the mean forgets at half rate (the shift plus one, at
        most 31) for the max(Lc, Lb) samples that start two samples later.
        A preamble starts when the metric exceeds the threshold and each
        branch magnitude over 16, scaled by 1,024 over that branch's length
