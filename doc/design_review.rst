@@ -1208,9 +1208,9 @@ after it, except where a row says otherwise.
        preamble. ``unit_pre`` sends twelve frames with silence in place of
        the preamble at Lc 542, 112, 97, 913 and 64, each followed by two
        preambles after silence. Before the branch magnitude sums it gives
-       one to three false peaks at each of the first four splits, and with
-       the mean above the floor still required it misses both preambles at
-       Lc 64. ``top_bank_miss_s6`` and ``top_hold_overlap_97`` show the
+       one to four false peaks at each split and misses both preambles at
+       Lc 64. With the sums alone the false peaks go and the Lc 64 misses
+       stay. ``top_bank_miss_s6`` and ``top_hold_overlap_97`` show the
        false detection at the top level
    * - DR-68
      - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
