@@ -20,6 +20,8 @@ module dln_pre_detect #(
     input  wire signed [ACC_W-1:0] sum_b_im,
     input  wire signed [ACC_W-1:0] sum_c_re,
     input  wire signed [ACC_W-1:0] sum_c_im,
+    input  wire        [ACC_W-1:0] energy_b,
+    input  wire        [ACC_W-1:0] energy_c,
     input  wire                    result_b,
     input  wire                    result_c,
     input  wire                    step,
@@ -38,7 +40,7 @@ module dln_pre_detect #(
   localparam integer METRIC_SHIFT = 4;
   localparam integer VEC_ITER = 16;
   localparam integer VEC_PER_STAGE = 3;
-  localparam integer QUEUE_W = METRIC_W + 2 * ACC_W + ANGLE_W;
+  localparam integer QUEUE_W = METRIC_W + 2 * ACC_W + ANGLE_W + 1;
   localparam integer QUEUE_DEPTH = 8;
   localparam integer AVG_FRAC = 24;
   localparam integer AVG_W = METRIC_W + AVG_FRAC;
@@ -82,13 +84,24 @@ module dln_pre_detect #(
       .out_angle(det_vec_angle)
   );
 
+  // ALIGNED PRODUCTS
+  // A branch is aligned when its running sum's magnitude exceeds half the sum of its
+  // products' magnitudes. At a preamble's peak every product of both branches is
+  // correlated and they add in phase. Unrelated products (data, noise or silence) reach
+  // about 0.9 over the square root of their count, under 0.12 for the 64 products of the
+  // shortest branch. C starts to fill 1,024 samples after B, so when data follows silence
+  // B is already full of unrelated products whenever C holds any.
+  reg               det_aligned_b_q;
   reg [  ACC_W-1:0] det_mag_b_q;
   reg [ANGLE_W-1:0] det_angle_b_q;
+  wire              det_aligned_b = ({det_vec_mag, 1'b0} > {1'b0, energy_b});
+  wire              det_aligned_c = ({det_vec_mag, 1'b0} > {1'b0, energy_c});
 
   always @(posedge clk) begin
     if (result_b) begin
-      det_mag_b_q   <= det_vec_mag;
-      det_angle_b_q <= det_vec_angle;
+      det_aligned_b_q <= det_aligned_b;
+      det_mag_b_q     <= det_vec_mag;
+      det_angle_b_q   <= det_vec_angle;
     end
   end
 
@@ -122,7 +135,9 @@ module dln_pre_detect #(
       .clr       (restart),
       .in_valid  (det_queue_push),
       .in_ready  (det_queue_in_ready),
-      .in_data   ({det_angle_new, det_vec_mag, det_mag_b_q, det_metric_new}),
+      .in_data   ({
+        det_aligned_b_q && det_aligned_c, det_angle_new, det_vec_mag, det_mag_b_q, det_metric_new
+      }),
       .out_valid (det_queue_valid),
       .out_ready (det_queue_pop),
       .out_data  (det_queue_data),
@@ -134,7 +149,8 @@ module dln_pre_detect #(
   wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
   wire [ACC_W-1:0] det_mag_b = det_queue_data[METRIC_W+:ACC_W];
   wire [ACC_W-1:0] det_mag_c = det_queue_data[METRIC_W+ACC_W+:ACC_W];
-  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-1:METRIC_W+2*ACC_W];
+  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-2:METRIC_W+2*ACC_W];
+  wire det_aligned = det_queue_data[QUEUE_W-1];
 
   // THRESHOLD
   // average x factor / 16 on the unit's third multiplier, registered between steps
@@ -278,15 +294,13 @@ module dln_pre_detect #(
 
   // SLOW FORGETTING
   // The mean forgets at half rate for max(Lc, Lb) steps when the metric rises over the
-  // threshold after at least 1,024 steps at or below it, with the mean above the floor and
-  // the longer branch over its share. At the full rate the mean of a 960-sample ramp passes
-  // a third of its peak, so the threshold would meet the metric before the shorter branch
-  // has ramped. After silence or noise under the floor the preamble's own arrival lifts the
-  // metric, and the mean must follow that at the set rate to keep the branch shares'
-  // protection. A preamble's longer branch is over its share where the metric crosses,
-  // while data behind a missing preamble crosses on B's unrelated products with C still
-  // low, and a slower mean would let it through. The counters take the previous step's
-  // compares, to stay off the compare path.
+  // threshold after at least 1,024 steps at or below it, with the longer branch over its
+  // share. At the full rate the mean of a 960-sample ramp passes a third of its peak, so the
+  // threshold would meet the metric before the shorter branch has ramped. This holds after
+  // silence too, where the mean is still below the floor when the preamble arrives. A
+  // slower mean also lets data after silence cross on B's unrelated products, and the
+  // aligned-products test at the maximum is what drops such a search. The counters take
+  // the previous step's compares, to stay off the compare path.
   localparam integer QUIET_STEPS_I = 1024;
   localparam [LEN_W-1:0] QUIET_STEPS = QUIET_STEPS_I[LEN_W-1:0];
   reg              det_step_over_q;  // metric over the threshold at the last step
@@ -294,7 +308,6 @@ module dln_pre_detect #(
   reg  [LEN_W-1:0] det_slow_q;  // slow steps left
   wire             det_quiet_done = (det_quiet_q == QUIET_STEPS);
   wire [LEN_W-1:0] det_len_max = (len_b > len_c) ? len_b : len_c;
-  reg              det_mean_high_q;  // mean above the floor
   reg              det_long_over_q;  // longer branch over its share at the last step
   wire             det_long_over = (len_b > len_c) ? (det_scaled_b > det_share_b_q)
                                                    : (det_scaled_c > det_share_c_q);
@@ -302,18 +315,15 @@ module dln_pre_detect #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       det_step_over_q <= 1'b0;
-      det_mean_high_q <= 1'b0;
       det_long_over_q <= 1'b0;
       det_quiet_q     <= {LEN_W{1'b0}};
       det_slow_q      <= {LEN_W{1'b0}};
     end else if (restart) begin
       det_step_over_q <= 1'b0;
-      det_mean_high_q <= 1'b0;
       det_long_over_q <= 1'b0;
       det_quiet_q     <= {LEN_W{1'b0}};
       det_slow_q      <= {LEN_W{1'b0}};
     end else if (det_queue_pop) begin
-      det_mean_high_q <= (det_avg_int > {{(METRIC_W - 16) {1'b0}}, cfg_floor});
       det_step_over_q <= det_metric_over;
       det_long_over_q <= det_long_over;
       if (det_step_over_q) begin
@@ -321,7 +331,7 @@ module dln_pre_detect #(
       end else if (!det_quiet_done) begin
         det_quiet_q <= det_quiet_q + 1'b1;
       end
-      if (det_step_over_q && det_quiet_done && det_mean_high_q && det_long_over_q) begin
+      if (det_step_over_q && det_quiet_done && det_long_over_q) begin
         det_slow_q <= det_len_max;
       end else if (det_slow_q != 0) begin
         det_slow_q <= det_slow_q - 1'b1;
@@ -381,6 +391,7 @@ module dln_pre_detect #(
   reg [METRIC_W-1:0] det_block_max_q;
   reg [31:0] det_edge_index_q;
   reg det_from_edge_q;  // started at an edge, not by a stronger metric in the hold-off
+  reg det_max_aligned_q;  // both branches aligned at the maximum
   reg [31:0] det_cross_index_q;  // where the metric alone last crossed the threshold
 
   wire det_edge = det_above && !det_above_q;
@@ -398,6 +409,9 @@ module dln_pre_detect #(
   // metric, not from the edge, because the shorter branch of an uneven split reaches its
   // share only in its last few samples. A search restarted in the hold-off is kept, so
   // that a preamble behind an early report still counts as busy.
+  // A search whose maximum has either branch unaligned is dropped too, but keeps the
+  // crossing, so that a preamble whose search ended early in its ramp starts a new one at
+  // once. This is what keeps data after silence from being reported.
   wire [31:0] det_rise = det_max_index_q - det_edge_index_q;
   wire det_short = det_from_edge_q && (det_rise < {24'd0, cfg_timeout[9:2]});
 
@@ -413,6 +427,7 @@ module dln_pre_detect #(
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
       det_from_edge_q   <= 1'b0;
+      det_max_aligned_q <= 1'b0;
       det_over_q        <= 1'b0;
       det_cross_index_q <= 32'd0;
       det_held_b_q      <= {SHARE_W{1'b0}};
@@ -433,6 +448,7 @@ module dln_pre_detect #(
       det_block_max_q   <= {METRIC_W{1'b0}};
       det_edge_index_q  <= 32'd0;
       det_from_edge_q   <= 1'b0;
+      det_max_aligned_q <= 1'b0;
       det_over_q        <= 1'b0;
       det_cross_index_q <= 32'd0;
       det_held_b_q      <= {SHARE_W{1'b0}};
@@ -466,19 +482,24 @@ module dln_pre_detect #(
               det_max_q        <= det_m;
               det_max_index_q  <= step_index;
               det_max_angle_q  <= det_angle;
+              det_max_aligned_q <= det_aligned;
               det_edge_index_q <= det_over_q ? det_cross_index_q : step_index;
               det_from_edge_q  <= !det_blocked;
             end
           end
           default: begin
             if (det_m > det_max_q) begin
-              det_max_q       <= det_m;
-              det_max_index_q <= step_index;
-              det_max_angle_q <= det_angle;
+              det_max_q         <= det_m;
+              det_max_index_q   <= step_index;
+              det_max_angle_q   <= det_angle;
+              det_max_aligned_q <= det_aligned;
             end else if ((det_fall || det_timeout) && det_short) begin
               det_state_q <= ST_IDLE;
               det_above_q <= 1'b0;
               det_over_q  <= 1'b0;
+            end else if ((det_fall || det_timeout) && !det_max_aligned_q) begin
+              det_state_q <= ST_IDLE;
+              det_above_q <= 1'b0;
             end else if (det_fall || det_timeout) begin
               det_state_q <= ST_IDLE;
               det_block_q <= 1'b1;
