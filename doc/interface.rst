@@ -768,7 +768,7 @@ We place the window early by default because the timing found from the
 preamble and the guard correlator lands several samples after the first path
 on a channel with echoes, and a window started there takes samples of the
 next symbol. In tracking the preamble arrival keeps the timing on the
-preamble starts, which on the twelve-tap profile land 4 to 16 samples after
+preamble starts, which on the twelve-tap profile land 0 to 22 samples after
 the first path, depending on the tap phases. At 1K with guards of 128 and 152
 we measured the timing 5 to 14 samples after the first path. Near a channel notch even one sample of the
 next symbol costs the equalized cells about 8 dB (1K, twelve taps, P2
@@ -783,9 +783,9 @@ In TRACK the symbol timing of every window whose cells are output lies
 between 4 samples before the first path of the channel and ``A`` samples
 after it. A timing later than ``A`` lets a window without a backoff take
 samples of the next symbol. The preamble starts that the timing follows land
-on or after the first path, so an earlier timing comes only from their
-jitter, up to 4 samples on the test channels (Filters, under Tracking
-loops). Warm windows (Symbols before the output) may lie outside the bound,
+at most 1 sample before the first path on the echo profiles, so an earlier
+timing comes only from their jitter, up to 4 samples on a flat channel with
+no noise and 3 at 10 to 30 dB SNR (Filters, under Tracking loops). Warm windows (Symbols before the output) may lie outside the bound,
 because the timing drifts with the clock offset until the rate loop has
 pulled in.
 
@@ -1477,19 +1477,22 @@ The estimate is 0 when any of these holds:
 - no anchor is held when STATE.LOCK rises, or ``S`` is below 2^18 samples,
 - ``K`` is 0 or more than 255, or ``|D|`` is 2^16 or more,
 - ``|D|`` is below 12 samples, more than the drift that two preamble
-  starts can make with no clock offset on the twelve-tap and long-echo
-  profiles (below),
+  starts can make with no clock offset on a flat channel (below),
 - ``floor(|D| * 2^32 / S)`` is 2^19 or more (about 122 ppm).
 
 sync gives the estimate within 100 cycles of STATE.LOCK, and no window is
-filled before it. The preamble starts are whole samples. On a static channel
-they jitter by about a sample on a flat channel and by up to 4 samples on
-the twelve-tap channel. On the long-echo profile the detector's peak can
-also sit on a later part of the echo, up to 9 samples after the first path,
-in some frames and not in others (32K, GI 1/128, seed 2: starts 9, 1, 0, 6,
-1 and 9 samples late), so two starts can make a drift of 9 samples with no
-clock offset. A nonzero estimate is therefore off by up to about 9 samples
-over ``S``, which at the 2^18-sample floor is about 35 ppm, and it is
+filled before it. The preamble starts are whole samples. On a static flat
+channel they lie from 3 samples before to 1 after the preamble's start at 10
+to 30 dB SNR, and from 4 before to 3 after with no noise, because the
+metric's top is flat to a few LSB over several samples. On the twelve-tap
+and long-echo profiles the detector's peak can also sit on a later path, in
+some frames and not in others. At 30 dB SNR the starts lie from 0 to 22
+samples after the first path on the twelve taps (2 to 7 at 32K) and from 1
+before to 24 after it on the long echo (4K, GI 1/8, seed 1: 0 to 24 in one
+run; 32K, GI 1/128, seed 2: starts 9, 1, 0, 6, 1 and 9 samples late), so two
+starts can make a drift of up to about 24 samples with no clock offset. A
+nonzero estimate is therefore off by up to about 24 samples over ``S``,
+which at the 2^18-sample floor is about 92 ppm, and it is
 nonzero only for a clock offset of more than about ``12 / S``. With frames
 of a few symbols the span at lock is two to four frames, so a nonzero
 estimate comes only at 32K, and at 16K with long frames, for an offset of
