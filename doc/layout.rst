@@ -140,19 +140,19 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_pre
-     - 38,252
+     - 40,123
      - 14
-     - 1.37
-     - 1.899 / 6.867
-     - 0.401 / 0.137
+     - 1.38
+     - 2.348 / 7.007
+     - 0.154 / 0.063
      - 0, 0
      - proved
    * - dln_sig
-     - 23,281
+     - 23,443
      - 2
      - 0.78
-     - 4.872 / 5.137
-     - 0.200 / 0.181
+     - 4.829 / 5.118
+     - 0.234 / 0.176
      - 0, 0
      - proved
    * - dln_gi
@@ -164,11 +164,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_sync
-     - 18,084
+     - 18,415
      - 0
      - 0.64
-     - 1.669 / 6.712
-     - 0.343 / 0.179
+     - 1.634 / 6.717
+     - 0.282 / 0.195
      - 0, 0
      - proved
    * - dln_fft
@@ -180,11 +180,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_pmap
-     - 21,920
+     - 21,938
      - 3
      - 0.93
-     - 2.554 / 4.864
-     - 0.171 / 0.149
+     - 3.568 / 4.879
+     - 0.274 / 0.183
      - 0, 0
      - proved
    * - dln_chest
@@ -196,11 +196,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_trk
-     - 50,528
+     - 50,566
      - 4
      - 1.26
-     - 2.137 / 4.543
-     - 0.376 / 0.180
+     - 1.671 / 4.588
+     - 0.589 / 0.144
      - 0, 0
      - proved
    * - dln_fdi
@@ -212,11 +212,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_csr
-     - 17,300
+     - 17,110
      - 0
      - 0.62
-     - 3.461 / 7.459
-     - 0.332 / 0.192
+     - 4.417 / 7.867
+     - 0.321 / 0.190
      - 0, 0
      - proved
 
@@ -233,7 +233,7 @@ a minute.
 
 The small build was laid out with its units kept (``make
 pnr-small-units``) on RTL equal to this tree's, on its first attempt, in
-18 min 27 s for synthesis, layout and the proofs with 4 cores on a loaded
+15 min 38 s for synthesis, layout and the proofs with 4 cores on a loaded
 machine:
 
 .. list-table::
@@ -247,11 +247,11 @@ machine:
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
    * - small build, units kept
-     - 414,355
+     - 416,318
      - 62
      - 4.02
-     - 1.947 / 7.101
-     - 0.508 / 0.060
+     - 2.313 / 7.345
+     - 0.432 / 0.111
      - 0, 0
 
 The worst setup path at the slow corner runs inside the FFT engine, from

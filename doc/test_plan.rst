@@ -537,6 +537,20 @@ Top-level tests
        after it is output whole. The seeds other than ``_s1`` and
        ``_112_s2`` are draws on which a preamble was once reported 1,400 to
        2,100 samples into the silence
+   * - ``top_pre_jitter_1k_30db_s3``, ``top_pre_jitter_1k_10db_s3``,
+       ``top_pre_jitter_4k_10db_s1``; in ``make test-long``
+       ``top_pre_jitter_4k_twelve_s1``, ``top_pre_jitter_4k_long_s1``
+     - 300 preambles in frames of two symbols, flat channel at 30 or 10 dB
+       (1K GI 1/32, 4K GI 1/8), and the twelve-tap and long-echo profiles at
+       30 dB (4K). Every preamble start read through PRE_INDEX, taken from
+       a software reset that an input sample meets in its first cycle, is
+       compared with the first path sent, and must lie within the
+       specification's jitter for that channel (3 before to 1 after on the
+       flat channel, 0 to 22 after on the twelve taps, 1 before to 24 after
+       on the long echo). Every preamble must be seen, or 99 % at 10 dB. The
+       run prints the histogram. No-noise runs are not in the lists,
+       because with the reference receiver at about 58 dB the 0.5 dB MER
+       bounds fail on the core's fixed-point floor of about 42 dB
 
 Reference receiver on the core's decisions
 ------------------------------------------

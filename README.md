@@ -36,7 +36,9 @@ Each item runs in `make test` (see the known issues for what fails):
 - Preamble correlator, adaptive threshold with each branch held to its share
   by its length and a mean that forgets at half rate over a preamble's ramp
   after a quiet stretch, gradient peak search with plateau
-  hold-off, coarse fractional offset and part-A capture (dln_pre).
+  hold-off, a peak reported only where both branches' products add in
+  phase (so symbols after a silence start no detection), coarse fractional
+  offset and part-A capture (dln_pre).
 - Preamble transform on the shared FFT, integer offset search over plus or
   minus 32 preamble carriers and a narrow range once a decode is accepted,
   differential decode, descrambling and minimum Hamming distance over
@@ -60,7 +62,8 @@ Each item runs in `make test` (see the known issues for what fails):
   unit, the preamble-decode hold with
   confirmed frame starts, the symbols before the output read out for the
   loops with a programmable number of whole warm frames, the preamble arrival
-  averaged in blocks of strong decodes of the current size, the windows
+  measured against the timing with every move still waiting for a frame
+  start and averaged in blocks of strong decodes of the current size, the windows
   behind a preamble off its expected start held until its decode or taken
   back at its report, and the tracking checks at each preamble (dln_sync).
 - Memory-based in-place FFT from 1K to 32K with block floating point, CORDIC
@@ -92,8 +95,9 @@ Each item runs in `make test` (see the known issues for what fails):
   receiving mode (loops on, MER loss of lock on, one warm frame), two shadow
   banks with per-bank use counts that include warm symbols, table apertures, status, MER and loss-of-lock cause, eleven
   counters (CNT_FRAMES at the frame starts confirmed in TRACK), a STATE word whose
-  fields always belong to one state, table writes whose address and data no
-  reset moves, and the interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
+  fields always belong to one state, table RAM inputs that hold from a fall
+  of rst_n to the next clock edge (the flops that drive them take rst_n at
+  an edge), and the interrupt (dln_csr), with a C header in `sw/dln_regs.h`.
 
 Both builds come from one source: `rtl/dln_large.f` (1K to 32K) and
 `rtl/dln_small.f` (1K to 8K).
@@ -167,20 +171,20 @@ the tree this README ships with; other figures say when they were taken.
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.94 against 19.27 dB; 21.29 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
 | Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.99 against 16.21 dB; 19.57 against 19.67 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
 | Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.74 / 21.64 / 18.65 dB against 28.91 / 21.87 / 18.88 dB; 28.76 / 19.78 / 23.13 dB against 28.95 / 19.92 / 23.28 dB; this tree, by `.ci/run`; on the two profiles single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_loops_8k_*`) |
-| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on this tree (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
-| Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.60 against 20.56 dB on this tree (simulator); one symbol misses the per-symbol bound in the notches (known issues); the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
+| Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on the previous tree (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and the later control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
+| Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.60 against 20.56 dB on the previous tree (simulator); one symbol misses the per-symbol bound in the notches (known issues); the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
 | Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.24 / 11.79 / 29.60 / 28.95 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
-| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.34 dB under; Dx 12 Dy 4 linear hold 0 long echo and Dx 24 Dy 2 linear hold 224 long echo miss on single symbols (known issues); this tree, simulator | `make test-long` (`top_turn_32k_*`) |
+| Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.34 dB under; Dx 12 Dy 4 linear hold 0 long echo and Dx 24 Dy 2 linear hold 224 long echo miss on single symbols (known issues); the previous tree, simulator | `make test-long` (`top_turn_32k_*`) |
 | SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.19 / 21.55 dB against 22.40 / 21.44 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00013 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
 | Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB; this tree, by `.ci/run` | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
-| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250); 500 of 500 in one run of 500 on this tree | `make test` (`top_acq_flat_1`, `_2`), `make test-long` (`top_acq_flat_500`) |
+| Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250); 500 of 500 in one run of 500 on the previous tree | `make test` (`top_acq_flat_1`, `_2`), `make test-long` (`top_acq_flat_500`) |
 | 32K at GI 1/128, window end to fdi taking the symbol's last carrier, tready high | within one symbol period, 231,168 cycles | 154,229 cycles (66.7 %) | `make test` (`top_e2e_32k_gi128`) |
-| 32K at GI 1/128, last input sample to `tlast` in the drained mode, and in the in-place mode less the one symbol period by which the exchange that writes the next symbol outputs it | within one symbol period | in-place 123,938 cycles (53.6 %), MER 29.07 against 29.31 dB, on this tree (simulator); drained 169,437 cycles (73.3 %), MER 29.08 against 29.30 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges, not rerun since | `make test-long` (`top_rate_32k_*`) |
-| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); this tree, simulator | `make test-long` (`top_loop_dr6_32k`) |
-| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes | `make test-long` (`top_case_dr13_32k`) |
-| 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.82 against 21.13 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK; single symbols miss the per-symbol bound in the notches (known issues); this tree, simulator | `make test-long` (`top_round_loops_32k`) |
-| DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on an earlier tree, before the previous release's last merges and this tree's control, slot-table and update-sample changes; +45 and -50 ppm miss the per-symbol bound (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
+| 32K at GI 1/128, last input sample to `tlast` in the drained mode, and in the in-place mode less the one symbol period by which the exchange that writes the next symbol outputs it | within one symbol period | in-place 123,938 cycles (53.6 %), MER 29.07 against 29.31 dB, on the previous tree (simulator); drained 169,437 cycles (73.3 %), MER 29.08 against 29.30 dB, measured before the loop-gain rounding, the guard fraction change (DR-47) and the later merges, not rerun since | `make test-long` (`top_rate_32k_*`) |
+| DR-6: 32K extended, GI 1/128, +45 ppm, loops on | lock, and MER within 0.5 dB after the settling point | 28.99 against 29.32 dB after the settling point, words 0.00002 carrier and 0.00 ppm RMS off; one P2 symbol 0.54 dB under the reference receiver on its window (known issues); the previous tree, simulator | `make test-long` (`top_loop_dr6_32k`) |
+| DR-13 at 32K, GI 1/16: RATE_WORD when tracking ends on a 0.86-carrier jump | within the specification's tracking accuracy | 0.02 ppm off, on an earlier tree, before the previous release's last merges and the later control, slot-table and update-sample changes | `make test-long` (`top_case_dr13_32k`) |
+| 32K, GI 1/128, long echo, +20 ppm, loops on | MER within 0.5 dB after the settling point, no wrong cell or CSI | 20.82 against 21.13 dB, no wrong cell or CSI value, RATE_WORD 1.17 ppm off at TRACK; single symbols miss the per-symbol bound in the notches (known issues); the previous tree, simulator | `make test-long` (`top_round_loops_32k`) |
+| DR-24 at 16K, GI 1/128, twelve taps, -50 ppm, clock estimate 0 | lock, MER within 0.5 dB after the settling point, no wrong cell | 20.46 against 20.91 dB, no wrong cell or CSI value (simulator; Verilator not rerun, so it stays listed), on an earlier tree, before the previous release's last merges and the later control, slot-table and update-sample changes; +45 and -50 ppm miss the per-symbol bound (known issues) | `make test-long` (`top_case_dr24_16k_*`) |
 | Guard fraction at the front end's level, 32K long echo, guard 2,432 | within the frequency loop's pull-in | 0.00003 carrier (0.00014 before the best-match window of DR-47) | `make test` (`unit_gi`) |
 | FFT SQNR against NumPy, random full-scale and low-level input, 64 to 32K points | 42 dB (unit threshold) | 45.3 to 50.6 dB | `make test` (`unit_fft`) |
 | Resampler and derotator MER | 40 dB (unit threshold) | 41.7 to 47.6 dB | `make test` (`unit_fe`) |
@@ -295,21 +299,6 @@ Other failures in `make test`:
   only at a decode and does not hold the search symbols, so it allows this;
   whether CARRIERS may change between frames in acquisition is for the
   architecture lead. `top_bank_enable` fails the same way with seed 2.
-- `top_hold_overlap_97` (1K, GI 1/128, PRE_LEN Lc 97, a frame sent with
-  2,048 samples of zeros in place of its preamble), both simulators: the
-  detector reports a preamble 55 samples before the first symbol's guard
-  (PRE_INDEX 59940), where none was sent. It falls outside the tracking
-  window, decodes weak and takes back the frame's first symbol, which is
-  then missing without being counted as a drop. The lock holds and no cell
-  is wrong. The same test passes at Lc 542 and 913. The slow forgetting's
-  trigger (Weaknesses) is the suspected cause, not confirmed; without that
-  mend the detector does not lock at this split at all.
-- `top_bank_miss_s6` (frame 5 sent with silence in place of its preamble),
-  both simulators: a preamble is detected 1,876 samples into the silence
-  and decodes weak. As a preamble off its expected start it keeps frame 5's
-  first two symbols from the output (one counted as a drop), which the
-  specification's rules give, but nothing there excludes a detection at
-  the end of a silence in tracking.
 
 In `make test-long`:
 
@@ -407,9 +396,17 @@ Weaknesses found by tests, probes, reviews or reasoning:
   about 0.3 dB on that symbol is real.
 - The gate-level bench has no decisions monitor, so there the bounds use
   the reference receiver on the true timing and offsets.
-- The preamble starts that the arrival average follows land up to 16
-  samples after the first path on the twelve-tap profile, where the FFT
-  window section of the specification measured 4.
+- The preamble starts land up to 22 samples after the first path on the
+  twelve-tap profile and up to 24 on the long echo, in some frames and not
+  in others (`top_pre_jitter_4k_twelve_s1`, `_long_s1`), so two starts with
+  no clock offset can differ by more than the clock estimate's 12-sample
+  drift floor. Where the span at lock allows a nonzero estimate (16K and
+  32K) it can then be off by up to about 24 samples over the span, about 92
+  ppm at the span floor. The 32K twelve-tap run spread over 2 to 7 samples;
+  16K and the 32K long echo beyond one seed were not measured. The bench's
+  rate rule allows a span error of 8 samples on the twelve taps and 10 on
+  the long echo, less than this spread, although no run has failed on it.
+  For the architecture lead.
 - The noiseless model check that pilot estimates equal the true channel
   applies only where the delay spread fits in G - W, the specification's
   condition (DR-53); one 2K draw with a spread of 49 against 48 fell
@@ -448,12 +445,13 @@ Weaknesses found by tests, probes, reviews or reasoning:
   inside dln_sig, which cannot see the engine, skips the 16K and 32K bounds.
   The narrow decodes in 32K tracking land 68 cycles under their bound of
   5,500 cycles (seed 1 only).
-- The preamble threshold's slow forgetting starts only with the longer
-  branch over its share, which keeps data after a frame sent without its
-  preamble from being detected at the reset split (`top_hold_overlap`).
-  With an uneven split whose longer branch is B (Lc 97, say), such data
-  reaches B first and may still start it (suspected in
-  `top_hold_overlap_97`, listed).
+- A search is reported only if at its maximum each branch's running sum
+  exceeds half the sum of its products' magnitudes. At a preamble's peak
+  the ratio was 0.90 to 0.96 at 30 dB, and it falls with the SNR (about
+  SNR / (1 + SNR) for the products), so below about 0 dB SNR preambles
+  would be dropped (reasoning, not tested; the requirement is 10 dB). The
+  slow forgetting no longer needs the mean above the floor, since the
+  alignment test drops what that condition kept out.
 - The specification's decode bound disagrees with itself from 1K to 8K: the
   prose counts from the later of the capture and the end of a symbol
   transform running at it, while the table of bounds and the checker count
@@ -526,10 +524,31 @@ Weaknesses found by tests, probes, reviews or reasoning:
   lands after the lock takes nothing back, and a take-back that meets the
   start of tracking within the few cycles of the CORDIC is dropped (found
   by reasoning, not tested).
-- If rst_n falls in a table write while the core runs and a list or search
-  read of the same table waits, the read can still move the RAM address as
-  the write enable falls. Firmware that loads tables with the core disabled,
-  as the specification asks, does not meet it (found by reading).
+- The flops that drive the table RAMs (csr's table request, the table
+  arbitration of pmap and sig, pmap's list prefetch, trk's search control,
+  and sig's state and distance counter) take rst_n at a clock edge, so they
+  clear at the first edge in reset rather than at its fall. The reset
+  synchronizer holds reset for at least two edges. `csr_quiet_in_reset`
+  checks the table requests from the second edge in reset
+  (`csr_table_idle_in_reset`), and the M08 proof's lemma allows the bit
+  count to differ while in reset, because sig's state now clears one edge
+  later. A pmap list read that waits behind a table write could not be made
+  at the unit bench, because the data path takes the RAM first.
+- Found by probe runs outside the test lists, on this tree, in the
+  simulator: with `top_silence_pre`'s plan at Lc 112, seed 10, frame 4's
+  preamble is reported 5 samples late at 30 dB on the flat channel, and as
+  the first block after lock it moves every window to 4 samples after the
+  first path (bound 2 at GI 1/128), with the run at 22.75 dB against 29.18
+  dB. With the same plan (seeds 17 and 31) and with `top_arrival`'s (seeds
+  17, 18 and 40) the whole run is 1.0 to 2.4 dB under the real-arithmetic
+  receiver on the true timing and offsets, with the loops off, while every
+  symbol is within its bound of the reference receiver on the core's
+  windows and words and the timing is within 1 sample of the first path;
+  the source, presumably the acquisition's offset estimate, was not found.
+  With `top_pre_jitter`'s plan, 1K GI 1/16 on the twelve taps at 30 dB
+  (seed 1), the run is 16.96 against 17.91 dB. The bench's conversion of
+  PRE_INDEX from the ENABLE write can read one sample late when an input
+  sample falls in the last cycle of that write.
 - IRQ_STATUS.LOCK_LOST and CNT_LOCK_LOST change one cycle before STATE.LOCK
   clears, and with a TRACK.TOLERANCE of about half a frame or more two frame
   starts can be confirmed in one cycle and are counted once in CNT_FRAMES
