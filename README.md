@@ -541,7 +541,8 @@ Weaknesses found by tests, probes, reviews or reasoning:
   first path (bound 2 at GI 1/128), with the run at 22.75 dB against 29.18
   dB. With the same plan (seeds 17 and 31) and with `top_arrival`'s (seeds
   17, 18 and 40) the whole run is 1.0 to 2.4 dB under the real-arithmetic
-  receiver on the true timing and offsets, with the loops off, while every
+  receiver on the true timing and offsets (the arrival runs with the loops
+  off), while every
   symbol is within its bound of the reference receiver on the core's
   windows and words and the timing is within 1 sample of the first path;
   the source, presumably the acquisition's offset estimate, was not found.
