@@ -1090,7 +1090,8 @@ Faults found after layout
 DR-62 to DR-70 were shown at the ports by a directed case and mended in the
 RTL. DR-71 and DR-72 were found by tracing the units' reset paths and every
 path that ends a symbol's bank use, and were shown on the unit benches.
-DR-74 was found by tracing every table RAM input back to its flops. The
+DR-73 was found at the ports and DR-74 by tracing every table RAM input
+back to its flops. The
 unit and top-level tests named last fail on the RTL before the mend and pass
 after it, except where a row says otherwise.
 
@@ -1211,8 +1212,9 @@ after it, except where a row says otherwise.
        preambles after silence. Before the branch magnitude sums it gives
        one to four false peaks at each split and misses both preambles at
        Lc 64. With the sums alone the false peaks go and the Lc 64 misses
-       stay. ``top_bank_miss_s6`` and ``top_hold_overlap_97`` show the
-       false detection at the top level
+       stay. ``top_bank_miss_s6``, ``top_hold_overlap_97`` and six of the
+       eight ``top_silence_pre`` runs fail before the sums with the false
+       detection at the top level and pass after them
    * - DR-68
      - 1K, TRACK, CNT_FRAMES read every 300 cycles. It stepped when the
        timing grid entered a frame, about 40 samples after the expected
@@ -1311,8 +1313,11 @@ after it, except where a row says otherwise.
        decodes and two jumps of 3, the second preamble inside its window
        only with the waiting move) fail before the fix, and
        ``late_decode_1k`` (a waiting move made between the next preamble's
-       detection and its decode) passes before and after it; no top-level
-       test yet
+       detection and its decode) passes before and after it;
+       ``top_arrival_1k_mid_s49`` (every preamble detected 1 sample late and
+       the timing 3 samples early at lock) fails before the fix with
+       windows 4 samples after the first path, and ``top_arrival_1k`` and
+       ``_late`` pass before and after it
    * - DR-74
      - The core runs, and a CP or TR list read, the integer search's CP read
        or sig's distance read meets a firmware write to an unused entry of

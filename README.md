@@ -164,8 +164,8 @@ the tree this README ships with; other figures say when they were taken.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.23 ns to spare, 315,525 cells (estimate before layout; worst path in chest's interpolator); the latest path from an APB input ends in csr (`paddr[2]`, 4.01 ns to spare); on this tree's RTL | `make synth` |
-| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.27 ns to spare, 329,579 cells (estimate before layout; worst path in gi's correlator CORDIC); the latest path from an APB input ends in csr (`paddr[4]`, 3.65 ns to spare); on this tree's RTL | `make synth` |
+| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.27 ns to spare, 315,194 cells (estimate before layout; worst path in chest, from its phase flag into the equalizer's output register); the latest path from an APB input ends in csr (`paddr[2]`, 4.70 ns to spare); on this tree's RTL | `make synth` |
+| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.13 ns to spare, 331,235 cells (estimate before layout; worst path in the FFT engine, from its block-floating-point shift into the butterfly's output register); the latest path from an APB input ends in csr (`paddr[13]`, 4.38 ns to spare); on this tree's RTL | `make synth` |
 | Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.92 / 28.94 dB against 29.02 / 29.11 / 29.15 dB; this tree, by `.ci/run` | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.96 against 29.13 dB; 28.63 against 28.80 dB; this tree, by `.ci/run` | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.94 against 19.27 dB; 21.29 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
@@ -195,7 +195,7 @@ the tree this README ships with; other figures say when they were taken.
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,473, branches 97.7 % of 1,697, 43 of 43 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` and `make mutants-equiv` on this tree | `make mutants`, `make mutants-equiv` |
-| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +1.947 / +7.101 ns, hold +0.508 / +0.060 ns; 414,355 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.313 / +7.345 ns, hold +0.432 / +0.111 ns; 416,318 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC, on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast) | `make pnr-unit` |
 | Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes; all proved on this tree's RTL | `make pnr-unit`, `make pnr-small-units` |
 | Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on this tree's RTL, 25,579 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
@@ -477,9 +477,9 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - Synthesis builds for 80 % of the period (`tools/README.rst`), and its
   estimate before layout shows no path over 12.5 ns; the plan's rule is met
   by that estimate, with one path pipelined (pre's detector shift). The
-  margin to the rule is small (0.11 ns on the large build, in chest's
-  interpolator, and 0.15 ns on the small build, in gi's correlator CORDIC)
-  and moves by about 0.15 ns with changes in other units, as synthesis
+  margin to the rule is small (0.15 ns on the large build, in chest's
+  equalizer, and under 0.01 ns on the small build, in the FFT engine's
+  shift into the butterfly) and moves by about 0.15 ns with changes in other units, as synthesis
   spends spare time on area; sync's sample-index compare, the worst path of an earlier run,
   could be registered a cycle ahead if it comes back.
 - The Farrow branch filters are products by generated constants, which
