@@ -219,20 +219,18 @@ at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 `doc/layout.rst`.
 
 Run on this tree's RTL: `make synth`; `make pnr-unit` with both
-equivalence steps for every unit of the large build (dln_fe, dln_sig,
-dln_gi, dln_fft, dln_chest and dln_trk on earlier trees whose RTL of those
-units equals this one's); `make pnr-small-units` with its thirteen proofs;
-`make gates`; `make mutants-equiv`; and `.ci/run` on a clean clone with an
-empty HOME (lint, elab, `make test` with 309 runs passing and 32 listed
-failures, coverage, formal, and `make mutants` with 22 rows killed and 8
-proved equivalent or waived). `top_hold_overlap_97` and `_913` were added
-after that `.ci/run` and were run alone in both simulators with
-`top_hold_overlap` (the one at Lc 97 fails as listed). `make test-long` was
-run on this tree in the simulator only: of its 82 runs 40 pass and 41 fail
-on listed checks (8 listed before and 33 newly listed), and
-`top_case_dr24_32k_m50` was stopped unfinished, so it counts as not run; the figures above that name this tree come from it, and the others
-say which tree they are from. Not run on this tree: `make test-long` in
-Verilator and the flat small build (`make pnr`).
+equivalence steps for every unit of the large build (dln_fe, dln_gi,
+dln_fft, dln_chest and dln_fdi on earlier trees whose RTL of those units
+equals this one's); `make pnr-small-units` with its thirteen proofs; `make
+gates`; `make mutants-equiv`; the five `top_pre_jitter` runs of the lists,
+in the simulator; and `.ci/run` on a clean clone with an empty HOME
+(@CIRUN@). `make test-long` was last run on the previous tree (before the
+arrival, detector and table-reset mends), in the simulator only: of its 82
+runs 40 passed and 41 failed on listed checks, and
+`top_case_dr24_32k_m50` was stopped unfinished, so it counts as not run;
+the figures above that name the previous tree come from it. Not run on
+this tree: `make test-long` (but its two new jitter runs) and the flat
+small build (`make pnr`).
 
 ## Known issues
 
@@ -270,6 +268,18 @@ filter, `top_guard_8k_long`, `top_plateau_8k`, `top_backoff_write_8k`,
 `top_turn_8k_dx24_dy2_cubic_hold_b0_long`; in `make test-long`
 `top_case_dr24_16k_p45`, `top_case_dr24_16k_m50`,
 `top_turn_32k_dx12_dy4_linear_hold_b0_long` and `top_mer_32k_long_s1`.
+
+Three runs that passed before this tree now fail the per-symbol bound
+only, because the arrival mend moves their windows (checked by running them
+on the previous tree and with the arrival mend alone): `top_guard_8k_twelve`
+(windows 3 to 4 samples after the first path instead of -1 to 3, 4 of 18
+symbols under, the extra error in the notch cells), `top_random_swreset_long_2k_s2007`
+(one symbol 1.78 dB under against a bound of 1.5, 99 % of it in one notch
+cell) and `top_plateau_1k` (two symbols 0.52 and 0.56 dB under, no notch
+cell, source not found). Every window lies within the FFT window bound and
+no cell or CSI value is wrong. They are listed, not mended, and whether the
+per-symbol bound should leave out the notch cells is for the architecture
+lead, as above.
 
 Other failures in `make test`:
 
@@ -322,10 +332,11 @@ In `make test-long`:
   every estimator combination), in the simulator: the four on a fixed
   channel give no output after an entry into TRACK, and the four on a
   slowly moving channel output 4 symbols and end on the watchdog, the last
-  symbol before the end not output. The same on the previous tree, so not
-  caused by this tree's mends; cause not investigated. These hold back
-  release 1.0.
-- 25 further runs of the list fail only the per-symbol bound, each with no
+  symbol before the end not output. Seen on the previous tree and the one
+  before it, and not rerun on this tree; cause not investigated. These
+  hold back release 1.0.
+- 25 further runs of the list failed only the per-symbol bound on the
+  previous tree, each with no
   wrong cell or CSI value and the whole run within 0.5 dB (the 32K
   twelve-tap and moving estimator runs, the 8K moving estimator runs, the
   DR-24 runs at 32K, the guard-fraction runs at plus and minus 50 ppm,
@@ -333,6 +344,10 @@ In `make test-long`:
   `top_random_full_s1` and `_s9`, and
   `top_turn_32k_dx24_dy2_linear_hold_b224_long`); each is listed with its
   first miss, presumed the notch cells as above but not examined.
+- `top_pre_jitter_4k_twelve_s1` and `_long_s1` (4K, GI 1/8, 300 preambles
+  on each echo profile, run once on this tree): every preamble start lies
+  within the specification's jitter, but single symbols miss the
+  per-symbol bound, with most of the extra error in the notch cells.
 
 Not built or not run:
 
