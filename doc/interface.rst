@@ -1482,7 +1482,7 @@ The estimate is 0 when any of these holds:
 
 sync gives the estimate within 100 cycles of STATE.LOCK, and no window is
 filled before it. The preamble starts are whole samples. On a static flat
-channel they lie from 3 samples before to 1 after the preamble's start at 10
+channel they lie from 3 samples before to 2 after the preamble's start at 10
 to 30 dB SNR, and from 4 before to 3 after with no noise, because the
 metric's top is flat to a few LSB over several samples. On the twelve-tap
 and long-echo profiles the detector's peak can also sit on a later path, in

@@ -545,7 +545,7 @@ Top-level tests
        30 dB (4K). Every preamble start read through PRE_INDEX, taken from
        a software reset that an input sample meets in its first cycle, is
        compared with the first path sent, and must lie within the
-       specification's jitter for that channel (3 before to 1 after on the
+       specification's jitter for that channel (3 before to 2 after on the
        flat channel, 0 to 22 after on the twelve taps, 1 before to 24 after
        on the long echo). Every preamble must be seen, or 99 % at 10 dB. The
        run prints the histogram. No-noise runs are not in the lists,

@@ -168,14 +168,14 @@ the tree this README ships with; other figures say when they were taken.
 | Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.13 ns to spare, 331,235 cells (estimate before layout; worst path in the FFT engine, from its block-floating-point shift into the butterfly's output register); the latest path from an APB input ends in csr (`paddr[13]`, 4.38 ns to spare); on this tree's RTL | `make synth` |
 | Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.92 / 28.94 dB against 29.02 / 29.11 / 29.15 dB; this tree, by `.ci/run` | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.96 against 29.13 dB; 28.63 against 28.80 dB; this tree, by `.ci/run` | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
-| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.94 against 19.27 dB; 21.29 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
-| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.99 against 16.21 dB; 19.57 against 19.67 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
-| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.74 / 21.64 / 18.65 dB against 28.91 / 21.87 / 18.88 dB; 28.76 / 19.78 / 23.13 dB against 28.95 / 19.92 / 23.28 dB; this tree, by `.ci/run`; on the two profiles single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_loops_8k_*`) |
+| Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.98 against 19.27 dB; 21.16 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
+| Equalized-cell MER, twelve-tap profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 15.94 against 16.21 dB; 19.57 against 19.67 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_twelve_s1`, `_s2`) |
+| Equalized-cell MER after the loops settle, 8K, G = 256, recommended TRK and warm frames, flat / long echo / twelve taps, seeds 1 and 2 | within 0.5 dB | 28.74 / 21.73 / 18.54 dB against 28.91 / 21.90 / 18.75 dB; 28.75 / 19.81 / 23.05 dB against 28.93 / 20.00 / 23.18 dB; this tree, by `.ci/run`; on the two profiles single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_loops_8k_*`) |
 | Equalized-cell MER after the loops settle, 32K, GI 1/128, recommended TRK and warm frames, flat / long echo / twelve taps, seed 1 | within 0.5 dB | flat 29.11 against 29.32 dB on the previous tree (`make test-long`, simulator); 29.12 / 20.99 / 23.27 dB against 29.32 / 21.22 / 23.51 dB for flat / long echo / twelve taps on an earlier tree, before the previous release's last merges and the later control, slot-table and update-sample changes; seed 2 not rerun since the loop-gain rounding | `make test-long` (`top_mer_loops_32k_*`) |
 | Equalized-cell MER, 32K, GI 1/128, loops off, long echo, seed 1 | within 0.5 dB | 20.60 against 20.56 dB on the previous tree (simulator); one symbol misses the per-symbol bound in the notches (known issues); the flat and twelve-tap runs were not rerun since DR-47 | `make test-long` (`top_mer_32k_long_s1`) |
-| Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.24 / 11.79 / 29.60 / 28.95 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
+| Readout turn, 8K, G = 256, loops on, pairwise over Dx 24 / 12, Dy 2 / 4, linear / cubic, hold / time filter, backoff 0 / 224, flat / long echo | within 0.5 dB of the real-arithmetic receiver, whole run and each symbol after the settling point | 29.25 / 11.78 / 29.60 / 28.94 dB against 29.42 / 11.69 / 29.77 / 29.12 dB (Dx 24 linear hold 224 flat, Dx 24 linear filter 224 long echo, Dx 12 Dy 2 cubic filter 0 flat, Dx 12 Dy 4 linear hold 0 flat); the two cubic runs on the long echo are within 0.5 dB over the run but miss on single symbols (known issues) | `make test` (`top_turn_8k_*`) |
 | Readout turn, 32K, four runs covering every value of each factor | the same | Dx 12 Dy 4 cubic filter 0 flat 29.49 against 29.72 dB, worst symbol 0.34 dB under; Dx 12 Dy 4 linear hold 0 long echo and Dx 24 Dy 2 linear hold 224 long echo miss on single symbols (known issues); the previous tree, simulator | `make test-long` (`top_turn_32k_*`) |
-| SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.19 / 21.55 dB against 22.40 / 21.44 dB, output steps of -142 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00013 carrier (bound 0.0085), RATE_WORD 0.07 ppm (bound 8.5); 2K the same in both simulators | `make test` (`top_backoff_write_8k`, `_2k`) |
+| SYNC.BACKOFF written in tracking, twelve taps, loops on: 32 to the largest the profile allows, then 0 | no wrong cell, MER within 0.5 dB after each write, the new offset from the next window, no word jump beyond the specification's tracking accuracy | 8K: 22.15 / 21.39 dB against 22.40 / 21.44 dB, output steps of -141 / +177 samples at the next window (-143 / +175 expected), FREQ_WORD 0.00013 carrier (bound 0.0085), RATE_WORD 0.06 ppm (bound 8.5); 2K the same in both simulators; this tree, by `.ci/run` | `make test` (`top_backoff_write_8k`, `_2k`) |
 | Extended carriers, offset at the edge of the preamble search, 8K | within 0.5 dB | 28.86 against 29.04 dB; this tree, by `.ci/run` | `make test` (`top_e2e_8k_ext`) |
 | Integer carrier offset on the twelve-tap profile, offsets across the search range, with and without a backoff and with carrier jumps, 1K / 8K | the right offset in every trial | 64 / 35 of 64 / 35 trials | `make test` (`top_intoff_*`) |
 | Preambles detected and decoded, 10 dB SNR, flat channel, offsets across the search range | at least 99 % of 500 | 500 of 500 (two runs of 250); 500 of 500 in one run of 500 on the previous tree | `make test` (`top_acq_flat_1`, `_2`), `make test-long` (`top_acq_flat_500`) |
