@@ -193,7 +193,7 @@ the tree this README ships with; other figures say when they were taken.
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,473, branches 97.7 % of 1,697, 43 of 43 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,521, branches 97.7 % of 1,721, 44 of 44 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` and `make mutants-equiv` on this tree | `make mutants`, `make mutants-equiv` |
 | Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.313 / +7.345 ns, hold +0.432 / +0.111 ns; 416,318 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC, on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast) | `make pnr-unit` |
@@ -224,12 +224,16 @@ dln_fft, dln_chest and dln_fdi on earlier trees whose RTL of those units
 equals this one's); `make pnr-small-units` with its thirteen proofs; `make
 gates`; `make mutants-equiv`; the five `top_pre_jitter` runs of the lists,
 in the simulator; and `.ci/run` on a clean clone with an empty HOME
-(@CIRUN@). `make test-long` was last run on the previous tree (before the
+(lint, elab, `make test` with 337 runs passing and 34 listed failures,
+coverage, the six formal tasks, and `make mutants` with 22 rows killed and
+8 proved equivalent or waived, in 33 minutes). After that run the three flat
+`top_pre_jitter` runs' late bound was widened from 1 to the specification's
+2 samples, which the 10 dB acquisition runs read; they had passed at 1. `make test-long` was last run on the previous tree (before the
 arrival, detector and table-reset mends), in the simulator only: of its 82
 runs 40 passed and 41 failed on listed checks, and
 `top_case_dr24_32k_m50` was stopped unfinished, so it counts as not run;
 the figures above that name the previous tree come from it. Not run on
-this tree: `make test-long` (but its two new jitter runs) and the flat
+this tree: `make test-long` (other than its two new jitter runs) and the flat
 small build (`make pnr`).
 
 ## Known issues
