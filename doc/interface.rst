@@ -136,7 +136,7 @@ The preamble cells sit on the active bins of the preamble carrier map. Bin
 ``s_0 .. s_383`` are the S1 signature (64 bits), the S2 signature (256 bits)
 and the S1 signature again. Each is XORed with the scrambler output
 ``c_k`` (Scrambler, below, with taps and initial state from register SIG_SCR;
-taps of zero give ``c_k = 0``). The cells are differentially encoded:
+taps and initial state of zero give ``c_k = 0``). The cells are differentially encoded:
 ``X[a_0] = 1 - 2*(s_0 ^ c_0)`` and
 ``X[a_k] = X[a_(k-1)] * (1 - 2*(s_k ^ c_k))`` for ``k > 0``. Every other bin is
 zero. The map must have exactly 384 bins set.
