@@ -817,7 +817,7 @@ class dln_tx;
     pre_cells_im = new[1024];
     for (int b = 0; b < 1024; b++) begin
       if (cfg.tab.premap[b]) begin
-        bit c = (cfg.tab.scr_taps == 0) ? 1'b0 : lfsr_step(scr, cfg.tab.scr_taps, 16);
+        bit c = lfsr_step(scr, cfg.tab.scr_taps, 16);
         bit sb = s[k] ^ c;
         x = (k == 0) ? (sb ? -1.0 : 1.0) : (sb ? -x : x);
         pre_cells_re[b] = x;

@@ -165,7 +165,7 @@ module tb_model;
     prev = 1.0;
     for (int b = 0; b < 1024; b++) begin
       if (tab.premap[b]) begin
-        bit cb = (tab.scr_taps == 0) ? 1'b0 : lfsr_step(scr, tab.scr_taps, 16);
+        bit cb = lfsr_step(scr, tab.scr_taps, 16);
         bit bitv = (yr[b] * prev < 0.0);
         if (bitv != (sbits[k] ^ cb)) bad++;
         prev = yr[b];
