@@ -537,6 +537,45 @@ Top-level tests
        after it is output whole. The seeds other than ``_s1`` and
        ``_112_s2`` are draws on which a preamble was once reported 1,400 to
        2,100 samples into the silence
+   * - ``top_reject_noise_low_1k``, ``top_reject_noise_high_1k``,
+       ``top_reject_zeros_1k``, ``top_reject_quiet_1k``,
+       ``top_reject_noise_high_2k``, ``top_reject_quiet_2k``
+     - 1K GI 1/128, five symbols a frame, one P2 symbol, flat, 30 dB, at
+       350 rms (2K at GI 1/32 for ``noise_high_2k`` and GI 1/128 for
+       ``quiet_2k``). The 9,000 samples before frame 0 and four frame
+       periods after it, where the guard is being measured, carry noise of
+       11 rms (``noise_low``), 350 or 700 rms (``noise_high``), zeros, or
+       zeros with noise of 1.5 rms (``quiet``) in place of the channel's
+       noise. The checks below apply
+   * - ``top_reject_step_up_1k``, ``top_reject_step_down_1k``,
+       ``top_reject_step_up_2k``, ``top_reject_step_down_2k``,
+       ``top_reject_step_down_late_2k``
+     - The same frames with a gain step at the input in the middle of
+       symbol 2 of frame 0: 70 to 700 rms and 2,500 to 250 rms at 1K GI
+       1/128, 110 to 350 rms at 2K GI 1/128, and 1,400 to 250 rms at 2K
+       GI 1/32, also in frame 2 (``_late``, in SYNC). The reference
+       receiver takes the core's input, so the samples that clip do so for
+       both. The checks below apply
+   * - ``top_reject_boost_1k_g128``, ``top_reject_boost_1k_g32``,
+       ``top_reject_boost_2k_g128``, ``top_reject_boost_2k_g32``,
+       ``top_reject_boost_8k_g128``, ``top_reject_boost_8k_g32``,
+       ``top_reject_long_8k``
+     - P2 symbols sent at three times the power of the data symbols, with
+       one to three P2 symbols a frame, at 1K, 2K and 8K with GI 1/128 and
+       1/32, and at 8K with GI 1/4, whose adopted window of 2,048 samples
+       takes the region threshold of 0.46. A lead of at least one frame
+       carries noise at the frames' level. The checks below apply
+   * - (checks of the ``top_reject_*`` tests)
+     - STATE is read every 256 cycles. Every guard entry and symbol count
+       read is the one sent. The size is adopted at the preamble of frame
+       0. The guard is adopted at the preamble of frame 1 when at least
+       three symbols of frame 0 end after the size adoption, since their two
+       distances weigh 2, and otherwise at that of frame 2. The count is
+       adopted at the preamble after the guard's, and LOCK rises within two
+       frames of it. TRACK is entered once and holds to the end, GUARD_LEN
+       is the guard sent, every symbol from the first output frame on is
+       output whole, and the counters, cells and decisions are checked as
+       in ``top_e2e_1k``
    * - ``top_pre_jitter_1k_30db_s3``, ``top_pre_jitter_1k_10db_s3``,
        ``top_pre_jitter_4k_10db_s1``; in ``make test-long``
        ``top_pre_jitter_4k_twelve_s1``, ``top_pre_jitter_4k_long_s1``

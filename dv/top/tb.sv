@@ -803,6 +803,7 @@ module tb;
 `include "tests_silence.svh"
 `include "tests_arrival.svh"
 `include "tests_jitter.svh"
+`include "tests_guard_reject.svh"
 
   // MAIN
   bit test_known;
@@ -955,6 +956,24 @@ module tb;
           // samples after frame 4's preamble.
           if (chosen("arrival_1k_mid")) t_arrival(10, 4500, 8, 4, -1);
           if (chosen("pre_jitter")) t_pre_jitter();
+          if (chosen("reject_noise_low_1k")) t_reject_gap(10, 32, 11.0);
+          if (chosen("reject_noise_high_1k")) t_reject_gap(10, 32, 350.0);
+          if (chosen("reject_noise_high_2k")) t_reject_gap(11, 128, 700.0);
+          if (chosen("reject_zeros_1k")) t_reject_gap(10, 32, 0.0);
+          if (chosen("reject_quiet_1k")) t_reject_gap(10, 32, 1.5);
+          if (chosen("reject_quiet_2k")) t_reject_gap(11, 32, 1.5);
+          if (chosen("reject_step_up_1k")) t_reject_step(10, 32, 70, 700, 0);
+          if (chosen("reject_step_down_1k")) t_reject_step(10, 32, 2500, 250, 0);
+          if (chosen("reject_step_down_2k")) t_reject_step(11, 128, 1400, 250, 0);
+          if (chosen("reject_step_up_2k")) t_reject_step(11, 32, 110, 350, 0);
+          if (chosen("reject_step_down_late_2k")) t_reject_step(11, 128, 1400, 250, 2);
+          if (chosen("reject_boost_1k_g128")) t_reject_boost(10, 32, 1, 3.0);
+          if (chosen("reject_boost_1k_g32")) t_reject_boost(10, 128, 2, 3.0);
+          if (chosen("reject_boost_2k_g128")) t_reject_boost(11, 32, 3, 3.0);
+          if (chosen("reject_boost_2k_g32")) t_reject_boost(11, 128, 1, 3.0);
+          if (chosen("reject_boost_8k_g128")) t_reject_boost(13, 32, 2, 3.0);
+          if (chosen("reject_boost_8k_g32")) t_reject_boost(13, 128, 3, 3.0);
+          if (chosen("reject_long_8k")) t_reject_boost(13, 1024, 2, 3.0);
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);
