@@ -437,7 +437,14 @@ where the normalised correlation passes 0.61. A region of a window of ``W``
 samples ends after ``max(4, floor(W / 32))`` consecutive samples below its
 threshold, because the data can pull the broad top of a long window below the
 threshold for a few samples and split it into an early region and the real
-top. For a window of 32 samples or more the symbol peak is placed half way
+top. A region gives a symbol peak only if one of its samples above the
+threshold has a magnitude ``1.647 |S|`` above ``0.8125 E/2 + 25 * 2^(ceil(log2 W) + 3)``,
+where ``S`` is the window's correlation and ``E`` the energy of both windows
+at that sample, so near-silent input gives no peak. A region of a window
+below 32 samples also needs one sample whose normalised correlation passes
+0.9. The test takes no energy from other samples, so a symbol gives its
+plateau however much weaker it is than the symbol before it. For a window of
+32 samples or more the symbol peak is placed half way
 between the first and the last sample of the region that reach its largest
 magnitude. The top of a long window is nearly flat for tens of samples, and
 the first of those samples alone moves with the data (at 32K on the long-echo profile by up

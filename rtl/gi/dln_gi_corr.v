@@ -70,7 +70,6 @@ module dln_gi_corr #(
   // the gain of 5/16 has |r|^2 below 2^19.7, so this shift keeps |S| below 2^17.
   localparam integer SCALE_EXTRA = 3;
   localparam integer HALF_W = MAG_W + 1;
-  localparam integer AVG_W = HALF_W + 18;
   localparam integer LEVEL_W = HALF_W + 2;
   localparam [LEVEL_W-1:0] LEVEL_FLOOR = 21'd25;
   localparam integer BELOW_W = 9;
@@ -124,9 +123,8 @@ module dln_gi_corr #(
   wire [DL_AW-1:0] len_w = window_wide[DL_AW-1:0];
   wire [CNT_W-1:0] cnt_new_ok = {{(CNT_W - DL_AW) {1'b0}}, len_n};
   wire [CNT_W-1:0] cnt_old_ok = cnt_new_ok + {{(CNT_W - 15) {1'b0}}, corr_window};
-  wire [CNT_W-1:0] cnt_warm = cnt_old_ok + cnt_new_ok;  // average energy settled
+  wire [CNT_W-1:0] cnt_warm = cnt_old_ok + cnt_new_ok;  // regions open a symbol after the sums fill
   wire [4:0] scale_shift = {1'b0, ceil_log2(corr_window)} + SCALE_EXTRA[4:0];
-  wire [4:0] avg_shift = {1'b0, corr_log2} - 5'd1;  // time constant of half a symbol
 
   // SMOOTHING FROM 16K
   // Before the rate word is loaded the clock offset shifts a sample against
@@ -726,21 +724,6 @@ module dln_gi_corr #(
   wire norm_above = ({1'b0, out_mag} > above_level);
   wire norm_coherent = ({3'b000, out_mag} > coherent_level);
 
-  // AVERAGE ENERGY, EXPONENTIAL FORGETTING
-  reg [AVG_W-1:0] avg_acc_q;
-  wire [AVG_W-1:0] avg_value = avg_acc_q >> avg_shift;
-  wire [HALF_W-1:0] avg_half = avg_value[HALF_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      avg_acc_q <= {AVG_W{1'b0}};
-    end else if (corr_clear) begin
-      avg_acc_q <= {AVG_W{1'b0}};
-    end else if (out_valid) begin
-      avg_acc_q <= avg_acc_q + {{(AVG_W - HALF_W) {1'b0}}, out_half} - avg_value;
-    end
-  end
-
   // PRECISE MAXIMUM OVER EACH PLATEAU REGION
   // A region opens only after a warm sample below the threshold. The sums
   // warm up after every restart, and a plateau already under way would give
@@ -753,18 +736,26 @@ module dln_gi_corr #(
   reg [MAG_W-1:0] peak_max_q;
   reg [BELOW_W-1:0] peak_below_q;
   reg peak_coherent_q;
+  reg peak_level_q;  // a sample above the threshold has cleared the level
   reg peak_armed_q;  // a warm sample below the threshold has been seen
   reg peak_out_q;
   reg [31:0] peak_out_index_q;
   reg [31:0] peak_out_mid_q;
   reg [MAG_W-1:0] peak_out_level_q;
 
-  // A symbol peak also clears half the average half energy (0.81 with the
-  // gain). From a window of 32 samples random data rarely crosses 0.61, and a
+  // A symbol peak also needs a sample above the threshold whose magnitude
+  // clears 0.81 times its own half energy plus a floor, so near-silent input
+  // gives none. The level is taken from that sample and not from an average
+  // over time, because a symbol after a stronger one has both windows in it
+  // only at its plateau, and any average there still holds the stronger
+  // energy. Samples below the threshold are left out, since the next symbol's
+  // energy entering the window can lift the magnitude without correlation.
+  // From a window of 32 samples random data rarely crosses 0.61, and a
   // channel whose echoes fill the guard keeps its peaks below 0.9, so only a
   // shorter window needs the coherent sample.
-  wire [LEVEL_W-1:0] accept_level = {2'b00, avg_half} - {5'b00000, avg_half[HALF_W-1:3]} -
-      {6'b000000, avg_half[HALF_W-1:4]} + LEVEL_FLOOR;
+  wire [LEVEL_W-1:0] accept_level = {2'b00, out_half} - {5'b00000, out_half[HALF_W-1:3]} -
+      {6'b000000, out_half[HALF_W-1:4]} + LEVEL_FLOOR;
+  wire norm_level = norm_above && ({3'b000, out_mag} > accept_level);
   wire window_long = (corr_window >= LONG_WINDOW);
   // The data can pull the top of a long window's peak below the threshold for
   // a few samples, which would split it into an early region reported as the
@@ -773,7 +764,7 @@ module dln_gi_corr #(
   wire [14:0] window_gap = corr_window >> 5;
   wire [BELOW_W-1:0] below_last = (window_gap > {6'd0, BELOW_LAST}) ?
       window_gap[BELOW_W-1:0] - 9'd1 : BELOW_LAST;
-  wire peak_strong = (peak_coherent_q || window_long) && ({3'b000, peak_max_q} > accept_level);
+  wire peak_strong = (peak_coherent_q || window_long) && peak_level_q;
   // the sample index wraps, so the middle is taken from the region length
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] peak_span = peak_last_q - peak_rise_q;  // halved
@@ -817,6 +808,7 @@ module dln_gi_corr #(
       peak_max_q       <= {MAG_W{1'b0}};
       peak_below_q     <= {BELOW_W{1'b0}};
       peak_coherent_q  <= 1'b0;
+      peak_level_q     <= 1'b0;
       peak_armed_q     <= 1'b0;
       peak_out_q       <= 1'b0;
       peak_out_index_q <= 32'd0;
@@ -854,6 +846,7 @@ module dln_gi_corr #(
             peak_max_q       <= out_mag;
             peak_below_q     <= {BELOW_W{1'b0}};
             peak_coherent_q  <= norm_coherent;
+            peak_level_q     <= norm_level;
           end
         end else begin
           if (out_mag == peak_max_q) begin
@@ -866,6 +859,9 @@ module dln_gi_corr #(
           end
           if (norm_coherent) begin
             peak_coherent_q <= 1'b1;
+          end
+          if (norm_level) begin
+            peak_level_q <= 1'b1;
           end
           if (norm_above) begin
             peak_below_q <= {BELOW_W{1'b0}};
