@@ -6,7 +6,7 @@ state after each one.
 
 Expectations follow from the transmitted frame and the controller's adoption
 and rounding rules, never from the RTL.
-Output: <out>/<case>/{config,samples,events,starts,strays}.hex, build/cases/gi unless
+Output: <out>/<case>/{config,samples,events,starts,strays,weak}.hex, build/cases/gi unless
 --out is given. tb_gi runs it at start-up, since the 32K cases are too large to
 keep in the repository. Run from the repository root: python3 dv/py/gi_cases.py
 """
@@ -73,7 +73,7 @@ def write(path, text):
 
 def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, snr_db, script,
               init_log2=11, init_entry=0, jitter=(), rms=RMS, decode_delay=DECODE_DELAY, count_periods=False,
-              ppm=0.0, channel=(), level=RMS, spread=0, strays=()):
+              ppm=0.0, channel=(), level=RMS, spread=0, strays=(), powers=(1.0,), missed=1):
     size = 1 << log2_n
     guard = (fractions[tx_entry] * size) // 4096
     # symbols per frame, one count for every frame or a list of them
@@ -85,6 +85,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     pre_starts = []
     useful_starts = []
     stray_starts = []
+    weak_starts = []  # symbols weaker than the one before them in their frame
     position = LEAD_IN
     for frame, frame_symbols in enumerate(counts):
         pre_starts.append(position)
@@ -97,9 +98,13 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
             stray_starts.append(position + at + guard)
         pieces.append(preamble)
         position += PREAMBLE
-        for _ in range(frame_symbols):
-            pieces.append(ofdm_symbol(rng, size, guard, rms))
+        # symbol powers relative to rms, repeated over the frame
+        for symbol in range(frame_symbols):
+            power = powers[symbol % len(powers)]
+            pieces.append(ofdm_symbol(rng, size, guard, rms * np.sqrt(power)))
             useful_starts.append(position + guard)
+            if symbol > 0 and power < powers[(symbol - 1) % len(powers)]:
+                weak_starts.append(position + guard)
             position += size + guard
     pre_starts.append(position)
     tail = 2 * PREAMBLE + decode_delay
@@ -120,6 +125,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
         pre_starts = [int(round(p / stretch)) for p in pre_starts]
         useful_starts = [int(round(p / stretch)) for p in useful_starts]
         stray_starts = [int(round(p / stretch)) for p in stray_starts]
+        weak_starts = [int(round(p / stretch)) for p in weak_starts]
 
     # carrier offset of epsilon carriers of this size, then noise
     n = np.arange(len(signal))
@@ -131,6 +137,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
 
     # event script with the state the controller must reach
     events = []
+    restarts = []  # samples where the correlator starts again
     known, cur_size, entry, nsym = 0, init_log2, init_entry, 4095
     count_armed = False
     whole_frame = False  # guard estimates cover one whole frame
@@ -148,8 +155,9 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
                 if not (known & 1) or size_code != cur_size:
                     known, cur_size, entry, nsym = 1, size_code, init_entry, 4095
                     count_armed = False
-                    # the correlator restarts at the decode and misses the first symbol
-                    periods = max(0, counts[frame] - 2)
+                    restarts.append(at)
+                    # the correlator restarts at the decode and misses the first symbols
+                    periods = max(0, counts[frame] - 1 - missed)
                 elif not (known & 2):
                     enough = periods >= 2 if count_periods else whole_frame
                     periods += counts[frame] - 1
@@ -179,7 +187,20 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
             known, entry, nsym = known & 1, init_entry, 4095
             count_armed = False
             whole_frame = False
+            restarts.append(at)
             events.append([at, KIND_TRACK_OFF, 0, 0, known, cur_size, entry, nsym])
+
+    # A weak symbol must give its peak once the sums and the region test have
+    # warmed up after the last restart before it (2N + W samples, and a guard
+    # to spare). The window is the shortest guard throughout, so the adoption
+    # does not restart the correlator.
+    if len(powers) > 1:
+        assert fractions[tx_entry] == min(fractions)
+    def warm(start):
+        before = [at for at in restarts if at <= start + size]
+        return bool(before) and start + size - before[-1] >= 2 * size + 2 * guard
+
+    weak_starts = [start for start in weak_starts if warm(start)]
 
     # Clock estimate that sync would give (-ppm * 2^32 / 10^6), and the angle of
     # the sum of r[n] * conj(r[n-1]) of the filtered samples from the guard
@@ -205,7 +226,7 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     config = [init_word] + gi_words + [len(signal), len(events), len(useful_starts), INDEX_BASE, eps_word,
                                        log2_n, guard, estimate & 0xFFFFFFFF, centroid & 0xFFFFFFFF,
                                        max([delay for delay, _ in channel], default=0), spread,
-                                       len(stray_starts)]
+                                       len(stray_starts), len(weak_starts)]
     write(folder / "config.hex", HEADER + "".join(f"{w:08x}\n" for w in config))
     write(folder / "samples.hex",
         "".join(f"{((q & 0xFFF) << 12) | (i & 0xFFF):06x}\n" for i, q in zip(i_part, q_part)))
@@ -213,8 +234,10 @@ def make_case(rng, name, log2_n, fractions, tx_entry, symbols, frames, epsilon, 
     write(folder / "starts.hex", 
         "".join(f"{(INDEX_BASE + s) & 0xFFFFFFFF:08x}\n" for s in useful_starts))
     write(folder / "strays.hex", "".join(f"{(INDEX_BASE + s) & 0xFFFFFFFF:08x}\n" for s in stray_starts))
+    write(folder / "weak.hex", "".join(f"{(INDEX_BASE + s) & 0xFFFFFFFF:08x}\n" for s in weak_starts))
     print(f"{name}: N {size} G {guard} entry {tx_entry} L {counts} samples {len(signal)} events {len(events)} "
-          f"counts {[e[7] for e in events if e[4] & 4]} estimate {estimate} centroid {centroid}")
+          f"counts {[e[7] for e in events if e[4] & 4]} estimate {estimate} centroid {centroid} "
+          f"weak symbols checked {len(weak_starts)}")
 
 
 def main():
@@ -390,6 +413,30 @@ def main():
         ("decode", 3, True, True, None),
         ("decode", 4, True, True, None),
     ], init_entry=2, decode_delay=1650, strays=[(2, 256), (3, 0), (4, 0)])
+
+    # Symbols weaker than the one before them, at the shortest guard, which
+    # the window covers whole: 2K with G = 16 at 3 and 10 times less power,
+    # where a short window needs its coherent sample, and 8K with G = 64 at 10
+    # times less, as after a boosted P2 symbol. Only at the plateau do both
+    # windows lie in the weaker symbol, and every such plateau after the
+    # warm-up must give its peak. The correlator restarts at the first decode
+    # and misses the first two symbols behind it. The strongest symbols stay
+    # near the front end's output level.
+    make_case(rng, "weak_after_strong_2k", 11, t2_list, 0, 4, 5, 0.15, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+        ("decode", 4, True, True, None),
+    ], init_log2=10, init_entry=2, count_periods=True, rms=150.0, level=150.0, powers=(3.0, 1.0, 10.0, 1.0),
+        missed=2)
+    make_case(rng, "weak_after_strong_8k", 13, t2_list, 0, 3, 5, -0.2, 30.0, [
+        ("decode", 0, True, True, None),
+        ("decode", 1, True, True, None),
+        ("decode", 2, True, True, None),
+        ("decode", 3, True, True, None),
+        ("decode", 4, True, True, None),
+    ], init_entry=2, count_periods=True, rms=150.0, level=150.0, powers=(10.0, 1.0, 1.0), missed=2)
 
 
 if __name__ == "__main__":

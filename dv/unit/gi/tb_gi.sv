@@ -4,11 +4,12 @@ module tb_gi;
   localparam integer FFT_MAX_LOG2 = 15;
   localparam integer DL_WORDS = 2 << FFT_MAX_LOG2;
   localparam integer DL_LAT = 3;
-  localparam integer CASES = 15;
+  localparam integer CASES = 17;
   localparam integer MAX_SAMPLES = 850000;
   localparam integer MAX_EVENTS = 16;
   localparam integer MAX_STARTS = 256;
   localparam integer MAX_STRAYS = 8;
+  localparam integer MAX_WEAK = 32;
   localparam integer CHECK_DELAY = 150;  // samples from an event to its state check
   localparam integer PEAK_TOLERANCE = 4;  // samples, plus a sixteenth of the guard
   localparam integer WATCHDOG = 40000000;
@@ -34,7 +35,9 @@ module tb_gi;
       "long_echo_fast_50ppm_32k",
       "long_echo_broad_32k",
       "preamble_span_16k",
-      "preamble_strays_1k"
+      "preamble_strays_1k",
+      "weak_after_strong_2k",
+      "weak_after_strong_8k"
   };
 
   // CLOCK AND RESET
@@ -170,13 +173,16 @@ module tb_gi;
   end
 
   // CASE DATA
-  logic [31:0] config_words[0:16];
+  logic [31:0] config_words[0:17];
   logic [23:0] samples[0:MAX_SAMPLES-1];
   logic [31:0] event_words[0:8*MAX_EVENTS-1];
   logic [31:0] starts[0:MAX_STARTS-1];
   logic [31:0] strays[0:MAX_STRAYS-1];  // useful starts of the regions placed inside preambles
+  logic [31:0] weak_starts[0:MAX_WEAK-1];  // useful starts of symbols weaker than the one before
+  bit weak_found[MAX_WEAK];
   integer start_count;
   integer stray_count = 0;
+  integer weak_count = 0;
   integer eps_word;
   integer estimate_word;  // clock estimate of sync, -ppm * 2^32 / 10^6
   integer centroid_expected;
@@ -219,6 +225,11 @@ module tb_gi;
     if (gi_peak) begin
       peaks_seen++;
       if (gi_peak_index + 32'd1023 >= 32'(tone_start)) tone_peaks++;
+      for (int k = 0; k < weak_count; k++) begin
+        integer distance;
+        distance = $signed(gi_peak_index - weak_starts[k]);
+        if ((distance < 0 ? -distance : distance) <= peak_tolerance) weak_found[k] = 1'b1;
+      end
     end
     if (gi_peak && tracking_quiet > 40) begin
       peaks_while_tracking++;
@@ -336,6 +347,7 @@ module tb_gi;
     event_count = config_words[6];
     start_count = config_words[7];
     stray_count = config_words[16];
+    weak_count = config_words[17];
     stray_peaks = 0;
     index_base = config_words[8];
     eps_word = $signed(config_words[9]);
@@ -351,6 +363,9 @@ module tb_gi;
     $readmemh({case_dir, name, "/events.hex"}, event_words, 0, 8 * event_count - 1);
     $readmemh({case_dir, name, "/starts.hex"}, starts, 0, start_count - 1);
     if (stray_count > 0) $readmemh({case_dir, name, "/strays.hex"}, strays, 0, stray_count - 1);
+    if (weak_count > MAX_WEAK) $fatal(1, "%s: %0d weak symbols, at most %0d", name, weak_count, MAX_WEAK);
+    if (weak_count > 0) $readmemh({case_dir, name, "/weak.hex"}, weak_starts, 0, weak_count - 1);
+    for (int k = 0; k < MAX_WEAK; k++) weak_found[k] = 1'b0;
     cfg_acq[31:0] = config_words[0];
     for (int w = 0; w < 4; w++) begin
       cfg_acq[32*(1+w)+:32] = config_words[1+w];
@@ -430,6 +445,14 @@ module tb_gi;
       $error("%s: %0d of %0d regions inside preambles reported as symbol peaks", name, stray_peaks,
              stray_count);
       errors++;
+    end
+    // every plateau of a symbol weaker than the one before gives its peak
+    for (int k = 0; k < weak_count; k++) begin
+      if (!weak_found[k]) begin
+        $error("%s: no symbol peak within %0d samples of the weaker symbol at %h", name, peak_tolerance,
+               weak_starts[k]);
+        errors++;
+      end
     end
     if (frac_count - frac_before != frac_expected) begin
       $error("%s: %0d fractional estimates for %0d tracking starts with a guard", name,
