@@ -551,6 +551,28 @@ Top-level tests
        run prints the histogram. No-noise runs are not in the lists,
        because with the reference receiver at about 58 dB the 0.5 dB MER
        bounds fail on the core's fixed-point floor of about 42 dB
+   * - ``top_guard_power_8k_a_s4``, ``top_guard_power_16k_b_s19``,
+       ``top_guard_power_draw_*``
+     - Frames whose P2 symbols carry two to three times the power of the
+       data symbol after them (Dp2 2, P2 boost 1.5 to 2.5, the other boosts
+       1.2 to 2.5), flat, 30 dB, SYNC.LOCK_COUNT 2. ``_a`` is 8K, GI 1/128,
+       two symbols a frame with one P2 symbol and boost 2.5, nine frames
+       after 4,500 samples of noise. ``_b`` is 16K, GI 1/128, three symbols
+       with two P2 symbols and boost 2.05, five frames, the integer search
+       off. The draws take the size (1K to 16K), GI 1/128 or 1/32, NP2 (1
+       to 3) and the boosts from the seed. From the frame whose decode
+       adopted the size, the test counts the plateau distances inside the
+       frames that surely end before each later decode, and the guard must
+       be adopted at the first decode with two of them, or no earlier than
+       the first that can follow two (below 16K up to two frames later,
+       since distances across a preamble vote for another entry). The
+       count must follow at the next decode, LOCK at the LOCK_COUNT-th
+       symbol peak after it or the next one, and TRACK within the search's
+       two symbols. ``_b`` must adopt at frame 2's decode and enter TRACK
+       in frame 3. Every cell of the frames after lock is checked as in
+       ``top_e2e_8k``. On the seeds listed a data-symbol plateau of about
+       0.97 correlation gave no estimate: ``_a_s4`` stayed in GUARD and
+       ``_b_s19`` adopted a frame late
 
 Reference receiver on the core's decisions
 ------------------------------------------

@@ -1037,6 +1037,9 @@ class dln_monitor;
   virtual dln_tb_if vif;
   // entries into and exits from TRACK, each between the input samples of two polls
   int track_in_lo[$], track_in_hi[$], track_out_lo[$], track_out_hi[$];
+  // entries into FRAME and SYNC, the adoptions of the guard and of the symbol count, likewise
+  int frame_in_lo[$], frame_in_hi[$], sync_in_lo[$], sync_in_hi[$];
+  int frame_in_guard[$];  // guard entry read at each entry into FRAME
   bit in_track;
   int poll_sent;
   // acquisition rate estimate: input samples of the last restart of acquisition, from which detection is
@@ -1109,6 +1112,15 @@ class dln_monitor;
       track_in_lo.push_back(poll_sent);
       track_in_hi.push_back(drv.sent);
       in_track = 1;
+    end
+    if (st == ST_FRAME && prev_state != ST_FRAME) begin
+      frame_in_lo.push_back(poll_sent);
+      frame_in_hi.push_back(drv.sent);
+      frame_in_guard.push_back(gi);
+    end
+    if (st == ST_SYNC && prev_state != ST_SYNC) begin
+      sync_in_lo.push_back(poll_sent);
+      sync_in_hi.push_back(drv.sent);
     end
     if (st != ST_TRACK && in_track) begin
       track_out_lo.push_back(poll_sent);

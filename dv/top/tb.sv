@@ -803,6 +803,7 @@ module tb;
 `include "tests_silence.svh"
 `include "tests_arrival.svh"
 `include "tests_jitter.svh"
+`include "tests_guard_power.svh"
 
   // MAIN
   bit test_known;
@@ -955,6 +956,7 @@ module tb;
           // samples after frame 4's preamble.
           if (chosen("arrival_1k_mid")) t_arrival(10, 4500, 8, 4, -1);
           if (chosen("pre_jitter")) t_pre_jitter();
+          if (chosen("guard_power")) t_guard_power();
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);
