@@ -556,8 +556,9 @@ Top-level tests
      - Frames whose P2 symbols carry two to three times the power of the
        data symbol after them (Dp2 2, P2 boost 1.5 to 2.5, the other boosts
        1.2 to 2.5), flat, 30 dB, SYNC.LOCK_COUNT 2. ``_a`` is 8K, GI 1/128,
-       two symbols a frame with one P2 symbol and boost 2.5, nine frames
-       after 4,500 samples of noise. ``_b`` is 16K, GI 1/128, three symbols
+       two symbols a frame with one P2 symbol and boost 2.5, ten frames
+       after 4,500 samples of noise (an adoption at the latest decode
+       allowed still leaves one whole frame to output). ``_b`` is 16K, GI 1/128, three symbols
        with two P2 symbols and boost 2.05, five frames, the integer search
        off. The draws take the size (1K to 16K), GI 1/128 or 1/32, NP2 (1
        to 3) and the boosts from the seed. From the frame whose decode

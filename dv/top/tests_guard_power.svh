@@ -133,11 +133,18 @@
     add_frames(c, 1);
     guard_power_first = env.tx.frame_start[0];
 
-    // frames for the nominal case: size at frame 0, guard when due, count, lock and one whole frame output
+    // Frames for the nominal case: size at frame 0, the guard at the latest decode allowed, the count at the next
+    // one, and LOCK at a peak that can end that frame. The integer search then takes the next frame's first two
+    // symbols, so TRACK can begin a frame later still, and one whole frame must follow it.
     guard_power_due(c, 0, guard_power_first + DECODE_END_MIN, guard_power_first + env.mon.decode_end_max(0), early,
                     nominal_late);
-    plan_frames = nominal_late + 4;
-    void'($value$plusargs("FRAMES=%d", plan_frames));
+    plan_frames = (pin_track >= 0) ? pin_track + 2 : nominal_late + (c.trk_search ? 5 : 4);
+    begin
+      int needed = plan_frames;
+      void'($value$plusargs("FRAMES=%d", plan_frames));
+      if (plan_frames < needed)
+        $fatal(1, "guard_power: test design: %0d frames, the latest adoption allowed needs %0d", plan_frames, needed);
+    end
     add_frames(c, plan_frames - 1);
     env.tx.add_frame(c, -1, 1);
     what = $sformatf("guard_power 2^%0d G %0d L %0d NP2 %0d Dp2 %0d", c.fft_log2, c.g, c.nsym, c.np2, c.dp2);
