@@ -804,6 +804,7 @@ module tb;
 `include "tests_arrival.svh"
 `include "tests_jitter.svh"
 `include "tests_guard_reject.svh"
+`include "tests_guard_power.svh"
 
   // MAIN
   bit test_known;
@@ -974,6 +975,7 @@ module tb;
           if (chosen("reject_boost_8k_g128")) t_reject_boost(13, 32, 2, 3.0);
           if (chosen("reject_boost_8k_g32")) t_reject_boost(13, 128, 3, 3.0);
           if (chosen("reject_long_8k")) t_reject_boost(13, 1024, 2, 3.0);
+          if (chosen("guard_power")) t_guard_power();
           if (chosen("fdi_nr11_inplace_g8")) t_fdi_long(11, 0, 32);
           if (chosen("fdi_nr11_indep_g32")) t_fdi_long(11, 1, 128);
           if (chosen("fdi_nr12_inplace_g8")) t_fdi_long(12, 0, 32);
