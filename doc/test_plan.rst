@@ -551,7 +551,8 @@ Top-level tests
        run prints the histogram. No-noise runs are not in the lists,
        because with the reference receiver at about 58 dB the 0.5 dB MER
        bounds fail on the core's fixed-point floor of about 42 dB
-   * - ``top_guard_power_8k_a_s4``, ``top_guard_power_16k_b_s19``,
+   * - ``top_guard_power_8k_a_s3``, ``top_guard_power_8k_a_s4``,
+       ``top_guard_power_8k_a_s7``, ``top_guard_power_16k_b_s19``,
        ``top_guard_power_draw_*``
      - Frames whose P2 symbols carry two to three times the power of the
        data symbol after them (Dp2 2, P2 boost 1.5 to 2.5, the other boosts
@@ -572,8 +573,9 @@ Top-level tests
        two symbols. ``_b`` must adopt at frame 2's decode and enter TRACK
        in frame 3. Every cell of the frames after lock is checked as in
        ``top_e2e_8k``. On the seeds listed a data-symbol plateau of about
-       0.97 correlation gave no estimate: ``_a_s4`` stayed in GUARD and
-       ``_b_s19`` adopted a frame late
+       0.97 correlation gave no estimate: ``_a_s4`` stayed in GUARD,
+       ``_a_s7`` and ``_b_s19`` adopted late, and ``_a_s3`` adopted the
+       entry of 2,048 samples that the distances across the preambles give
 
 Reference receiver on the core's decisions
 ------------------------------------------
