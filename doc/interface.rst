@@ -1926,11 +1926,15 @@ Register map
        of the detection metric (the sum of the two branch magnitudes over
        16, each branch a running sum of products of two front-end samples
        divided by 128). The threshold is the larger of the floor and the
-       factor times the forgotten mean of the metric. When the metric rises
-       above the threshold after at least 1,024 samples at or below it and
-       the longer branch (C when Lc equals Lb) passes the branch test below
-       at that sample, the mean forgets at half rate (the shift plus one, at
-       most 31) for the max(Lc, Lb) samples that start two samples later.
+       factor times the forgotten mean of the metric. After 1,024
+       consecutive samples with the metric at or below the threshold, the
+       first sample at which the metric is above the threshold and the
+       longer branch (C when Lc equals Lb) passes the branch test below
+       starts the slow forgetting. The mean then forgets at half rate (the
+       shift plus one, at most 31) for the max(Lc, Lb) samples that start
+       two samples later. Samples at or below the threshold before that
+       first sample do not cancel it, and the next start needs another
+       1,024 consecutive samples at or below the threshold.
        A preamble starts when the metric exceeds the threshold and each
        branch magnitude over 16, scaled by 1,024 over that branch's length
        (Lb or Lc), exceeds it too. While the metric stays above the

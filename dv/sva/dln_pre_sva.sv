@@ -21,7 +21,9 @@ module dln_pre_sva (
     input logic        queue_valid,
     input logic        queue_push,
     input logic        queue_ready,
-    input logic        share_busy
+    input logic        share_busy,
+    input logic        slow_start,
+    input logic        slow_running
 );
 
   // SLOT RESOURCES
@@ -118,6 +120,13 @@ module dln_pre_sva (
   a_share_ready :
   assert property (p_share_ready);
 
+  // the quiet stretch before a slow window is longer than the window itself
+  property p_slow_not_restarted;
+    @(posedge clk) disable iff (!rst_n) (queue_pop && slow_start) |-> !slow_running;
+  endproperty
+  a_slow_not_restarted :
+  assert property (p_slow_not_restarted);
+
   c_busy_miss :
   cover property (@(posedge clk) disable iff (!rst_n) pre_busy_miss);
   c_restart_in_capture :
@@ -147,5 +156,7 @@ bind dln_pre dln_pre_sva u_pre_sva (
     .queue_valid    (u_detect.det_queue_valid),
     .queue_push     (u_detect.det_queue_push),
     .queue_ready    (u_detect.det_queue_in_ready),
-    .share_busy     (u_detect.det_share_busy || (u_detect.det_pop_d != 2'b00))
+    .share_busy     (u_detect.det_share_busy || (u_detect.det_pop_d != 2'b00)),
+    .slow_start     (u_detect.det_slow_start),
+    .slow_running   (u_detect.det_slow_q != 0)
 );

@@ -293,24 +293,28 @@ module dln_pre_detect #(
                                        || (det_level >= ARM_LEVEL));
 
   // SLOW FORGETTING
-  // The mean forgets at half rate for max(Lc, Lb) steps when the metric rises over the
-  // threshold after at least 1,024 steps at or below it, with the longer branch over its
-  // share. At the full rate the mean of a 960-sample ramp passes a third of its peak, so the
-  // threshold would meet the metric before the shorter branch has ramped. This holds after
-  // silence too, where the mean is still below the floor when the preamble arrives. A
+  // Once the metric has stayed at or below the threshold for 1,024 steps, the mean forgets
+  // at half rate for max(Lc, Lb) steps from the first step with the metric over the
+  // threshold and the longer branch over its share. At the full rate the mean of a
+  // 960-sample ramp passes a third of its peak, so the threshold would meet the metric before
+  // the shorter branch has ramped. The quiet count is kept until that step, because a
+  // preamble's metric can cross and fall back by a few LSB, or cross on the shorter branch's
+  // unrelated products, before the longer branch passes. This holds after silence too,
+  // where the mean is still below the floor when the preamble arrives. A
   // slower mean also lets data after silence cross on B's unrelated products, and the
   // aligned-products test at the maximum is what drops such a search. The counters take
   // the previous step's compares, to stay off the compare path.
   localparam integer QUIET_STEPS_I = 1024;
   localparam [LEN_W-1:0] QUIET_STEPS = QUIET_STEPS_I[LEN_W-1:0];
   reg              det_step_over_q;  // metric over the threshold at the last step
-  reg  [LEN_W-1:0] det_quiet_q;  // steps at or below the threshold, up to 1,024
+  reg  [LEN_W-1:0] det_quiet_q;  // steps at or below the threshold, held at 1,024
   reg  [LEN_W-1:0] det_slow_q;  // slow steps left
   wire             det_quiet_done = (det_quiet_q == QUIET_STEPS);
   wire [LEN_W-1:0] det_len_max = (len_b > len_c) ? len_b : len_c;
   reg              det_long_over_q;  // longer branch over its share at the last step
   wire             det_long_over = (len_b > len_c) ? (det_scaled_b > det_share_b_q)
                                                    : (det_scaled_c > det_share_c_q);
+  wire             det_slow_start = det_step_over_q && det_long_over_q && det_quiet_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,12 +330,12 @@ module dln_pre_detect #(
     end else if (det_queue_pop) begin
       det_step_over_q <= det_metric_over;
       det_long_over_q <= det_long_over;
-      if (det_step_over_q) begin
+      if (det_slow_start || (det_step_over_q && !det_quiet_done)) begin
         det_quiet_q <= {LEN_W{1'b0}};
       end else if (!det_quiet_done) begin
         det_quiet_q <= det_quiet_q + 1'b1;
       end
-      if (det_step_over_q && det_quiet_done && det_long_over_q) begin
+      if (det_slow_start) begin
         det_slow_q <= det_len_max;
       end else if (det_slow_q != 0) begin
         det_slow_q <= det_slow_q - 1'b1;
