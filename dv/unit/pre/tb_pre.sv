@@ -16,6 +16,14 @@ module tb_pre;
   localparam int SILENCE_SPLITS[3] = '{64, 542, 960};
   localparam int FRAME_SPLITS[2] = '{97, 913};
   localparam int BLANK_SPLITS[5] = '{542, 112, 97, 913, 64};
+  localparam int DITHER_LC = 112;
+  localparam string DITHER_CASES[2] = '{"pre_dither_first", "pre_dither_track"};
+  localparam int DITHER_COUNTS[2] = '{2, 24};
+  localparam int DITHER_SEEDS[2] = '{37, 53};
+  // frames of six 1K symbols at GI 1/128 from 4,500 samples of data, at 30 dB
+  localparam string DITHER_FRAMES = "--snr 30 --lead 4500 --gap-min 6192 --gap-max 6193 --guard 8";
+  localparam int START_EARLY = 3;  // samples, flat channel at 10 to 30 dB
+  localparam int START_LATE = 2;
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -77,6 +85,7 @@ module tb_pre;
   int          ev_frac    [$];
   int          ev_delay   [$];
   int          ev_hits    [$];
+  int          ev_error   [$];
   int          errors = 0;
   int          cycle = 0;
 
@@ -89,6 +98,7 @@ module tb_pre;
     ev_frac.delete();
     ev_delay.delete();
     ev_hits.delete();
+    ev_error.delete();
     fd = $fopen({path, ".samples"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s.samples", path);
     while (!$feof(
@@ -109,6 +119,7 @@ module tb_pre;
         ev_frac.push_back(frac);
         ev_delay.push_back(delay);
         ev_hits.push_back(0);
+        ev_error.push_back(0);
       end
     end
     $fclose(fd);
@@ -204,6 +215,7 @@ module tb_pre;
         errors++;
       end else begin
         ev_hits[found]++;
+        ev_error[found] = start_abs - ev_start[found];
         // a refused preamble has no capture, so its estimate is taken inside the unit
         ferr = frac_error(int'(pre_busy_miss ? u_dut.pre_det_frac : pre_cap_frac), ev_frac[found]);
         if (!pre_busy_miss && pre_cap_index != pre_peak_index) begin
@@ -401,9 +413,22 @@ module tb_pre;
 
   task automatic make_cases();
     int status;
+    string options;
     void'($value$plusargs("PRE_CASES=%s", case_dir));
     status = $system({"python3 dv/py/pre_vectors.py --cases ", case_dir});
     if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+    foreach (DITHER_CASES[k]) begin
+      options = $sformatf(
+          "--count %0d --seed %0d --lc %0d %s",
+          DITHER_COUNTS[k],
+          DITHER_SEEDS[k],
+          DITHER_LC,
+          DITHER_FRAMES
+      );
+      status =
+          $system({"python3 dv/py/pre_vectors.py --out ", case_dir, DITHER_CASES[k], " ", options});
+      if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+    end
   endtask
 
   initial begin
@@ -575,6 +600,31 @@ module tb_pre;
                BLANK_SPLITS[k], detected, ev_hits.size(), captures);
         errors++;
       end
+    end
+
+    // At Lc 112 the metric of the first preamble of one case, and of preamble 19 of the
+    // other, crosses the threshold and falls back under it before the B branch passes its
+    // share. Every preamble is reported once within the start bounds and captured.
+    set_split(DITHER_LC);
+    foreach (DITHER_CASES[k]) begin
+      captures = 0;
+      misses   = 0;
+      run_file({case_dir, DITHER_CASES[k]}, 1'b0, -1);
+      detected = 0;
+      foreach (ev_hits[e]) begin
+        if (ev_hits[e] != 1) begin
+          $error("%s: preamble %0d at %0d reported %0d times", DITHER_CASES[k], e, ev_start[e],
+                 ev_hits[e]);
+        end else if (ev_error[e] < -START_EARLY || ev_error[e] > START_LATE) begin
+          $error("%s: preamble %0d at %0d reported with a start error of %0d", DITHER_CASES[k], e,
+                 ev_start[e], ev_error[e]);
+        end else begin
+          detected++;
+        end
+      end
+      $display("%s: %0d of %0d preambles reported once within the start bounds, %0d captures",
+               DITHER_CASES[k], detected, ev_hits.size(), captures);
+      if (detected != ev_hits.size() || captures != ev_hits.size() || misses != 0) errors++;
     end
     set_split(LC);
 
