@@ -801,6 +801,7 @@ module tb;
 `include "tests_faults_out.svh"
 `include "tests_bank.svh"
 `include "tests_silence.svh"
+`include "tests_prelen_miss.svh"
 `include "tests_arrival.svh"
 `include "tests_jitter.svh"
 
@@ -946,6 +947,8 @@ module tb;
           if (chosen("bank_miss")) t_bank_miss();
           if (chosen("bank_cut")) t_bank_cut();
           if (chosen("silence_pre")) t_silence_pre();
+          if (chosen("prelen_miss_1k")) t_prelen_miss(10);
+          if (chosen("prelen_miss_2k")) t_prelen_miss(11);
           // seed 1: TRACK begins about 210 input samples after frame 4's preamble
           if (chosen("arrival_1k")) t_arrival(10, 4500, 0, 2);
           // seed 1: TRACK begins about 250 input samples after frame 5's preamble
