@@ -537,6 +537,18 @@ Top-level tests
        after it is output whole. The seeds other than ``_s1`` and
        ``_112_s2`` are draws on which a preamble was once reported 1,400 to
        2,100 samples into the silence
+   * - ``top_prelen_miss_112_s39``, ``top_prelen_miss_112_s61``
+     - 1K, GI 1/128, six symbols a frame, flat, 30 dB, no offset, one
+       register set, and PRE_LEN written with the core disabled to Lc 112
+       and Lb 912, PRE_THR at reset. The first of twelve frames starts at
+       sample index 4,500 after noise (``prelen_miss_2k`` runs the same plan
+       at 2K, ``+SILENCE`` puts zeros before the first preamble and
+       ``+PRE_LC`` sets the split). Every preamble after the first gives a
+       PRE_INDEX within 32 samples of its start, read with a strong decode of
+       the signature and size sent and the integer offset that FREQ_WORD
+       leaves, and CNT_PRE_MISS stays 0. The seeds are draws on which a
+       preamble in TRACK was once not detected and its frame start was
+       confirmed at the deadline (frame 8 of ``_s39``, frame 10 of ``_s61``)
    * - ``top_pre_jitter_1k_30db_s3``, ``top_pre_jitter_1k_10db_s3``,
        ``top_pre_jitter_4k_10db_s1``; in ``make test-long``
        ``top_pre_jitter_4k_twelve_s1``, ``top_pre_jitter_4k_long_s1``
