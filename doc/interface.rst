@@ -1928,12 +1928,12 @@ Register map
        divided by 128). The threshold is the larger of the floor and the
        factor times the forgotten mean of the metric. After 1,024
        consecutive samples with the metric at or below the threshold, the
-       first sample at which the metric is above the threshold and the
-       longer branch (C when Lc equals Lb) passes the branch test below
-       starts the slow forgetting. The mean then forgets at half rate (the
-       shift plus one, at most 31) for the max(Lc, Lb) samples that start
-       two samples later. Samples at or below the threshold before that
-       first sample do not cancel it, and the next start needs another
+       slow forgetting starts at the first sample at which the metric is
+       above the threshold and the longer branch (C when Lc equals Lb)
+       passes the branch test below, even where the metric has risen above
+       the threshold and fallen back since. The mean then forgets at half
+       rate (the shift plus one, at most 31) for the max(Lc, Lb) samples
+       that start two samples later, and the next start needs another
        1,024 consecutive samples at or below the threshold.
        A preamble starts when the metric exceeds the threshold and each
        branch magnitude over 16, scaled by 1,024 over that branch's length

@@ -297,13 +297,13 @@ module dln_pre_detect #(
   // at half rate for max(Lc, Lb) steps from the first step with the metric over the
   // threshold and the longer branch over its share. At the full rate the mean of a
   // 960-sample ramp passes a third of its peak, so the threshold would meet the metric before
-  // the shorter branch has ramped. The quiet count is kept until that step, because a
-  // preamble's metric can cross and fall back by a few LSB, or cross on the shorter branch's
-  // unrelated products, before the longer branch passes. This holds after silence too,
-  // where the mean is still below the floor when the preamble arrives. A
-  // slower mean also lets data after silence cross on B's unrelated products, and the
-  // aligned-products test at the maximum is what drops such a search. The counters take
-  // the previous step's compares, to stay off the compare path.
+  // the shorter branch has ramped. This holds after silence too, where the mean is still
+  // below the floor when the preamble arrives. The quiet count is held until the start,
+  // because a preamble's metric can cross and fall back by a few LSB, or cross on the
+  // shorter branch's unrelated products, before the longer branch passes. A slower mean
+  // also lets data after silence cross on B's unrelated products, and the aligned-products
+  // test at the maximum is what drops such a search. The counters take the previous step's
+  // compares, to stay off the compare path.
   localparam integer QUIET_STEPS_I = 1024;
   localparam [LEN_W-1:0] QUIET_STEPS = QUIET_STEPS_I[LEN_W-1:0];
   reg              det_step_over_q;  // metric over the threshold at the last step
