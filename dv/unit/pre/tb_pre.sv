@@ -16,12 +16,19 @@ module tb_pre;
   localparam int SILENCE_SPLITS[3] = '{64, 542, 960};
   localparam int FRAME_SPLITS[2] = '{97, 913};
   localparam int BLANK_SPLITS[5] = '{542, 112, 97, 913, 64};
-  localparam int DITHER_LC = 112;
-  localparam string DITHER_CASES[2] = '{"pre_dither_first", "pre_dither_track"};
-  localparam int DITHER_COUNTS[2] = '{2, 24};
-  localparam int DITHER_SEEDS[2] = '{37, 53};
-  // frames of six 1K symbols at GI 1/128 from 4,500 samples of data, at 30 dB
-  localparam string DITHER_FRAMES = "--snr 30 --lead 4500 --gap-min 6192 --gap-max 6193 --guard 8";
+  // frames of six 1K symbols at GI 1/128 from 4,500 samples of data at 30 dB, and preambles
+  // between stretches of noise alone at 10 dB
+  localparam string DITHER_CASES[3] = '{
+      "pre_dither_first",
+      "pre_dither_track",
+      "pre_dither_silence"
+  };
+  localparam int DITHER_SPLITS[3] = '{112, 112, 64};
+  localparam string DITHER_OPTIONS[3] = '{
+      "--count 2 --seed 37 --snr 30 --lead 4500 --gap-min 6192 --gap-max 6193 --guard 8",
+      "--count 24 --seed 53 --snr 30 --lead 4500 --gap-min 6192 --gap-max 6193 --guard 8",
+      "--count 6 --seed 2064 --snr 10 --silent-gaps --gap-min 12000 --gap-max 13000"
+  };
   localparam int START_EARLY = 3;  // samples, flat channel at 10 to 30 dB
   localparam int START_LATE = 2;
 
@@ -413,20 +420,19 @@ module tb_pre;
 
   task automatic make_cases();
     int status;
-    string options;
     void'($value$plusargs("PRE_CASES=%s", case_dir));
     status = $system({"python3 dv/py/pre_vectors.py --cases ", case_dir});
     if (status != 0) $fatal(1, "case generator failed with status %0d", status);
     foreach (DITHER_CASES[k]) begin
-      options = $sformatf(
-          "--count %0d --seed %0d --lc %0d %s",
-          DITHER_COUNTS[k],
-          DITHER_SEEDS[k],
-          DITHER_LC,
-          DITHER_FRAMES
+      status = $system(
+          $sformatf(
+              "python3 dv/py/pre_vectors.py --out %s%s --lc %0d %s",
+              case_dir,
+              DITHER_CASES[k],
+              DITHER_SPLITS[k],
+              DITHER_OPTIONS[k]
+          )
       );
-      status =
-          $system({"python3 dv/py/pre_vectors.py --out ", case_dir, DITHER_CASES[k], " ", options});
       if (status != 0) $fatal(1, "case generator failed with status %0d", status);
     end
   endtask
@@ -602,11 +608,12 @@ module tb_pre;
       end
     end
 
-    // At Lc 112 the metric of the first preamble of one case, and of preamble 19 of the
-    // other, crosses the threshold and falls back under it before the B branch passes its
-    // share. Every preamble is reported once within the start bounds and captured.
-    set_split(DITHER_LC);
+    // In each case a preamble's metric crosses the threshold and falls back under it before
+    // the longer branch passes its share: the first preamble and preamble 19 at Lc 112, and
+    // preamble 2 after noise alone at Lc 64. Every preamble is reported once within the start
+    // bounds and captured.
     foreach (DITHER_CASES[k]) begin
+      set_split(DITHER_SPLITS[k]);
       captures = 0;
       misses   = 0;
       run_file({case_dir, DITHER_CASES[k]}, 1'b0, -1);
