@@ -387,9 +387,9 @@ reset or the setting of ENABLE.
 The guard correlator runs with the current FFT size until tracking starts.
 Until the guard is adopted its window is the shortest listed guard, and every
 symbol gives a plateau whose distance from the previous one, less ``N``, is
-one guard estimate. From 16K on, a distance with a preamble decode between its
+one guard estimate. From 8K on, a distance with a preamble decode between its
 two plateaus spans that preamble and gives no estimate, since the decode
-always lands before the first plateau behind its preamble. Below 16K the
+always lands before the first plateau behind its preamble. Below 8K the
 decode can come later, and such a distance gives the guard plus the preamble
 length, which the plateaus inside the frame outvote. A region of the correlator that is already above its
 threshold when the correlator starts, after a new size or a new window, gives

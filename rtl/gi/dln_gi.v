@@ -70,7 +70,7 @@ module dln_gi #(
   localparam [FRAC_COUNT_W-1:0] FRAC_PEAKS_MAX = 7'd64;
   localparam integer VECTOR_W = 18;
   localparam integer VECTOR_TOP = 14;  // highest magnitude bit sent to the CORDIC
-  localparam [3:0] PRE_SPAN_LOG2 = 4'd14;  // smallest N whose decode precedes the next peak
+  localparam [3:0] PRE_SPAN_LOG2 = 4'd13;  // smallest N whose decode precedes the next peak
   localparam integer CHAIN = 4;  // longest span of a guard estimate, in symbols
   localparam [HIST_W-1:0] GUARD_WEIGHT_MIN = 12'd2;
   localparam [GLEN_W-1:0] SHORT_WINDOW = 15'd32;
@@ -247,7 +247,7 @@ module dln_gi #(
   reg [GLEN_W:0] match_err_q;
 
   // PREAMBLE BETWEEN TWO PEAKS
-  // From 16K on a preamble's decode lands before the first peak behind it, so
+  // From 8K on a preamble's decode lands before the first peak behind it, so
   // a period with a decode between its peaks spans that preamble. It starts a
   // new run and gives no vote, because with weak plateaus it could outvote the
   // periods inside the frames.
