@@ -1090,8 +1090,8 @@ Faults found after layout
 DR-62 to DR-70 were shown at the ports by a directed case and mended in the
 RTL. DR-71 and DR-72 were found by tracing the units' reset paths and every
 path that ends a symbol's bank use, and were shown on the unit benches.
-DR-73 was found at the ports and DR-74 by tracing every table RAM input
-back to its flops. The
+DR-73, DR-75 and DR-76 were found at the ports and DR-74 by tracing every
+table RAM input back to its flops. The
 unit and top-level tests named last fail on the RTL before the mend and pass
 after it, except where a row says otherwise.
 
@@ -1345,3 +1345,43 @@ after it, except where a row says otherwise.
        ``regs_small`` (DR-70's cut writes under the checker). The checker
        fails ``unit_pmap``, ``unit_sig`` and ``regs_large`` before the
        mend, and the hold check fails ``unit_trk``
+   * - DR-75
+     - 8K, GI 1/128, two symbols a frame (a P2 symbol boosted 2.5, then a
+       data symbol), flat, 30 dB. A region gave a symbol peak only if its
+       largest magnitude also passed 0.81 of the half energy averaged over
+       N/2 samples. Behind the stronger P2 symbol that average still held
+       its energy, so the data symbol's plateau gave no peak, no frame voted
+       and the core stayed in GUARD. With the plateau back, the period
+       across the preamble (the guard plus 2,048 samples) voted for the
+       entry of 2,048 at 8K and on some draws won. The same at 16K with two
+       P2 symbols adopted the guard a frame late.
+     - major
+     - The level is taken from each sample above the region threshold
+       (0.81 of that sample's own half energy plus the floor), so a symbol
+       gives its plateau however much weaker it is than the one before it,
+       and near-silent input still gives none. From 8K on a distance with a
+       preamble decode between its plateaus gives no vote.
+     - ``unit_gi`` (``weak_after_strong_2k``, ``weak_after_strong_8k``);
+       ``top_guard_power_8k_a_s4`` and ``_16k_b_s19`` (the guard at the
+       decode that the order allows); ``top_guard_power_8k_a_s3`` fails
+       before the mend with the entry of 2,048 adopted; the
+       ``top_reject_*`` tests (noise, zeros and level steps give no other
+       guard) pass before and after it
+   * - DR-76
+     - 1K, GI 1/128, PRE_LEN Lc 112, 30 dB, flat, in tracking. The slow
+       forgetting started only at a crossing that followed 1,024 steps at
+       or below the threshold with the longer branch over its share at that
+       step. The metric crossed, fell back by a few LSB and crossed again,
+       each dip restarted the quiet count, the mean forgot at the full rate
+       and overtook the metric before the C branch passed its share, and
+       the preamble was never detected (about one preamble in 300 at Lc
+       112, now and then at other splits and after noise).
+     - major
+     - The quiet count holds at 1,024 until the slow forgetting starts, at
+       the first step with the metric over the threshold and the longer
+       branch over its share. The next start needs another 1,024 steps at or
+       below the threshold, and a checker asserts that a slow window is never
+       restarted before it ends.
+     - ``unit_pre`` (``pre_dither_first``, ``pre_dither_track`` at Lc 112,
+       ``pre_dither_silence`` at Lc 64 after noise alone);
+       ``top_prelen_miss_112_s39`` and ``_s61``

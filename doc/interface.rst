@@ -350,9 +350,10 @@ decode, then the guard interval, then the symbol count at the preamble after
 the guard. A preamble in FRAME that is busy or not detected leaves the count
 running, so the count adopted at the next decode spans both frames. The lock
 on it ends at the next preamble (a timing miss). Each symbol peak of a run of regular peaks votes for the nearest listed
-guard with the weight of the span its estimate covers (1, 2 or 4 symbol
-periods). The votes are counted from a preamble on, and the entry with the
-most weight is adopted at a later preamble once it weighs at least 2. A
+guard ``G``, if its estimate is within ``floor(G/8) + 2`` samples of it, with
+the weight of the span its estimate covers (1, 2 or 4 symbol periods). The
+votes are counted from a preamble on, and the entry with the most weight (the
+lower entry on a tie) is adopted at a later preamble once it weighs at least 2. A
 preamble that does not adopt keeps the votes. A new
 FFT size resets the guard to its initial entry and the symbol count to its
 initial value (4,095), and the state returns to GUARD. The initial FFT size and

@@ -47,7 +47,7 @@ Each item runs in `make test` (see the known issues for what fails):
   more samples at 32K, against the clock offset), symbol peaks placed half
   way across the samples at the region's largest magnitude, regions that end
   only after W/32 samples below the threshold, guard median with no vote
-  from a distance across a preamble from 16K, fractional offset from the
+  from a distance across a preamble from 8K, fractional offset from the
   vector sum of the symbol peaks on a regular period (those inside a
   preamble taken back at its decode) with the clock estimate times the
   spectrum's centroid taken out, symbol counter with rounding and the
