@@ -21,16 +21,17 @@
     end
   endtask
 
-  // Short frames at one size, guard, channel, SNR and carrier offset. Every decode is taken against the
+  // Short frames at one size, guard, split, channel, SNR and carrier offset. Every decode is taken against the
   // first path of the preamble sent nearest to it, and each offset (reported less sent) must lie within
   // -JITTER_EARLY to +JITTER_LATE samples. Every preamble whose decode is due before the input ends must be
   // seen, less 1 % at 10 dB and below.
   //   +LG=n  +GI_FRAC=g (x 4096)  +CHANNEL=flat|twelve|long  +SNR=none|dB  +CFO_FRAC=m (thousandths of a
   //   carrier, drawn from the seed if not given)  +CFO_INT=k  +NSYM=n  +PREAMBLES=n  +JITTER_EARLY=e  +JITTER_LATE=l
+  //   +PRE_LC=n (PRE_LEN's Lc, with Lb the rest of 1,024, written while the core is disabled and sent alike)
   task automatic t_pre_jitter();
     dln_cfg c;
     dln_cfg list[$];
-    int lg = 10, nsym = 2, count = 150, early, late, cfo_int = 0, cfo_frac;
+    int lg = 10, nsym = 2, count = 150, early, late, cfo_int = 0, cfo_frac, lc = 542;
     string channel = "flat", snr = "30";
     int unsigned state;
     int first, snr_db, lead, due = 0, seen = 0, allowed, stray = 0, lo = 1 << 30, hi = -(1 << 30);
@@ -43,6 +44,8 @@
     void'($value$plusargs("CHANNEL=%s", channel));
     void'($value$plusargs("SNR=%s", snr));
     void'($value$plusargs("CFO_INT=%d", cfo_int));
+    void'($value$plusargs("PRE_LC=%d", lc));
+    if (lc < 64 || lc > 960) $fatal(1, "PRE_LC %0d leaves a part shorter than 64 samples", lc);
     if (!$value$plusargs("JITTER_EARLY=%d", early) || !$value$plusargs("JITTER_LATE=%d", late))
       $fatal(1, "pre_jitter: +JITTER_EARLY and +JITTER_LATE must both be given");
     snr_db = (snr == "none") ? JITTER_NO_NOISE : snr.atoi();
@@ -65,6 +68,8 @@
     c.cfo_frac_milli = cfo_frac;
     list = '{c};
     env.setup(list, 1);
+    env.fw.pre_lc = lc;
+    env.tx.pre_lc = lc;
     if (lg >= 13) long_prbs();
     env.mer_margin = 0.5;
     // the bring-up and the software reset take up to 1,600 samples at 32K
@@ -89,8 +94,8 @@
       jitter_watch();
     join_none
     lead = env.mon.frame_rx_start[0] - first;
-    $display("jitter: 2^%0d, GI %0d/4096, %0d symbols a frame, %s channel, SNR %s, offset %0.3f carriers, first preamble %0d samples after the reset",
-             lg, c.gi_frac, nsym, channel, snr, cfo_int + cfo_frac / 1000.0, lead);
+    $display("jitter: 2^%0d, GI %0d/4096, %0d symbols a frame, Lc %0d, %s channel, SNR %s, offset %0.3f carriers, first preamble %0d samples after the reset",
+             lg, c.gi_frac, nsym, lc, channel, snr, cfo_int + cfo_frac / 1000.0, lead);
     tb_check(lead >= SPLIT_NOISE, $sformatf("test design: the first preamble only %0d samples after the reset", lead));
     env.wait_done();
 
@@ -136,8 +141,8 @@
     $display("jitter: %0d of %0d preambles seen (%0d misses allowed), %0d decodes off every preamble, front end %0.2f samples behind the input",
              seen, due, allowed, stray, env.mon.fe_lag);
     if (offsets.size() > 0)
-      $display("jitter summary: 2^%0d GI %0d/4096 %s SNR %s offset %0.3f: %0d decodes, min %0d max %0d, histogram%s",
-               lg, c.gi_frac, channel, snr, cfo_int + cfo_frac / 1000.0, offsets.size(), lo, hi, line);
+      $display("jitter summary: 2^%0d GI %0d/4096 NSYM %0d Lc %0d %s SNR %s offset %0.3f: %0d decodes, min %0d max %0d, histogram%s",
+               lg, c.gi_frac, nsym, lc, channel, snr, cfo_int + cfo_frac / 1000.0, offsets.size(), lo, hi, line);
 
     tb_check(offsets.size() > 0, "pre_jitter: no preamble seen", "jitter");
     tb_check(first_out == "", $sformatf("pre_jitter: offsets from %0d to %0d samples, bounds -%0d to %0d; first outside: %s",
