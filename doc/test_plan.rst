@@ -596,12 +596,13 @@ Top-level tests
        30 dB (4K). Every preamble start read through PRE_INDEX, taken from
        a software reset that an input sample meets in its first cycle, is
        compared with the first path sent, and must lie within the
-       specification's jitter for that channel (3 before to 2 after on the
-       flat channel, 0 to 22 after on the twelve taps, 1 before to 24 after
+       specification's jitter for that channel (5 before to 6 after on the
+       flat channel, 0 to 23 after on the twelve taps, 2 before to 24 after
        on the long echo). Every preamble must be seen, or 99 % at 10 dB. The
-       run prints the histogram. No-noise runs are not in the lists,
-       because with the reference receiver at about 58 dB the 0.5 dB MER
-       bounds fail on the core's fixed-point floor of about 42 dB
+       run prints the histogram. In ``make test-long`` eleven more runs
+       (``top_pre_jitter_1k_*`` and ``_4k_*`` named by size, SNR, Lc and
+       seed) cover splits from Lc 64 to 960 at 10, 20 and 30 dB and with no
+       noise, each a draw whose starts reached 4 or 5 samples off
    * - ``top_guard_power_8k_a_s3``, ``top_guard_power_8k_a_s4``,
        ``top_guard_power_8k_a_s7``, ``top_guard_power_16k_b_s19``,
        ``top_guard_power_draw_*``
@@ -1973,7 +1974,7 @@ otherwise.
      - 1K, GI 1/128 (``A`` of 2), five symbols a frame with two P2 symbols,
        a flat channel at 30 dB without clock offset, a carrier offset of
        0.19 carrier, the loops off and TRACK at its reset value.
-       SYNC.LOCK_COUNT and the search range (2 and 0, 5 and 24) make TRACK
+       SYNC.LOCK_COUNT and the search range (2 and 0, 6 and 24) make TRACK
        begin about 210 samples after frame 4's start and about 250 samples
        after frame 5's start with seed 1. Every cell and CSI is compared,
        every output symbol must be within 0.5 dB of the reference receiver

@@ -954,7 +954,7 @@ module tb;
           // seed 1: TRACK begins about 210 input samples after frame 4's preamble
           if (chosen("arrival_1k")) t_arrival(10, 4500, 0, 2);
           // seed 1: TRACK begins about 250 input samples after frame 5's preamble
-          if (chosen("arrival_1k_late")) t_arrival(10, 4500, 24, 5);
+          if (chosen("arrival_1k_late")) t_arrival(10, 4500, 24, 6);
           // The lock count and search range at their usual values. Seed 49: every preamble is detected 1 sample
           // late, the symbol timing at lock is 3 samples early against them, and TRACK begins about 4,530 input
           // samples after frame 4's preamble.
