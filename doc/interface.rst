@@ -776,7 +776,7 @@ We place the window early by default because the timing found from the
 preamble and the guard correlator lands several samples after the first path
 on a channel with echoes, and a window started there takes samples of the
 next symbol. In tracking the preamble arrival keeps the timing on the
-preamble starts, which on the twelve-tap profile land 0 to 22 samples after
+preamble starts, which on the twelve-tap profile land 0 to 23 samples after
 the first path, depending on the tap phases. At 1K with guards of 128 and 152
 we measured the timing 5 to 14 samples after the first path. Near a channel notch even one sample of the
 next symbol costs the equalized cells about 8 dB (1K, twelve taps, P2
@@ -788,12 +788,12 @@ is not scaled down with ``N``. SYNC.BACKOFF adds to ``A`` for channels with
 pre-echoes.
 
 In TRACK the symbol timing of every window whose cells are output lies
-between 4 samples before the first path of the channel and ``A`` samples
+between 5 samples before the first path of the channel and ``A`` samples
 after it. A timing later than ``A`` lets a window without a backoff take
 samples of the next symbol. The preamble starts that the timing follows land
 at most 1 sample before the first path on the echo profiles, so an earlier
-timing comes only from their jitter, up to 4 samples on a flat channel with
-no noise and 3 at 10 to 30 dB SNR (Filters, under Tracking loops). Warm windows (Symbols before the output) may lie outside the bound,
+timing comes only from their jitter, up to 5 samples on a flat channel
+(Filters, under Tracking loops). Warm windows (Symbols before the output) may lie outside the bound,
 because the timing drifts with the clock offset until the rate loop has
 pulled in.
 
@@ -1490,12 +1490,12 @@ The estimate is 0 when any of these holds:
 
 sync gives the estimate within 100 cycles of STATE.LOCK, and no window is
 filled before it. The preamble starts are whole samples. On a static flat
-channel they lie from 3 samples before to 2 after the preamble's start at 10
-to 30 dB SNR, and from 4 before to 3 after with no noise, because the
-metric's top is flat to a few LSB over several samples. On the twelve-tap
+channel they lie from 5 samples before to 6 after the preamble's start at
+every split of PRE_LEN, from 10 dB SNR to no noise, because the metric's top
+is flat to a few LSB over several samples. On the twelve-tap
 and long-echo profiles the detector's peak can also sit on a later path, in
-some frames and not in others. At 30 dB SNR the starts lie from 0 to 22
-samples after the first path on the twelve taps (2 to 7 at 32K) and from 1
+some frames and not in others. At 30 dB SNR the starts lie from 0 to 23
+samples after the first path on the twelve taps (2 to 7 at 32K) and from 2
 before to 24 after it on the long echo (4K, GI 1/8, seed 1: 0 to 24 in one
 run; 32K, GI 1/128, seed 2: starts 9, 1, 0, 6, 1 and 9 samples late), so two
 starts can make a drift of up to about 24 samples with no clock offset. A
