@@ -140,11 +140,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_pre
-     - 40,123
+     - 39,927
      - 14
      - 1.38
-     - 2.348 / 7.007
-     - 0.154 / 0.063
+     - 2.522 / 7.105
+     - 0.302 / 0.129
      - 0, 0
      - proved
    * - dln_sig
@@ -156,11 +156,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_gi
-     - 43,462
+     - 42,848
      - 0
-     - 0.97
-     - 2.214 / 4.051
-     - 0.341 / 0.166
+     - 0.96
+     - 1.915 / 3.927
+     - 0.339 / 0.169
      - 0, 0
      - proved
    * - dln_sync
@@ -233,8 +233,8 @@ a minute.
 
 The small build was laid out with its units kept (``make
 pnr-small-units``) on RTL equal to this tree's, on its first attempt, in
-15 min 38 s for synthesis, layout and the proofs with 4 cores on a loaded
-machine:
+about 21 minutes for synthesis, layout and the proofs with 4 cores on a
+loaded machine:
 
 .. list-table::
    :header-rows: 1
@@ -247,16 +247,17 @@ machine:
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
    * - small build, units kept
-     - 416,318
+     - 415,787
      - 62
      - 4.02
-     - 2.313 / 7.345
-     - 0.432 / 0.111
+     - 1.352 / 7.045
+     - 0.605 / 0.087
      - 0, 0
 
-The worst setup path at the slow corner runs inside the FFT engine, from
-its block-floating-point shift register into the butterfly's output
-register.
+The worst setup path at the slow corner runs inside the front end, from
+its count of samples taken into the phase accumulator, whose RTL did not
+change since the previous run (2.313 ns there, in the FFT engine), so the
+difference comes from placement.
 
 Every proof of the same run ended with exit 0:
 
