@@ -64,7 +64,11 @@ Unit tests
        bursts over the threshold between preambles that report nothing,
        every preamble of fourteen splits from Lc 64 to 960 at 30 dB, twelve
        preambles of 1K frames with a cyclic prefix at Lc 97 and 913 (DR-67),
-       and data after silence that reports nothing at three splits
+       and data after silence that reports nothing at three splits, and
+       preambles at Lc 112 and 64 whose metric crosses the threshold and
+       falls back before the longer branch passes its share, after data,
+       in tracking and after noise alone, each reported once within 3
+       samples before to 2 after its start (DR-76)
    * - ``unit_sig``
      - S1, S2, distances, integer offset to plus and minus 32, size mapping,
        weak decodes and ties, the decode bound of the specification from the
@@ -85,7 +89,10 @@ Unit tests
        the guard (DR-37), and 1K frames with a guard of 8 samples whose
        preambles hold regions that match their copies a symbol later, one
        off the symbol period and two on the place of the missing symbol,
-       each reported as a symbol peak and none moving the fraction
+       each reported as a symbol peak and none moving the fraction, and
+       frames whose symbols follow ones 3 and 10 times stronger at 2K and 8K
+       with the window equal to the guard, where every weaker symbol must
+       give a symbol peak within the peak tolerance (DR-75)
    * - ``unit_sync``
      - Window positions against the true symbol starts, lock, descriptors,
        the size-change and timing-miss ends of tracking, false detections

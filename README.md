@@ -164,8 +164,8 @@ the tree this README ships with; other figures say when they were taken.
 | SRAM macro bits, large build | at most 3.3 Mbit | 2,889,728 | `make synth` (count) |
 | SRAM macro bits, small build | at most 0.85 Mbit | 845,824 | `make synth` (count) |
 | Hardware multipliers (18 x 18 or less), each build | at most 32 | 31 | `make synth` (count) |
-| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.27 ns to spare, 315,194 cells (estimate before layout; worst path in chest, from its phase flag into the equalizer's output register); the latest path from an APB input ends in csr (`paddr[2]`, 4.70 ns to spare); on this tree's RTL | `make synth` |
-| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.13 ns to spare, 331,235 cells (estimate before layout; worst path in the FFT engine, from its block-floating-point shift into the butterfly's output register); the latest path from an APB input ends in csr (`paddr[13]`, 4.38 ns to spare); on this tree's RTL | `make synth` |
+| Clock, large build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.37 ns to spare, 317,191 cells (estimate before layout; worst path in pre's detector, inside its vectoring CORDIC); the latest path from an APB input ends in csr (`paddr[2]`, 3.42 ns to spare); on this tree's RTL | `make synth` |
+| Clock, small build, slow corner | 64 MHz, no path over 80 % of the period before layout | synthesized for 80 % of the period (12.5 ns), meets 15.6 ns with 3.16 ns to spare, 329,257 cells (estimate before layout; worst path in trk's metric evaluator, inside its CORDIC); the latest path from an APB input ends in csr (`paddr[13]`, 3.27 ns to spare); on this tree's RTL | `make synth` |
 | Equalized-cell MER, flat channel, 30 dB SNR, 1K / 2K / 4K | within 0.5 dB of the real-arithmetic receiver | 28.82 / 28.92 / 28.94 dB against 29.02 / 29.11 / 29.15 dB; this tree, by `.ci/run` | `make test` (`top_e2e_1k`, `_2k`, `_4k`) |
 | Equalized-cell MER, flat channel, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 28.96 against 29.13 dB; 28.63 against 28.80 dB; this tree, by `.ci/run` | `make test` (`top_mer_8k_flat_s1`, `_s2`) |
 | Equalized-cell MER, long-echo profile, 30 dB SNR, 8K, G = 256, loops off | within 0.5 dB | 18.98 against 19.27 dB; 21.16 against 21.13 dB; this tree, by `.ci/run`; single symbols miss the per-symbol bound in the notches (known issues) | `make test` (`top_mer_8k_long_s1`, `_s2`) |
@@ -195,7 +195,7 @@ the tree this README ships with; other figures say when they were taken.
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
 | RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,521, branches 97.7 % of 1,721, 44 of 44 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` and `make mutants-equiv` on this tree | `make mutants`, `make mutants-equiv` |
-| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +2.313 / +7.345 ns, hold +0.432 / +0.111 ns; 416,318 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
+| Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +1.352 / +7.045 ns, hold +0.605 / +0.087 ns; 415,787 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC, on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast) | `make pnr-unit` |
 | Routed netlist equal to its RTL | proved | every unit of the large build, in two steps (routed against synthesis netlist, synthesis netlist against RTL); the small build: the whole routed netlist against its synthesis netlist, every unit's synthesis module against its RTL and the top's own logic with the units as black boxes; all proved on this tree's RTL | `make pnr-unit`, `make pnr-small-units` |
 | Small build's synthesized netlist in the simulator with the kit's models | `top_e2e_1k` passes | passed on this tree's RTL, 25,579 checks, 0 errors, 686,813 cycles, MER 28.82 against 29.02 dB | `make gates` |
@@ -244,9 +244,10 @@ test` fails if such a run fails any other check, times out or crashes. No
 listed run of `make test` hangs, while four of `make test-long` end on the
 watchdog (below). Only `top_round_32k` (the measurement mode outside its
 range, loops off) outputs wrong cells against the reference receiver that
-follows the core's windows and words. `top_bank_swreset_s2` outputs cells
-that agree with that receiver but not with the data sent, because its first
-tracking runs 6 carriers off. Both hold back release 1.0.
+follows the core's windows and words. `top_bank_swreset_s2` output cells
+that agreed with that receiver but not with the data sent, because its first
+tracking ran 6 carriers off; it passes on this tree only because the lock
+now comes a symbol earlier (below). Both hold back release 1.0.
 
 Per-symbol MER on the echo profiles (`make test`). The reference receiver
 takes each window's position and the offset words from the core, and
@@ -287,6 +288,36 @@ lead, as above.
 
 Other failures in `make test`:
 
+- `top_guard_power_8k_a_s3` (8K, GI 1/128, two symbols a frame, P2 boost
+  2.5): the guard is adopted at frame 6's decode where the order allows
+  frames 3 to 5, so the ten frames end before any output. Behind the
+  boosted P2 symbol the data symbol's region opens late, because the
+  delayed window still holds P2's tail, and its middle lands 5 to 14
+  samples late. Its guard estimates (71 to 79 against 64) then miss the
+  vote tolerance of 10 in three of five frames, while the largest samples
+  lie within it. Seed 5 of the same plan does the same (probe). Whether the
+  estimate should come from the largest sample at such windows is open.
+- Boosted P2 symbols: with Dp2 2 and a P2 boost of about 1.7 or more (P2
+  at two to three times the data symbols' power), P2 symbols are 0.5 to
+  0.7 dB under the reference receiver on their windows, with no cell or
+  CSI value wrong and no notch cell. The core is 37.7 to 39.6 dB against
+  the reference there, where the e2e runs give about 41 dB. Source not
+  found. `top_guard_power_8k_a_s7`, `top_reject_boost_8k_g128`, `_g32`
+  and `top_reject_long_8k` miss the per-symbol bound, and
+  `top_guard_power_16k_b_s19` also the whole run (29.17 against 29.68 dB,
+  requirement 3(b)'s margin on a plan outside its profiles).
+  `top_guard_power_draw_1k_s1` (1K, GI 1/128) misses only the whole run
+  (28.54 against 29.06 dB), as other 1K GI 1/128 draws do (below).
+- The eight 1K `top_reject_*` runs (noise, zeros, level steps and boosted
+  P2 before and during the guard measurement, both simulators) fail only
+  their `order` check: the guard is adopted at frame 2's preamble where the
+  test expects frame 1's, the same on the RTL before the guard-correlator
+  mend. By reasoning, the correlator restarts at the size adoption and
+  opens regions only after its sums fill and one more symbol (2N + W
+  samples), so one period of frame 0 votes, with weight 1 of the 2 needed.
+  The specification does not state that warm-up. The check is not eased;
+  for the architecture lead. Every guard and count adopted in these runs is
+  the one sent, and no cell is wrong.
 - `top_release_rr2_s2` (1K then 2K, GI 1/128, two symbols a frame, seed 2):
   the first acquisition adopts the guard 1/4 with symbol counts that match
   no frame sent, so the 1K frames never lock and the RR-2 sequence is not
@@ -313,6 +344,9 @@ Other failures in `make test`:
   only at a decode and does not hold the search symbols, so it allows this;
   whether CARRIERS may change between frames in acquisition is for the
   architecture lead. `top_bank_enable` fails the same way with seed 2.
+  Since the guard-correlator mend this run locks a symbol earlier and
+  passes in both simulators, but nothing was mended for it, so it stays
+  listed.
 
 In `make test-long`:
 
@@ -415,7 +449,7 @@ Weaknesses found by tests, probes, reviews or reasoning:
   about 0.3 dB on that symbol is real.
 - The gate-level bench has no decisions monitor, so there the bounds use
   the reference receiver on the true timing and offsets.
-- The preamble starts land up to 22 samples after the first path on the
+- The preamble starts land up to 23 samples after the first path on the
   twelve-tap profile and up to 24 on the long echo, in some frames and not
   in others (`top_pre_jitter_4k_twelve_s1`, `_long_s1`), so two starts with
   no clock offset can differ by more than the clock estimate's 12-sample
@@ -496,9 +530,9 @@ Weaknesses found by tests, probes, reviews or reasoning:
 - Synthesis builds for 80 % of the period (`tools/README.rst`), and its
   estimate before layout shows no path over 12.5 ns; the plan's rule is met
   by that estimate, with one path pipelined (pre's detector shift). The
-  margin to the rule is small (0.15 ns on the large build, in chest's
-  equalizer, and under 0.01 ns on the small build, in the FFT engine's
-  shift into the butterfly) and moves by about 0.15 ns with changes in other units, as synthesis
+  margin to the rule is small (0.25 ns on the large build, in pre's
+  detector CORDIC, and 0.04 ns on the small build, in trk's evaluator
+  CORDIC) and moves by about 0.15 ns with changes in other units, as synthesis
   spends spare time on area; sync's sample-index compare, the worst path of an earlier run,
   could be registered a cycle ahead if it comes back.
 - The Farrow branch filters are products by generated constants, which
@@ -569,6 +603,25 @@ Weaknesses found by tests, probes, reviews or reasoning:
   (seed 1), the run is 16.96 against 17.91 dB. The bench's conversion of
   PRE_INDEX from the ENABLE write can read one sample late when an input
   sample falls in the last cycle of that write.
+- Probe runs of `top_pre_jitter`'s plan on this tree (1K, two symbols a
+  frame, flat, simulator) found preambles that are never detected at
+  splits other than the one mended, with CNT_PRE_BUSY, CNT_WEAK and the
+  decode errors at 0: Lc 97 at 20 dB (seed 2030, 291 of 300 decoded, first
+  miss at input sample 63,568), Lc 64 at 20 dB (seed 2085, 292 of 300), Lc
+  112 and 64 at 10 dB (seeds 1045 and 2099, 293 and 295 of 300, within the
+  99 % of requirement 3(c)), and with no noise Lc 97 (seed 1002) and Lc 960
+  (seed 1014), 299 of 300 each. They miss on the RTL before the detector
+  mend too. The specification says a preamble is detected whatever
+  precedes it, so these are faults of the detector, cause not found.
+- The specification's FFT window bound now allows the symbol timing 5
+  samples before the first path, as the jitter reads, while the bench's
+  timing check still stops at 4 (`TIMING_EARLY`), and its rate check allows
+  2 samples of span on the flat channel, 8 on the twelve taps and 10 on the
+  long echo, against starts that can differ by 11, 23 and 26. Widening
+  either follows the specification but eases a check, so both are left
+  for the architecture lead; no run has failed on them. A start 5 or 6
+  samples late that forms an arrival block alone can still move the timing
+  past `A` where `A` is 2 or 4 (above).
 - IRQ_STATUS.LOCK_LOST and CNT_LOCK_LOST change one cycle before STATE.LOCK
   clears, and with a TRACK.TOLERANCE of about half a frame or more two frame
   starts can be confirmed in one cycle and are counted once in CNT_FRAMES
