@@ -1363,8 +1363,9 @@ after it, except where a row says otherwise.
        preamble decode between its plateaus gives no vote.
      - ``unit_gi`` (``weak_after_strong_2k``, ``weak_after_strong_8k``);
        ``top_guard_power_8k_a_s4`` and ``_16k_b_s19`` (the guard at the
-       decode that the order allows); ``top_guard_power_8k_a_s3`` fails
-       before the mend with the entry of 2,048 adopted; the
+       decode that the order allows); ``top_guard_power_8k_a_s3`` adopts the
+       entry of 2,048 before the mend and the right entry three frames late
+       after it (a known issue); the
        ``top_reject_*`` tests (noise, zeros and level steps give no other
        guard) pass before and after it
    * - DR-76
