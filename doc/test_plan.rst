@@ -609,7 +609,10 @@ Top-level tests
        run prints the histogram. In ``make test-long`` eleven more runs
        (``top_pre_jitter_1k_*`` and ``_4k_*`` named by size, SNR, Lc and
        seed) cover splits from Lc 64 to 960 at 10, 20 and 30 dB and with no
-       noise, each a draw whose starts reached 4 or 5 samples off
+       noise, each a draw whose starts reached 4 or 5 samples off. With no
+       noise the reference receiver reaches about 58 dB against the core's
+       fixed-point floor of about 42 dB, so those runs fail the 0.5 dB MER
+       bounds and are listed for them
    * - ``top_guard_power_8k_a_s3``, ``top_guard_power_8k_a_s4``,
        ``top_guard_power_8k_a_s7``, ``top_guard_power_16k_b_s19``,
        ``top_guard_power_draw_*``
