@@ -219,22 +219,21 @@ at 30 dB SNR. The layout, equivalence and gate-level flow is described in
 `doc/layout.rst`.
 
 Run on this tree's RTL: `make synth`; `make pnr-unit` with both
-equivalence steps for every unit of the large build (dln_fe, dln_gi,
-dln_fft, dln_chest and dln_fdi on earlier trees whose RTL of those units
-equals this one's); `make pnr-small-units` with its thirteen proofs; `make
-gates`; `make mutants-equiv`; the five `top_pre_jitter` runs of the lists,
-in the simulator; and `.ci/run` on a clean clone with an empty HOME
-(lint, elab, `make test` with 337 runs passing and 34 listed failures,
-coverage, the six formal tasks, and `make mutants` with 22 rows killed and
-8 proved equivalent or waived, in 33 minutes). After that run the three flat
-`top_pre_jitter` runs' late bound was widened from 1 to the specification's
-2 samples, which the 10 dB acquisition runs read; they had passed at 1. `make test-long` was last run on the previous tree (before the
-arrival, detector and table-reset mends), in the simulator only: of its 82
-runs 40 passed and 41 failed on listed checks, and
-`top_case_dr24_32k_m50` was stopped unfinished, so it counts as not run;
-the figures above that name the previous tree come from it. Not run on
-this tree: `make test-long` (other than its two new jitter runs) and the flat
-small build (`make pnr`).
+equivalence steps for dln_pre and dln_gi (the other nine units on earlier
+trees whose RTL of those units equals this one's); `make pnr-small-units`
+with its thirteen proofs; `make gates`; `make mutants-equiv`; `make test` on
+the integrated tree before the last listings; the sixteen `top_pre_jitter`
+runs of the lists, in the simulator; and `.ci/run` on a clean clone with an
+empty HOME (see the end of this section). The preamble-start figures of the
+specification come from about 45,000 preambles of probe runs of
+`top_pre_jitter` at every split, of which the eleven in `make test-long` are
+the draws that reached 4 or 5 samples off. `make test-long` as a whole was
+last run on the tree that the figures above call the previous tree, two
+landings back (before the arrival, table-reset and both detector mends and
+the guard-correlator mend), in the simulator only: of its 82 runs 40 passed
+and 41 failed on listed checks, and `top_case_dr24_32k_m50` was stopped
+unfinished, so it counts as not run. Not run on this tree: `make test-long` (other than its jitter runs) and
+the flat small build (`make pnr`).
 
 ## Known issues
 
