@@ -300,8 +300,17 @@ Other failures in `make test`:
   at two to three times the data symbols' power), P2 symbols are 0.5 to
   0.7 dB under the reference receiver on their windows, with no cell or
   CSI value wrong and no notch cell. The core is 37.7 to 39.6 dB against
-  the reference there, where the e2e runs give about 41 dB. Source not
-  found. `top_guard_power_8k_a_s7`, `top_reject_boost_8k_g128`, `_g32`
+  the reference there, where the e2e runs give about 41 dB. A diagnosis
+  with probes in a scratch copy found the cause in the FFT's block floating
+  point: each pass shifts for the worst-case radix-4 growth of the previous
+  pass's peak, so the boosted pilots' larger peak costs one more shift on
+  the intermediate passes, which the final pass cannot win back, and the
+  unboosted P2 data cells take the coarser rounding in full (3.9 to 4.3 dB
+  more error against the reference than the data symbols). The
+  specification's transform budget of 42 dB is relative to the mean bin,
+  while these data cells sit 4.1 to 5.6 dB below it. Assuming a growth of 2
+  on the inner passes cleared the four runs but broke `unit_fft`
+  (saturation on tones), so no mend is in the RTL. `top_guard_power_8k_a_s7`, `top_reject_boost_8k_g128`, `_g32`
   and `top_reject_long_8k` miss the per-symbol bound, and
   `top_guard_power_16k_b_s19` also the whole run (29.17 against 29.68 dB,
   requirement 3(b)'s margin on a plan outside its profiles).
@@ -611,7 +620,18 @@ Weaknesses found by tests, probes, reviews or reasoning:
   99 % of requirement 3(c)), and with no noise Lc 97 (seed 1002) and Lc 960
   (seed 1014), 299 of 300 each. They miss on the RTL before the detector
   mend too. The specification says a preamble is detected whatever
-  precedes it, so these are faults of the detector, cause not found.
+  precedes it, so these are faults of the detector. A diagnosis with probes
+  in a scratch copy of the RTL found one cause: with an uneven split the
+  metric runs at about L_long/1,024 of what the longer branch alone implies
+  while the shorter branch holds unrelated products, so during the ramp it
+  sits 1 to 9 % under a threshold that the full-rate mean of that same ramp
+  keeps raising. It then never crosses (seeds 2030, 1002, 1014), so the slow
+  forgetting, which starts only at a crossing, never starts, or it crosses
+  late (seed 2085), and the shorter branch then stays under its held share.
+  Starting the slow forgetting when the longer branch passes its own share
+  after the quiet stretch, without the crossing, detected every preamble of
+  the first three seeds with no change elsewhere in the few rows run, but
+  not seed 2085; it is not in the RTL.
 - The specification's FFT window bound now allows the symbol timing 5
   samples before the first path, as the jitter reads, while the bench's
   timing check still stops at 4 (`TIMING_EARLY`), and its rate check allows
