@@ -193,7 +193,7 @@ the tree this README ships with; other figures say when they were taken.
 | fdi elastic buffer loses, duplicates and reorders nothing | proof | k-induction passes | `make formal` |
 | fdi, 64-cell symbol exactly its permutation | proof | bounded, depth 280, passes | `make formal` |
 | fdi, the same under output stalls | proof | whole symbol under a 64-cycle burst (depth 352), tready one cycle in four (depth 418) and an LFSR pattern (depth 328), each passes; with tready free in every cycle bounded at depth 184 | `make formal` |
-| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,521, branches 97.7 % of 1,721, 44 of 44 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
+| RTL lines and branches covered, every cover property hit | 90 % (requirement), every cover point | lines 98.8 % of 5,518, branches 97.7 % of 1,721, 44 of 44 cover properties hit, over the 20 tests of `dv/tests_coverage.list` (every unit and register test and four 1K top-level runs); this tree, by `.ci/run` | `make coverage` |
 | Mutants | each killed, proved equivalent or one of at most two waived | every row killed, proved equivalent (M08, M21, M23, M27, M28, M34) or waived (M13, M17); none open; `make mutants` and `make mutants-equiv` on this tree | `make mutants`, `make mutants-equiv` |
 | Small build laid out with its units kept, slow and fast corners at 64 MHz | every net routed, no router DRC violation, no negative slack | 0 unrouted, 0 DRC; setup +1.352 / +7.045 ns, hold +0.605 / +0.087 ns; 415,787 cells, 62 macros, die 4.02 mm; on this tree's RTL | `make pnr-small-units` |
 | Large build laid out unit by unit (all eleven units) | the same | every unit met, 0 unrouted, 0 DRC, on this tree's RTL (worst setup +1.223 ns, dln_fe slow; worst hold +0.012 ns, dln_fft fast) | `make pnr-unit` |
@@ -224,7 +224,7 @@ trees whose RTL of those units equals this one's); `make pnr-small-units`
 with its thirteen proofs; `make gates`; `make mutants-equiv`; `make test` on
 the integrated tree before the last listings; the sixteen `top_pre_jitter`
 runs of the lists, in the simulator; and `.ci/run` on a clean clone with an
-empty HOME (see the end of this section). The preamble-start figures of the
+empty HOME (below). The preamble-start figures of the
 specification come from about 45,000 preambles of probe runs of
 `top_pre_jitter` at every split, of which the eleven in `make test-long` are
 the draws that reached 4 or 5 samples off. `make test-long` as a whole was
@@ -232,8 +232,15 @@ last run on the tree that the figures above call the previous tree, two
 landings back (before the arrival, table-reset and both detector mends and
 the guard-correlator mend), in the simulator only: of its 82 runs 40 passed
 and 41 failed on listed checks, and `top_case_dr24_32k_m50` was stopped
-unfinished, so it counts as not run. Not run on this tree: `make test-long` (other than its jitter runs) and
-the flat small build (`make pnr`).
+unfinished, so it counts as not run. Not run on this tree: `make test-long`
+(other than its jitter runs) and the flat small build (`make pnr`).
+
+`.ci/run` on a clean clone of this tree with an empty HOME passed in 38
+minutes: lint, elab, `make test` with 363 runs passing and 57 listed
+failures, coverage (lines 98.8 % of 5,518, branches 97.7 % of 1,721, 44 of
+44 cover points), the six formal tasks, and `make mutants` with 22 rows
+killed and 8 proved equivalent or waived. The README and known-failure
+reasons were edited after it, in text only.
 
 ## Known issues
 
