@@ -79,6 +79,15 @@ module tb;
     return c;
   endfunction
 
+  // +PRE_LC=n: PRE_LEN written with Lc = n while the core is disabled, the same split sent; after env.setup
+  function automatic int split_from_plusarg(int lc = 542);
+    void'($value$plusargs("PRE_LC=%d", lc));
+    if (lc < 64 || lc > 960) $fatal(1, "PRE_LC %0d leaves a part shorter than 64 samples", lc);
+    env.fw.pre_lc = lc;
+    env.tx.pre_lc = lc;
+    return lc;
+  endfunction
+
   // 2K with a guard of 1/16, the second fixed format of the tests
   function automatic dln_cfg flat_cfg_2k();
     dln_cfg c = flat_cfg(11);

@@ -533,14 +533,11 @@
     int frame_len, tolerance, expect_at, verdict_at, next_end, frames_lo, frames_hi, miss_lo, miss_hi;
     int expect_dropped = 0;
     int dropped[int];
-    int lc = 542;
-    void'($value$plusargs("PRE_LC=%d", lc));
-    if (lc < 64 || lc > 960) $fatal(1, "PRE_LC %0d leaves a part shorter than 64 samples", lc);
+    int lc;
     c.gi_frac = 32;
     c.nsym = 2;
     env.setup(list, 1);
-    env.fw.pre_lc = lc;
-    env.tx.pre_lc = lc;
+    lc = split_from_plusarg();
     env.tx.add_idle(700);
     add_frames(c, total);
     env.tx.add_frame(c, -1, 1);

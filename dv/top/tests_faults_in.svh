@@ -177,13 +177,10 @@
   task automatic t_prelen(int lg);
     dln_cfg c = (lg == 11) ? flat_cfg_2k() : flat_cfg(10);
     dln_cfg list[$] = '{c};
-    int lc = 542;
+    int lc;
     int lead;
-    void'($value$plusargs("PRE_LC=%d", lc));
-    if (lc < 64 || lc > 960) $fatal(1, "PRE_LC %0d leaves a part shorter than 64 samples", lc);
     env.setup(list, 1);
-    env.fw.pre_lc = lc;
-    env.tx.pre_lc = lc;
+    lc = split_from_plusarg();
     env.mer_margin = 0.5;
     // the bring-up takes about 330 samples before ENABLE
     env.tx.add_idle(SPLIT_NOISE + 1500);

@@ -44,8 +44,6 @@
     void'($value$plusargs("CHANNEL=%s", channel));
     void'($value$plusargs("SNR=%s", snr));
     void'($value$plusargs("CFO_INT=%d", cfo_int));
-    void'($value$plusargs("PRE_LC=%d", lc));
-    if (lc < 64 || lc > 960) $fatal(1, "PRE_LC %0d leaves a part shorter than 64 samples", lc);
     if (!$value$plusargs("JITTER_EARLY=%d", early) || !$value$plusargs("JITTER_LATE=%d", late))
       $fatal(1, "pre_jitter: +JITTER_EARLY and +JITTER_LATE must both be given");
     snr_db = (snr == "none") ? JITTER_NO_NOISE : snr.atoi();
@@ -68,8 +66,7 @@
     c.cfo_frac_milli = cfo_frac;
     list = '{c};
     env.setup(list, 1);
-    env.fw.pre_lc = lc;
-    env.tx.pre_lc = lc;
+    lc = split_from_plusarg();
     if (lg >= 13) long_prbs();
     env.mer_margin = 0.5;
     // the bring-up and the software reset take up to 1,600 samples at 32K

@@ -62,14 +62,11 @@
     c.gi_frac = 32;
     c.nsym = 6;
     c.np2 = 1;
-    void'($value$plusargs("PRE_LC=%d", lc));
     void'($value$plusargs("SNR=%d", snr));
     void'($value$plusargs("DECODED_PERCENT=%d", percent));
-    if (lc < 64 || lc > 960) $fatal(1, "PRE_LC %0d leaves a part shorter than 64 samples", lc);
     c.snr_db = snr;
     env.setup(list, 1);
-    env.fw.pre_lc = lc;
-    env.tx.pre_lc = lc;
+    lc = split_from_plusarg(lc);
     env.mer_margin = 0.5;
 
     idle = MISS_LEAD + MISS_ENABLE_SAMPLE;
