@@ -239,8 +239,10 @@ unfinished, so it counts as not run. Not run on this tree: `make test-long`
 minutes: lint, elab, `make test` with 363 runs passing and 57 listed
 failures, coverage (lines 98.8 % of 5,518, branches 97.7 % of 1,721, 44 of
 44 cover points), the six formal tasks, and `make mutants` with 22 rows
-killed and 8 proved equivalent or waived. The README and known-failure
-reasons were edited after it, in text only.
+killed and 8 proved equivalent or waived. After it the README and the
+known-failure reasons were edited in text only, and the four tests that
+read `+PRE_LC` were given one helper in the bench; their 36 rows were rerun
+in both simulators and pass.
 
 ## Known issues
 
