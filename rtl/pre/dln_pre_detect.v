@@ -40,7 +40,7 @@ module dln_pre_detect #(
   localparam integer METRIC_SHIFT = 4;
   localparam integer VEC_ITER = 16;
   localparam integer VEC_PER_STAGE = 3;
-  localparam integer QUEUE_W = METRIC_W + 2 * ACC_W + ANGLE_W + 1;
+  localparam integer QUEUE_W = METRIC_W + 2 * ACC_W + ANGLE_W + 3;
   localparam integer QUEUE_DEPTH = 8;
   localparam integer AVG_FRAC = 24;
   localparam integer AVG_W = METRIC_W + AVG_FRAC;
@@ -91,19 +91,30 @@ module dln_pre_detect #(
   // about 0.9 over the square root of their count, under 0.12 for the 64 products of the
   // shortest branch. C starts to fill 1,024 samples after B, so when data follows silence
   // B is already full of unrelated products whenever C holds any.
-  reg               det_aligned_b_q;
-  reg [  ACC_W-1:0] det_mag_b_q;
-  reg [ANGLE_W-1:0] det_angle_b_q;
-  wire              det_aligned_b = ({det_vec_mag, 1'b0} > {1'b0, energy_b});
-  wire              det_aligned_c = ({det_vec_mag, 1'b0} > {1'b0, energy_c});
+  // A quarter of the sum is reached once a quarter of the products are correlated, which
+  // unrelated products of a branch of 512 or more never come near.
+  reg                det_aligned_b_q;
+  reg                det_quarter_b_q;
+  reg  [  ACC_W-1:0] det_mag_b_q;
+  reg  [ANGLE_W-1:0] det_angle_b_q;
+  wire               det_aligned_b = ({det_vec_mag, 1'b0} > {1'b0, energy_b});
+  wire               det_aligned_c = ({det_vec_mag, 1'b0} > {1'b0, energy_c});
+  wire               det_quarter_b = ({det_vec_mag, 2'b00} > {2'b00, energy_b});
+  wire               det_quarter_c = ({det_vec_mag, 2'b00} > {2'b00, energy_c});
 
   always @(posedge clk) begin
     if (result_b) begin
       det_aligned_b_q <= det_aligned_b;
+      det_quarter_b_q <= det_quarter_b;
       det_mag_b_q     <= det_vec_mag;
       det_angle_b_q   <= det_vec_angle;
     end
   end
+
+  // longer and shorter branch (C is the longer one when Lc equals Lb)
+  wire det_long_is_b = (len_b > len_c);
+  wire det_short_aligned_new = det_long_is_b ? det_aligned_c : det_aligned_b_q;
+  wire det_long_quarter_new = det_long_is_b ? det_quarter_b_q : det_quarter_c;
 
   // magnitude sum, scaled so that the PRE_THR floor sits in its 16-bit range
   /* verilator lint_off UNUSEDSIGNAL */
@@ -126,6 +137,16 @@ module dln_pre_detect #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [QUEUE_W-1:0] det_queue_data;
 
+  wire [QUEUE_W-1:0] det_queue_word = {
+    det_long_quarter_new,
+    det_short_aligned_new,
+    det_aligned_b_q && det_aligned_c,
+    det_angle_new,
+    det_vec_mag,
+    det_mag_b_q,
+    det_metric_new
+  };
+
   dln_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
@@ -135,9 +156,7 @@ module dln_pre_detect #(
       .clr       (restart),
       .in_valid  (det_queue_push),
       .in_ready  (det_queue_in_ready),
-      .in_data   ({
-        det_aligned_b_q && det_aligned_c, det_angle_new, det_vec_mag, det_mag_b_q, det_metric_new
-      }),
+      .in_data   (det_queue_word),
       .out_valid (det_queue_valid),
       .out_ready (det_queue_pop),
       .out_data  (det_queue_data),
@@ -149,8 +168,10 @@ module dln_pre_detect #(
   wire [METRIC_W-1:0] det_m = det_queue_data[METRIC_W-1:0];
   wire [ACC_W-1:0] det_mag_b = det_queue_data[METRIC_W+:ACC_W];
   wire [ACC_W-1:0] det_mag_c = det_queue_data[METRIC_W+ACC_W+:ACC_W];
-  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-2:METRIC_W+2*ACC_W];
-  wire det_aligned = det_queue_data[QUEUE_W-1];
+  wire [ANGLE_W-1:0] det_angle = det_queue_data[QUEUE_W-4:METRIC_W+2*ACC_W];
+  wire det_aligned = det_queue_data[QUEUE_W-3];
+  wire det_short_aligned = det_queue_data[QUEUE_W-2];
+  wire det_long_quarter = det_queue_data[QUEUE_W-1];
 
   // THRESHOLD
   // average x factor / 16 on the unit's third multiplier, registered between steps
@@ -260,12 +281,22 @@ module dln_pre_detect #(
   // ramp, even at the slow rate below, and the shorter branch, which only ramps in its last
   // samples, would then miss its share by the spread of its own segment's power. Data after
   // silence stays far below twice the floor's share.
+  // The shorter branch also passes on half its share while its products are aligned. Its
+  // 64 to 512 samples can carry well under the preamble's mean power, and when the metric
+  // crosses late the held bar is no lower than the share. Unrelated products are never
+  // aligned, so this admits only a branch that is correlated.
   reg det_over_q;
   reg [SHARE_W-1:0] det_held_b_q;
   reg [SHARE_W-1:0] det_held_c_q;
   wire det_metric_over = ({{(THR_W - METRIC_W) {1'b0}}, det_m} > det_thr);
-  wire det_pass_b = (det_scaled_b > det_share_b_q) || (det_over_q && (det_scaled_b > det_held_b_q));
-  wire det_pass_c = (det_scaled_c > det_share_c_q) || (det_over_q && (det_scaled_c > det_held_c_q));
+  wire det_over_half_b = (det_scaled_b > (det_share_b_q >> 1));
+  wire det_over_half_c = (det_scaled_c > (det_share_c_q >> 1));
+  wire det_half_b = !det_long_is_b && det_short_aligned && det_over_half_b;
+  wire det_half_c = det_long_is_b && det_short_aligned && det_over_half_c;
+  wire det_pass_b = (det_scaled_b > det_share_b_q) || (det_over_q && (det_scaled_b > det_held_b_q))
+                  || det_half_b;
+  wire det_pass_c = (det_scaled_c > det_share_c_q) || (det_over_q && (det_scaled_c > det_held_c_q))
+                  || det_half_c;
   wire det_above = det_metric_over && det_pass_b && det_pass_c;
 
   // The average starts once the correlator windows have filled. Its forgetting shift then
@@ -294,27 +325,28 @@ module dln_pre_detect #(
 
   // SLOW FORGETTING
   // Once the metric has stayed at or below the threshold for 1,024 steps, the mean forgets
-  // at half rate for max(Lc, Lb) steps from the first step with the metric over the
-  // threshold and the longer branch over its share. At the full rate the mean of a
+  // at half rate for max(Lc, Lb) steps from the first step with the longer branch over half
+  // its share and a quarter of its products aligned. At the full rate the mean of a
   // 960-sample ramp passes a third of its peak, so the threshold would meet the metric before
-  // the shorter branch has ramped. This holds after silence too, where the mean is still
-  // below the floor when the preamble arrives. The quiet count is held until the start,
-  // because a preamble's metric can cross and fall back by a few LSB, or cross on the
-  // shorter branch's unrelated products, before the longer branch passes. A slower mean
+  // the shorter branch has ramped. The start does not wait for the metric to cross, or for
+  // the full share, because either test is against a threshold that the ramp itself raises,
+  // and with an uneven split or a preamble close behind the last one the ramp can then run
+  // out a few percent under it. The alignment keeps the start off the unrelated products
+  // that the longer branch sums before the preamble's parts line up, which pass half the
+  // floor's share after silence. The quiet count is held until the start. A slower mean
   // also lets data after silence cross on B's unrelated products, and the aligned-products
   // test at the maximum is what drops such a search. The counters take the previous step's
   // compares, to stay off the compare path.
   localparam integer QUIET_STEPS_I = 1024;
   localparam [LEN_W-1:0] QUIET_STEPS = QUIET_STEPS_I[LEN_W-1:0];
-  reg              det_step_over_q;  // metric over the threshold at the last step
-  reg  [LEN_W-1:0] det_quiet_q;  // steps at or below the threshold, held at 1,024
-  reg  [LEN_W-1:0] det_slow_q;  // slow steps left
-  wire             det_quiet_done = (det_quiet_q == QUIET_STEPS);
-  wire [LEN_W-1:0] det_len_max = (len_b > len_c) ? len_b : len_c;
-  reg              det_long_over_q;  // longer branch over its share at the last step
-  wire             det_long_over = (len_b > len_c) ? (det_scaled_b > det_share_b_q)
-                                                   : (det_scaled_c > det_share_c_q);
-  wire             det_slow_start = det_step_over_q && det_long_over_q && det_quiet_done;
+  reg det_step_over_q;  // metric over the threshold at the last step
+  reg [LEN_W-1:0] det_quiet_q;  // steps at or below the threshold, held at 1,024
+  reg [LEN_W-1:0] det_slow_q;  // slow steps left
+  wire det_quiet_done = (det_quiet_q == QUIET_STEPS);
+  wire [LEN_W-1:0] det_len_max = det_long_is_b ? len_b : len_c;
+  reg det_long_over_q;  // longer branch ramping at the last step
+  wire det_long_over = det_long_quarter && (det_long_is_b ? det_over_half_b : det_over_half_c);
+  wire det_slow_start = det_long_over_q && det_quiet_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -482,13 +514,13 @@ module dln_pre_detect #(
         case (det_state_q)
           ST_IDLE: begin
             if (det_armed && ((det_edge && !det_blocked) || det_stronger)) begin
-              det_state_q      <= ST_SEARCH;
-              det_max_q        <= det_m;
-              det_max_index_q  <= step_index;
-              det_max_angle_q  <= det_angle;
+              det_state_q       <= ST_SEARCH;
+              det_max_q         <= det_m;
+              det_max_index_q   <= step_index;
+              det_max_angle_q   <= det_angle;
               det_max_aligned_q <= det_aligned;
-              det_edge_index_q <= det_over_q ? det_cross_index_q : step_index;
-              det_from_edge_q  <= !det_blocked;
+              det_edge_index_q  <= det_over_q ? det_cross_index_q : step_index;
+              det_from_edge_q   <= !det_blocked;
             end
           end
           default: begin
