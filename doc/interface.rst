@@ -1936,19 +1936,23 @@ Register map
        divided by 128). The threshold is the larger of the floor and the
        factor times the forgotten mean of the metric. After 1,024
        consecutive samples with the metric at or below the threshold, the
-       slow forgetting starts at the first sample at which the metric is
-       above the threshold and the longer branch (C when Lc equals Lb)
-       passes the branch test below, even where the metric has risen above
-       the threshold and fallen back since. The mean then forgets at half
-       rate (the shift plus one, at most 31) for the max(Lc, Lb) samples
-       that start two samples later, and the next start needs another
-       1,024 consecutive samples at or below the threshold.
+       slow forgetting starts at the first sample at which the longer
+       branch (C when Lc equals Lb) exceeds half the branch test below and
+       its magnitude exceeds a quarter of the sum of the magnitudes of its
+       products, whether or not the metric is above the threshold. The
+       mean then forgets at half rate (the shift plus one, at most 31) for
+       the max(Lc, Lb) samples that start two samples later, and the next
+       start needs another 1,024 consecutive samples at or below the
+       threshold.
        A preamble starts when the metric exceeds the threshold and each
        branch magnitude over 16, scaled by 1,024 over that branch's length
        (Lb or Lc), exceeds it too. While the metric stays above the
        threshold, a branch also passes when it exceeds twice the threshold
        of the sample at which the metric rose above it (Acquisition and
-       tracking gives the shortest rise kept). The preamble is reported
+       tracking gives the shortest rise kept). The shorter branch (B when
+       Lc equals Lb) also passes when it exceeds half the threshold and
+       its magnitude exceeds half the sum of the magnitudes of its
+       products. The preamble is reported
        only if at its maximum each branch magnitude exceeds half the sum
        of the magnitudes of that branch's products, each product's
        magnitude taken as the larger of its two parts plus half the
