@@ -29,6 +29,22 @@ module tb_pre;
       "--count 24 --seed 53 --snr 30 --lead 4500 --gap-min 6192 --gap-max 6193 --guard 8",
       "--count 6 --seed 2064 --snr 10 --silent-gaps --gap-min 12000 --gap-max 13000"
   };
+  // Preambles 3,448 samples apart, with 1K symbols at GI 1/32 between them, at 10 and 20 dB. The
+  // mean left by the preamble before keeps each ramp a few percent under a threshold that
+  // forgets at the full rate.
+  localparam string RAMP_CASES[4] = '{
+      "pre_ramp_97",
+      "pre_ramp_960",
+      "pre_ramp_64_10db",
+      "pre_ramp_960_10db"
+  };
+  localparam int RAMP_SPLITS[4] = '{97, 960, 64, 960};
+  localparam string RAMP_OPTIONS[4] = '{
+      "--count 16 --seed 35 --snr 20 --lead 4224 --gap-min 1400 --gap-max 1401 --guard 32",
+      "--count 16 --seed 32 --snr 20 --lead 4224 --gap-min 1400 --gap-max 1401 --guard 32",
+      "--count 16 --seed 33 --snr 10 --lead 4224 --gap-min 1400 --gap-max 1401 --guard 32",
+      "--count 16 --seed 36 --snr 10 --lead 4224 --gap-min 1400 --gap-max 1401 --guard 32"
+  };
   localparam int START_EARLY = 3;  // samples, flat channel at 10 to 30 dB
   localparam int START_LATE = 2;
 
@@ -435,6 +451,40 @@ module tb_pre;
       );
       if (status != 0) $fatal(1, "case generator failed with status %0d", status);
     end
+    foreach (RAMP_CASES[k]) begin
+      status = $system(
+          $sformatf(
+              "python3 dv/py/pre_vectors.py --out %s%s --lc %0d %s",
+              case_dir,
+              RAMP_CASES[k],
+              RAMP_SPLITS[k],
+              RAMP_OPTIONS[k]
+          )
+      );
+      if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+    end
+  endtask
+
+  // Every preamble of the case is reported once within the start bounds and captured.
+  task automatic run_bounded(input string name, input int lc);
+    set_split(lc);
+    captures = 0;
+    misses   = 0;
+    run_file({case_dir, name}, 1'b0, -1);
+    detected = 0;
+    foreach (ev_hits[e]) begin
+      if (ev_hits[e] != 1) begin
+        $error("%s: preamble %0d at %0d reported %0d times", name, e, ev_start[e], ev_hits[e]);
+      end else if (ev_error[e] < -START_EARLY || ev_error[e] > START_LATE) begin
+        $error("%s: preamble %0d at %0d reported with a start error of %0d", name, e, ev_start[e],
+               ev_error[e]);
+      end else begin
+        detected++;
+      end
+    end
+    $display("%s: %0d of %0d preambles reported once within the start bounds, %0d captures", name,
+             detected, ev_hits.size(), captures);
+    if (detected != ev_hits.size() || captures != ev_hits.size() || misses != 0) errors++;
   endtask
 
   initial begin
@@ -612,27 +662,12 @@ module tb_pre;
     // the longer branch passes its share: the first preamble and preamble 19 at Lc 112, and
     // preamble 2 after noise alone at Lc 64. Every preamble is reported once within the start
     // bounds and captured.
-    foreach (DITHER_CASES[k]) begin
-      set_split(DITHER_SPLITS[k]);
-      captures = 0;
-      misses   = 0;
-      run_file({case_dir, DITHER_CASES[k]}, 1'b0, -1);
-      detected = 0;
-      foreach (ev_hits[e]) begin
-        if (ev_hits[e] != 1) begin
-          $error("%s: preamble %0d at %0d reported %0d times", DITHER_CASES[k], e, ev_start[e],
-                 ev_hits[e]);
-        end else if (ev_error[e] < -START_EARLY || ev_error[e] > START_LATE) begin
-          $error("%s: preamble %0d at %0d reported with a start error of %0d", DITHER_CASES[k], e,
-                 ev_start[e], ev_error[e]);
-        end else begin
-          detected++;
-        end
-      end
-      $display("%s: %0d of %0d preambles reported once within the start bounds, %0d captures",
-               DITHER_CASES[k], detected, ev_hits.size(), captures);
-      if (detected != ev_hits.size() || captures != ev_hits.size() || misses != 0) errors++;
-    end
+    foreach (DITHER_CASES[k]) run_bounded(DITHER_CASES[k], DITHER_SPLITS[k]);
+
+    // The metric never crosses the threshold on these ramps unless the slow forgetting
+    // starts before it does, and at Lc 64 and 960 the shorter branch's segment often carries
+    // under the preamble's mean power.
+    foreach (RAMP_CASES[k]) run_bounded(RAMP_CASES[k], RAMP_SPLITS[k]);
     set_split(LC);
 
     // reset in mid-capture of the first preamble: the two after it are found and captured
