@@ -62,6 +62,11 @@
     return f;
   endfunction
 
+  // last echo of the bench's profiles, which holds a region open after its symbol ends
+  function automatic int guard_power_spread(int channel);
+    return (channel == CH_LONG_ECHO) ? 137 : (channel == CH_TWELVE) ? 49 : 0;
+  endfunction
+
   // input sample at which symbol l of frame f ends, its plateau
   function automatic int guard_power_plateau(dln_cfg c, int f, int l);
     return guard_power_frame_start(c, f) + 2048 + (l + 1) * (c.n + c.g);
@@ -71,6 +76,7 @@
   //   +LG=n  +GI_FRAC=g (x 4096)  +GI_COUNT=e  +NSYM=n  +NP2=n  +DP2=d  +P2_BOOST=b (thousandths)
   //   +BOOST_MIN=b +BOOST_MAX=b (the other boosts, thousandths)  +LOCK_COUNT=n  +SNR=dB  +FRAMES=n  +LEAD=n
   //   +SEARCH=0 (TRK.SEARCH_ENABLE clear, so that the lock goes straight to TRACK)
+  //   +CHANNEL=c (1 long echo, 2 twelve taps; the guard must cover the echoes)
   //   +GUARD_FRAME=f +TRACK_FRAME=f (the frames of a filed case, checked against the controller's order too)
   // The guard must be adopted at a decode that the order allows, the symbol count at the next one, the lock on
   // the symbol peaks after it, and every cell of the frames after lock must be output right.
@@ -107,6 +113,7 @@
     void'($value$plusargs("BOOST_MAX=%d", boost_max));
     void'($value$plusargs("LOCK_COUNT=%d", c.sync_lock_count));
     void'($value$plusargs("SNR=%d", c.snr_db));
+    void'($value$plusargs("CHANNEL=%d", c.channel));
     void'($value$plusargs("LEAD=%d", lead));
     if ($test$plusargs("SEARCH=0")) c.trk_search = 0;
     void'($value$plusargs("GUARD_FRAME=%d", pin_guard));
@@ -148,9 +155,9 @@
     add_frames(c, plan_frames - 1);
     env.tx.add_frame(c, -1, 1);
     what = $sformatf("guard_power 2^%0d G %0d L %0d NP2 %0d Dp2 %0d", c.fft_log2, c.g, c.nsym, c.np2, c.dp2);
-    $display("%s: P2 boost %0.3f (BOOST23[31:16] %0d), boosts SP %0.3f CP %0.3f edge %0.3f, LOCK_COUNT %0d, SNR %0d, lead %0d, %0d frames of %0d samples and a tail frame; nominal guard due by frame %0d",
-             what, c.boost[3], c.boost_val[3], c.boost[0], c.boost[1], c.boost[2], c.sync_lock_count, c.snr_db, lead,
-             plan_frames, c.l_frame, nominal_late);
+    $display("%s: P2 boost %0.3f (BOOST23[31:16] %0d), boosts SP %0.3f CP %0.3f edge %0.3f, LOCK_COUNT %0d, SNR %0d, channel %0d, lead %0d, %0d frames of %0d samples and a tail frame; nominal guard due by frame %0d",
+             what, c.boost[3], c.boost_val[3], c.boost[0], c.boost[1], c.boost[2], c.sync_lock_count, c.snr_db,
+             c.channel, lead, plan_frames, c.l_frame, nominal_late);
     run_plan();
     env.wait_done();
 
@@ -232,7 +239,8 @@
       foreach (plateaus[i]) begin
         if (plateaus[i] > env.mon.sync_in_hi[0] && k <= c.sync_lock_count) begin
           k++;
-          if (k == c.sync_lock_count + 1) lock_last = plateaus[i] + GUARD_POWER_REPORT;
+          if (k == c.sync_lock_count + 1)
+            lock_last = plateaus[i] + GUARD_POWER_REPORT + guard_power_spread(c.channel);
         end
       end
     end
