@@ -613,6 +613,19 @@ Top-level tests
        noise the reference receiver reaches about 58 dB against the core's
        fixed-point floor of about 42 dB, so those runs fail the 0.5 dB MER
        bounds and are listed for them
+   * - ``top_pre_jitter_1k_20db_97_s2030``,
+       ``top_pre_jitter_1k_20db_64_s2085``,
+       ``top_pre_jitter_1k_20db_64_s2085_g128``,
+       ``top_pre_jitter_1k_none_97_s1002``,
+       ``top_pre_jitter_1k_none_960_s1014``; in ``make test-long`` the same
+       with 300 preambles (``_300``)
+     - The plan of ``top_pre_jitter_1k_30db_s3`` at 1K with PRE_LEN at Lc
+       97, 64 or 960, at 20 dB or with no noise, and GI 1/128, 1/32 or 1/8.
+       Each seed is a draw on which a preamble was once never detected
+       (CNT_PRE_MISS counted it), at frame 14, 48, 8, 21 and 111 in that
+       order. The runs in CI stop just past that frame, and every preamble
+       must be seen. The runs with no noise also fail the MER bounds, as
+       above, because the test has no switch that leaves them out
    * - ``top_guard_power_8k_a_s3``, ``top_guard_power_8k_a_s4``,
        ``top_guard_power_8k_a_s7``, ``top_guard_power_16k_b_s19``,
        ``top_guard_power_draw_*``
