@@ -140,11 +140,11 @@ held low for 4 cycles, and both ended with exit 0 in every run of the table.
      - 0, 0
      - proved
    * - dln_pre
-     - 39,927
+     - 39,587
      - 14
      - 1.38
-     - 2.522 / 7.105
-     - 0.302 / 0.129
+     - 1.735 / 6.800
+     - 0.193 / 0.124
      - 0, 0
      - proved
    * - dln_sig
@@ -247,17 +247,12 @@ loaded machine:
      - Hold slack, slow / fast (ns)
      - Router DRC, unrouted nets
    * - small build, units kept
-     - 415,787
+     - 415,070
      - 62
      - 4.02
-     - 1.352 / 7.045
-     - 0.605 / 0.087
+     - 2.029 / 7.071
+     - 0.231 / 0.111
      - 0, 0
-
-The worst setup path at the slow corner runs inside the front end, from
-its count of samples taken into the phase accumulator, whose RTL did not
-change since the previous run (2.313 ns there, in the FFT engine), so the
-difference comes from placement.
 
 Every proof of the same run ended with exit 0:
 
