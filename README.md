@@ -225,8 +225,7 @@ units equals this one's); `make pnr-small-units` with its thirteen proofs;
 `make gates`; `make mutants`; every row of `dv/tests.list` in its
 simulators with the known-failures list, before the last known-failure
 lines were added; and `.ci/run` on a clean clone with an empty HOME
-(below). `make mutants-equiv` was started on this tree together with that
-run (see below). The preamble-start figures of the
+(below); and `make mutants-equiv` (10 rows as expected). The preamble-start figures of the
 specification come from about 45,000 preambles of probe runs of
 `top_pre_jitter` at every split, of which the eleven in `make test-long` are
 the draws that reached 4 or 5 samples off. `make test-long` as a whole was
