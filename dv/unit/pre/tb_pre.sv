@@ -434,35 +434,19 @@ module tb_pre;
   // written at start-up from the committed generator
   string case_dir = "build/cases/pre/";
 
+  task automatic make_split_case(input string name, input int lc, input string options);
+    int status;
+    status = $system($sformatf("python3 dv/py/pre_vectors.py --out %s%s --lc %0d %s", case_dir, name, lc, options));
+    if (status != 0) $fatal(1, "case generator failed with status %0d", status);
+  endtask
+
   task automatic make_cases();
     int status;
     void'($value$plusargs("PRE_CASES=%s", case_dir));
     status = $system({"python3 dv/py/pre_vectors.py --cases ", case_dir});
     if (status != 0) $fatal(1, "case generator failed with status %0d", status);
-    foreach (DITHER_CASES[k]) begin
-      status = $system(
-          $sformatf(
-              "python3 dv/py/pre_vectors.py --out %s%s --lc %0d %s",
-              case_dir,
-              DITHER_CASES[k],
-              DITHER_SPLITS[k],
-              DITHER_OPTIONS[k]
-          )
-      );
-      if (status != 0) $fatal(1, "case generator failed with status %0d", status);
-    end
-    foreach (RAMP_CASES[k]) begin
-      status = $system(
-          $sformatf(
-              "python3 dv/py/pre_vectors.py --out %s%s --lc %0d %s",
-              case_dir,
-              RAMP_CASES[k],
-              RAMP_SPLITS[k],
-              RAMP_OPTIONS[k]
-          )
-      );
-      if (status != 0) $fatal(1, "case generator failed with status %0d", status);
-    end
+    foreach (DITHER_CASES[k]) make_split_case(DITHER_CASES[k], DITHER_SPLITS[k], DITHER_OPTIONS[k]);
+    foreach (RAMP_CASES[k]) make_split_case(RAMP_CASES[k], RAMP_SPLITS[k], RAMP_OPTIONS[k]);
   endtask
 
   // Every preamble of the case is reported once within the start bounds and captured.
