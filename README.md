@@ -237,7 +237,9 @@ unfinished, so it counts as not run. Not run on this tree: `make test-long`
 (other than its jitter runs) and the flat small build (`make pnr`).
 
 `.ci/run` on a clean clone of this tree with an empty HOME (before the
-README's last two text edits) passed in 33 minutes: lint, elab, `make test`
+README's last two text edits and the merge of `unit_pre`'s two case-generator
+loops into one task, after which `unit_pre` was rerun in both simulators and
+passes) passed in 33 minutes: lint, elab, `make test`
 with 366 runs passing and 66 listed failures, coverage (lines 98.8 % of
 5,519, branches 97.7 % of 1,723, 44 of 44 cover points), the six formal
 tasks, and `make mutants` with 22 rows killed and 8 proved equivalent or
